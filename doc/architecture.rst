@@ -1,0 +1,209 @@
+Architecture
+============
+
+Jerez-ICE is a multi-context AES-GCM and GMAC engine for AES-128, -192 and -256 keys with a
+128-bit datapath that processes one block per core cycle. It serves descriptor rings over
+scatter-gather AXI4 DMA (the look-aside path), an AXI4-Stream port for MACsec frame
+protection (the inline path), a dedicated key-load port, and APB4 registers. GCM and GMAC are
+as NIST SP 800-38D defines them. The core follows two reference documents: "High-Throughput
+GCM VLSI Architecture for IEEE 802.1ae Applications" (Zhang, Li, Wang; the modified parallel
+GHASH of its section III and the sub-pipelined key expansion) and "Design of a
+High-Performance AES-GCM Authenticated Encryption Hardware Core in 90 nm CMOS" (Nguyen Anh Thai
+et al.; the composite-field S-box and the Karatsuba multiplier).
+
+.. contents::
+   :local:
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+    pclk |  clk
+    APB4 -> jice_apb_if =handshake CDC=> jice_regs (rings, irq, coalescing) ----------> irq_o
+                                    |                         jice_ctx (1-port SRAMs,
+    key-load port ----------------------------------------->  valid/hold flops, H-power)
+                                    |                            ^ one context read per job
+    AXI AR/R <-> jice_rdma <---- jice_sched (prefetch 4/queue, WRR, job table, completions)
+                   | field items, dst segments                   |
+                   v                                             v
+    AXIS in --> (inline unit) --> jice_fmt [inline | HKEY | look-aside] -> token arbiter
+                                                                              |
+         +------------- jice_aes (unrolled or iterative) + companion FIFO <----+
+         v
+      jice_route --> jice_ghash (q lanes, slots, IV hash, side port) --> jice_tag
+         | LA buffer            | IL buffer                                 |
+         v                      v                                           |
+      jice_outseq (LA) <--------+---------- tag results per channel --------+
+         v                      v
+    AXI AW/W/B <- jice_wdma   jice_outseq (IL) --> (inline unit) --> AXIS out
+
+The inline stream unit is not part of this release yet (see the README's known issues); its
+place is shown for the token arbiter's priority and the output sequencer it will use.
+
+Clocks and resets
+-----------------
+
+* ``clk_i``: core clock, 500 MHz on ASAP7 (slow corner). Everything but the APB4 protocol
+  logic runs on it.
+* ``pclk_i``: APB clock, 100 MHz, asynchronous to ``clk_i``.
+* ``rst_ni`` and ``presetn_i``: active-low, asserted asynchronously, each released through
+  the common reset synchronizer (``jice_rst_sync``) of its domain. ``test_en_i`` forces
+  every clock gate open and bypasses the reset synchronizers for scan.
+* The only crossing is the APB access: address, write data, strobes and the write flag cross
+  as a held bus beside one request/acknowledge handshake (``jice_hs_cdc``); read data and
+  PSLVERR return the same way. ``PREADY`` waits for the acknowledge.
+* ``irq_o`` is a level in the core clock domain.
+
+The token stream
+----------------
+
+All crypto work is one in-order stream of tokens (``tok_t``), at most one per core cycle,
+from the formatter's token arbiter through the AES, the route stage and GHASH. A token carries
+the AES input block, the key (up to 256 bits) and key size, and a companion field
+(``comp_t``) that the cipher never looks at: kind, channel, job slot, direction, first and last
+flags, byte count and a data block. The AES unit writes the companion field into a FIFO behind
+the RAM wrapper at its input and reads it when the block emerges, so the cipher's pipeline
+registers carry only block and key.
+
+Token kinds:
+
+=====  ======  ===================================================================
+Kind   Cipher  Use
+=====  ======  ===================================================================
+J0     yes     E(K, J0) to the tag unit; ``nbytes`` carries the tag length
+TEXT   yes     counter block inc32^i(J0); output = data XOR keystream, masked
+AAD    no      GHASH input; inline AAD also to the inline output buffer
+LEN    no      len(A)64 || len(C)64; closes the job's GHASH
+TAG    no      expected tag of a decryption, to the tag unit
+HKEY   yes     E(K, 0^128) for a key install (to the H-power unit), or a zero-key flush
+               token of a zeroize-all (dropped)
+NULL   no      ends a job that failed or was aborted; carries status and phase
+FILL   no      spacing filler for the GHASH slot rule; dropped at the route stage
+=====  ======  ===================================================================
+
+Per job the formatter issues J0, then the AAD blocks, the TEXT blocks, LEN and, on
+decryption, TAG; or a NULL token that ends the job at any point. ``first`` marks the job's
+first GHASH-bound token; ``last`` marks its last token. A J0 token is issued as soon as J0 is
+known; only the TEXT tokens of a job whose IV is not 96 bits wait for GHASH (the IV hash).
+
+Token arbiter, per cycle: inline tokens first (strict priority at block granularity, so a
+long look-aside job never delays a frame), then HKEY requests of the H-power unit, then the
+look-aside channel. Jobs of the two channels interleave block by block; each channel is in
+order by itself.
+
+The route stage, one registered stage after the AES, XORs the keystream into TEXT data,
+forces bytes beyond the byte count to zero (pad bytes are zero for GHASH and never leave the
+engine) and sends: to GHASH the AAD, LEN, NULL and the TEXT ciphertext (the output when
+encrypting, the input when decrypting); to the tag unit E(K, J0) and the expected tag; to the
+H-power unit H; to the channel's output buffer the TEXT output (and inline AAD) and a job-end
+marker at the job's last token.
+
+GHASH spacing rule: each channel has two accumulator slots in ping-pong. The formatter keeps
+at least ``GH_JOB_GAP`` tokens of the stream between the last token of job *k* and the first
+GHASH-bound token of job *k+2* of the same channel, inserting FILL tokens when tiny jobs would
+come closer; GHASH asserts that a slot is free when a job starts. See :doc:`units/ghash`.
+
+Pipelines and latency
+---------------------
+
+* AES, unrolled: an initial AddRoundKey stage, then 14 round units of four stages (three for
+  the composite-field S-box, one for ShiftRows, MixColumns and AddRoundKey): 57 cycles for
+  every key size; a block with 10 or 12 rounds takes its final round in unit 10 or 12 and
+  passes the later units unchanged, so mixed key sizes stay in order. Key expansion runs
+  beside the data with the same cut-sets; every block carries its own key.
+* AES, iterative: one four-stage round unit with four blocks interleaved; four blocks per
+  4*Nr cycles; output in input order.
+* GHASH: q lanes in the modified Horner form; full groups of q blocks use H^q..H with the
+  accumulator folded into lane 0; the group closed by LEN, of n blocks, uses H^n..H.
+* Inline encryption budget at zonal-gateway with AES-256: ingress register and sideband
+  decode 2, context read 2, formatter 2, AES 57, route 1, egress 2: about 66 of the 72 cycles
+  allowed from the first ingress beat to the first egress beat. ICV: last TEXT at the route
+  stage, LEN the next cycle, tail issue within GF_MUL_STAGES, sum after GF_MUL_STAGES more, tag
+  combine 1, egress 1 or 2: within the 16 cycles allowed.
+
+Ordering
+--------
+
+* A queue's jobs are dispatched in ring order, processed in order within the look-aside
+  channel, and complete in ring order. Every dispatched job writes exactly one completion,
+  failed and aborted ones included.
+* A completion record is written only after every B response of the job's data and tag
+  writes has returned. The completion producer index and the interrupt follow the completion's
+  own B response.
+* Inline frames leave in arrival order.
+* Key install of context *c*: new jobs of *c* are held from the moment the install is
+  accepted; jobs of *c* already dispatched finish with the old key; the key is written when
+  none remain; H and H^2..H^q follow; then *c* is valid and held jobs proceed. Jobs of other
+  contexts run throughout. One install or zeroize is in progress at a time.
+
+Flow control
+------------
+
+* Valid/ready between units, except the AES (unrolled) and the route stage, which cannot
+  stall: the formatter issues a token that writes an output buffer entry only with a credit
+  of that channel's buffer, so one channel's backpressure never blocks the other channel.
+* RREADY and BREADY stay high: reorder-buffer space is reserved when an AR is issued, and
+  write responses are always counted.
+* Each channel's output sequencer emits a job's TEXT blocks, then its tag or status, then the
+  next job.
+* Bursts never cross a 4 KB boundary and are at most 16 beats; reads run ahead of the
+  formatter by as many jobs as outstanding bursts allow.
+
+Errors and abort
+----------------
+
+* Status codes and error phases: :doc:`formats`.
+* Malformed descriptor: the job takes a slot, issues one NULL token and completes in order
+  with ``DESC_MALFORMED``, with no data access. A job on an invalid context completes with
+  ``CTX_INVALID`` in the same way. A policy violation, found by the formatter after the context
+  read, ends the job with ``POLICY_DENIED``.
+* A read error on any beat of a job: the read DMA delivers it flagged, issues no further read
+  of that job and discards its remaining beats; the formatter ends the job with a NULL token at
+  once; GHASH frees the slot; output already written stays; the completion says where.
+* A write error on data or tag: the job's completion carries it. A descriptor read error or a
+  completion write error halts only that queue, with an interrupt.
+* Stop: a queue dispatches no more jobs. Flush (of a stopped queue): its in-flight jobs are
+  aborted through the same NULL-token mechanism (status ``ABORTED``), its prefetched
+  descriptors are dropped, its consumer index is set to the producer index. Other queues keep
+  running.
+* ``AUTH_FAIL``: the plaintext has been written; the status tells software not to use it.
+* Inline frames that fail a check made before encryption (invalid context, policy, PN not
+  above the last transmitted PN) leave with the payload zeroed and the error on the last beat.
+
+Keys and contexts
+-----------------
+
+* Keys enter only through the key-load port: install (index, key size, key, usage policy),
+  zeroize one, zeroize all; one response per command. No register read returns key or H bits.
+* The usage policy (set only at install) gives the allowed directions, paths and queues.
+* Non-secret attributes (SCI, transmit PN, PN threshold, receive next PN, replay window and
+  enable) are read and written over APB through the context attribute window, merged into the
+  state word by read-modify-write in the context store's arbiter.
+* Zeroize marks the context invalid at once, waits for its in-flight jobs, then writes zeros;
+  zeroize-all does every context, then pushes zero-key flush tokens through the AES so that no
+  key bit stays in a pipeline register.
+
+Memories
+--------
+
+Every array over 4,096 bits is a RAM behind ``jice_ram_1p`` or ``jice_ram_1r1w``; the wrapper
+maps it to ASAP7 fakeram (one port) or fakeregfile (one read, one write port) macros at
+synthesis (:doc:`units/common`). The fakeram macros have no write mask, so arrays written by
+field are split into separate arrays.
+
+==========================  ======  ==================  ==================
+Array                       Kind    zonal-gateway       body-controller
+==========================  ======  ==================  ==================
+context key                 1-port  256 x 256           16 x 256
+context H powers            1-port  256 x 512           16 x 256
+context state               1-port  256 x 256           16 x 256
+read reorder buffer         1r1w    256 x 128 (+flags)  64 x 64 (+flags)
+descriptor prefetch buffer  1r1w    32 x 512            8 x 512
+AES companion FIFO          1r1w    64 x 153            64 x 153
+output buffers (per chan.)  1r1w    64 x 151            16 x 151
+job-slot H powers           1r1w    24 x 512            8 x 256
+==========================  ======  ==================  ==================
+
+The three context arrays share an index and are read together. Per-context valid and
+install-pending bits are flops, so the interlock never reads the SRAM.

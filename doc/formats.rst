@@ -1,0 +1,227 @@
+Memory and record formats
+=========================
+
+All memory records are little-endian: byte *k* of a record is at address ``base + k`` and in
+bits ``[8k+7:8k]`` of the record as ``jice_pkg`` defines it. Multi-byte numeric fields are
+little-endian. Byte strings (IV, AAD, payload, tag) are in memory in string order, byte 0 at
+the lowest address. Inside the engine a 128-bit block holds byte 0 of its string in bits
+``[127:120]``, the bit order of NIST SP 800-38D; the read DMA and write DMA convert.
+
+.. contents::
+   :local:
+
+Descriptor (64 bytes, ``desc_t``)
+---------------------------------
+
+Descriptors sit in a ring of ``2^DR_SIZE`` entries at ``DR_BASE`` (64-byte aligned).
+
+============  ======  ==========================================================
+Bytes         Field   Meaning
+============  ======  ==========================================================
+0..3          CTRL    control word, below
+4..7          SGCNT   [9:0] AAD SG entries, [19:10] source SG entries, [29:20]
+                      destination SG entries, [31:30] reserved
+8..15         COOKIE  returned unchanged in the completion record
+16..19        AADLEN  AAD length in bytes; bits [31:24] reserved
+20..23        PLDLEN  payload length in bytes; bits [31:24] reserved
+24..39        IV      IV_INLINE = 1: the IV, IV byte 0 at byte 24, IV_LEN <= 16,
+                      bytes after the IV ignored; IV_INLINE = 0: bytes 24..31 the
+                      IV pointer, bytes 32..39 reserved
+40..47        AADPTR  AAD address, or address of the AAD SG list
+48..55        SRCPTR  source address, or address of the source SG list
+56..63        DSTPTR  destination address, or address of the destination SG list
+============  ======  ==========================================================
+
+CTRL (bytes 0..3):
+
+=======  ==========  ===============================================================
+Bits     Field       Meaning
+=======  ==========  ===============================================================
+0        DIR         0 encrypt (or GMAC generate), 1 decrypt (or GMAC verify)
+1        IV_INLINE   IV in descriptor bytes 24..39
+2        AAD_SG      AADPTR is an SG list of SGCNT[9:0] entries
+3        SRC_SG      SRCPTR is an SG list of SGCNT[19:10] entries
+4        DST_SG      DSTPTR is an SG list of SGCNT[29:20] entries
+5        IRQ         the completion counts toward the queue's interrupt
+7:6      reserved    zero
+12:8     TAG_LEN     tag length in bytes: 4, 8, 12, 13, 14, 15 or 16
+15:13    reserved    zero
+22:16    IV_LEN      IV length in bytes, 1..64
+23       reserved    zero
+31:24    CTX         context index
+=======  ==========  ===============================================================
+
+GMAC is a job with ``PLDLEN = 0``; an empty job has ``AADLEN = PLDLEN = 0``.
+
+Field totals and SG lists:
+
+* AAD: ``AADLEN`` bytes at AADPTR (or gathered from its SG list).
+* Source: the payload, ``PLDLEN`` bytes; on decryption the expected tag follows it directly
+  (``TAG_LEN`` more bytes), so the source total is ``PLDLEN`` plus ``TAG_LEN`` on decryption.
+* Destination: the output payload, ``PLDLEN`` bytes; on encryption the tag follows it
+  directly, so the destination total is ``PLDLEN`` plus ``TAG_LEN`` on encryption.
+* An SG flag with a total of zero bytes reads no list. When a list's lengths do not add up
+  to its field's total, the job ends with ``SG_MISMATCH`` (phase ``SG``).
+
+Descriptor checks (the job ends with ``DESC_MALFORMED``, phase ``DISPATCH``, no data access):
+a reserved bit set (CTRL, SGCNT, AADLEN, PLDLEN, IV bytes 32..39 when not inline); TAG_LEN not
+allowed; IV_LEN 0 or above 64; IV_INLINE with IV_LEN above 16; CTX at or above the number of
+contexts; an SG flag set with its count zero while the field's total is not zero; a pointer in
+use (IV pointer when not inline, AADPTR when AADLEN > 0, SRCPTR and DSTPTR when their totals
+are not zero) with bits set at or above ``AXI_ADDR_W``.
+
+Scatter-gather entry (16 bytes, ``sg_t``)
+-----------------------------------------
+
+========  ======  =========================================
+Bytes     Field   Meaning
+========  ======  =========================================
+0..7      ADDR    segment address, any byte alignment
+8..11     LEN     segment length in bytes (0 allowed)
+12..15    rsvd    zero
+========  ======  =========================================
+
+A list is ``n`` consecutive entries at its pointer (16-byte aligned). Segments are taken in
+list order.
+
+Completion record (16 bytes, ``cpl_t``)
+---------------------------------------
+
+Completions sit in a ring of ``2^CR_SIZE`` entries at ``CR_BASE`` (16-byte aligned).
+
+=========  ============  ===============================================================
+Bytes      Field         Meaning
+=========  ============  ===============================================================
+0..7       COOKIE        the descriptor's cookie
+8          STATUS        status code, below
+9 [3:0]    ERR_PHASE     phase of the first error, below
+9 [7:4]    QUEUE         queue index
+10         CTX           context index of the descriptor
+11 [6:0]   reserved      zero
+11 [7]     PHASE         1 on the first pass through the ring, flips on each wrap
+12..15     BYTES         destination bytes written with an OKAY response (payload + tag)
+=========  ============  ===============================================================
+
+Software zeroes the ring, then polls the entry at its consumer index until PHASE equals the
+expected value (1 on the first lap, 0 on the second, and so on).
+
+Status codes (``status_e``)
+---------------------------
+
+====  ===============  ==============================================================
+Code  Name             Meaning
+====  ===============  ==============================================================
+0     OK               done; encryption output and tag written, or decryption tag matched
+1     AUTH_FAIL        decryption tag mismatch; the plaintext was written: do not use it
+2     DESC_MALFORMED   descriptor check failed; nothing read or written
+3     CTX_INVALID      context not valid (never installed, or zeroized)
+4     POLICY_DENIED    the context's usage policy forbids the direction, path or queue, or
+                       the configuration lacks the context's key size
+5     RD_SLVERR        read SLVERR in ERR_PHASE
+6     RD_DECERR        read DECERR in ERR_PHASE
+7     WR_SLVERR        write SLVERR in ERR_PHASE (data or tag write)
+8     WR_DECERR        write DECERR in ERR_PHASE
+9     SG_MISMATCH      SG list lengths do not add up to the field total
+10    ABORTED          the queue was flushed while the job was in flight
+11    PN_INVALID       inline transmit: PN not above the context's last transmitted PN
+12    REPLAY           inline receive: PN outside the replay window
+====  ===============  ==============================================================
+
+Error phases (``phase_e``)
+--------------------------
+
+====  ==========  ================================================
+Code  Name        Where
+====  ==========  ================================================
+0     NONE        no error
+1     SG          reading an SG list
+2     IV          reading the IV
+3     AAD         reading the AAD
+4     PLD         reading the payload
+5     ETAG        reading the expected tag
+6     DATA_WR     writing output data
+7     TAG_WR      writing the tag
+8     DESC        reading a descriptor (the queue halts; no completion)
+9     CPL_WR      writing a completion (the queue halts)
+10    DISPATCH    checks at dispatch: descriptor, context, policy
+====  ==========  ================================================
+
+A job reports its first error. A read error ends the job at once (the formatter's NULL token);
+data already written stays. A write error is recorded and the job runs to its end.
+
+Usage policy (16 bits, ``policy_t``)
+------------------------------------
+
+Set only by a key install.
+
+=======  ============  ===========================================
+Bits     Field         Meaning
+=======  ============  ===========================================
+0        ALLOW_ENC     encryption jobs and transmit frames allowed
+1        ALLOW_DEC     decryption jobs and receive frames allowed
+2        ALLOW_LA      look-aside jobs allowed
+3        ALLOW_IL      inline frames allowed
+7:4      reserved      zero
+15:8     ALLOW_QUEUE   bit 8+q: look-aside queue q allowed
+=======  ============  ===========================================
+
+Key-load port
+-------------
+
+A valid/ready request (``kreq_t``) and a valid/ready response (``krsp_t``); one response per
+request, in order; ``kreq_ready_o`` is low while a command is in progress.
+
+==============  =====================================================================
+Request field   Meaning
+==============  =====================================================================
+cmd             0 INSTALL, 1 ZEROIZE (one context), 2 ZEROIZE_ALL, 3 reserved
+ctx             context index (INSTALL, ZEROIZE)
+key_size        0 AES-128, 1 AES-192, 2 AES-256
+key             key bytes from bit 255 down: AES-128 in [255:128], AES-192 in [255:64],
+                unused bits ignored
+policy          usage policy (INSTALL)
+==============  =====================================================================
+
+==============  =====================================================================
+Response code   Meaning
+==============  =====================================================================
+0 DONE          command carried out: the context is valid with the new key (INSTALL),
+                or zeroed and invalid (ZEROIZE, ZEROIZE_ALL)
+1 BAD_INDEX     ctx at or above the number of contexts; nothing changed
+2 BAD_KEY_SIZE  key size not supported by the configuration; nothing changed
+3 BAD_CMD       reserved command; nothing changed
+==============  =====================================================================
+
+Install of context *c*: new jobs of *c* are held from acceptance; jobs of *c* already
+dispatched finish with the old key; then the key, size and policy are written, H =
+E(K, 0^128) is computed by an HKEY token through the AES and H^2..H^q by the GHASH multiplier
+side port and written; then *c* is valid and held jobs proceed. Zeroize of *c* marks it invalid
+at once (new jobs end with CTX_INVALID), waits for its in-flight jobs, then writes zeros over
+key, H powers and state. Zeroize-all does every context, then pushes zero-key flush tokens
+through the AES so that no key bit stays in a pipeline register.
+
+Inline stream sideband (``il_sideband_t``, ingress tuser of the first beat)
+---------------------------------------------------------------------------
+
+=========  ==========  ====================================================================
+Bits       Field       Meaning
+=========  ==========  ====================================================================
+7:0        CTX         context index
+39:8       PN          packet number of the frame (SecTAG PN)
+47:40      AAD_LEN     header bytes protected as AAD: DA, SA and SecTAG (and SCI if present)
+55:48      CONF_OFS    confidentiality offset in bytes (mode 3)
+57:56      MODE        0 bypass, 1 integrity only, 2 confidentiality, 3 confidentiality with
+                       offset
+58         DIR         0 transmit (encrypt, append ICV), 1 receive (decrypt, strip and check
+                       the ICV)
+63:59      reserved    zero
+=========  ==========  ====================================================================
+
+IV = SCI (64 bits, from the context) || PN (32 bits). Integrity only: A = the whole frame
+(transmit) or the whole frame less the ICV (receive), no encryption. Confidentiality: A = the
+AAD_LEN header bytes; with offset, A also covers the CONF_OFS bytes after the header; P = the
+rest. Transmit appends the 16-byte ICV; receive strips the last 16 bytes as the ICV.
+
+Egress status (``il_egress_t``, egress tuser of the last beat): [7:0] status code (OK,
+AUTH_FAIL, CTX_INVALID, POLICY_DENIED, PN_INVALID, REPLAY), [15:8] context index. A frame that
+fails a check made before encryption leaves with its payload zeroed.

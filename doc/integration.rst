@@ -1,0 +1,100 @@
+Integration guide
+=================
+
+.. contents::
+   :local:
+
+Parameters
+----------
+
+All configuration is by parameters of ``jice_top``, checked at elaboration
+(``JICE_STATIC_ASSERT``: a configuration outside the ranges below does not elaborate).
+
+====================  =================================================  ============
+Parameter             Meaning                                            Range
+====================  =================================================  ============
+AXI_DATA_W            AXI4 data width                                    64, 128
+AXI_ADDR_W            AXI4 address width                                 32..64
+AXI_ID_W              AXI4 ID width                                      2^W >= RD_MAX_OUTSTANDING
+STRM_DATA_W           AXI4-Stream data width                             64, 128
+AES_UNROLLED          1 unrolled pipeline, 0 iterative round unit        0, 1
+AES_KS_MASK           supported key sizes: bit 0 128, bit 1 192, bit 2   non-zero
+                      256
+GHASH_LANES           q, GHASH lanes                                     1..4
+GF_MUL_STAGES         GF(2^128) multiplier pipeline stages               1..GHASH_LANES
+NUM_CTX               key contexts                                       1..256
+NUM_QUEUES            descriptor queues                                  1..8
+RD_MAX_OUTSTANDING    outstanding AXI read bursts                        1..16
+JOB_SLOTS             look-aside jobs in flight                          2..
+INLINE_FRAMES         inline frames in flight                            JOB_SLOTS + INLINE_FRAMES <= 32
+====================  =================================================  ============
+
+Shipped configurations
+----------------------
+
+A configuration is a set of ``jice_top`` parameter values, defined once in ``cfg/`` and used
+by lint, test, elaboration and synthesis (``make ... CONFIG=<name>``).
+
+====================  ==============  ===============
+Parameter             zonal-gateway   body-controller
+====================  ==============  ===============
+AXI_DATA_W            128             64
+AXI_ADDR_W            40              32
+AXI_ID_W              4               4
+STRM_DATA_W           128             64
+AES_UNROLLED          1               0
+AES_KS_MASK           3'b111          3'b101
+GHASH_LANES           4               2
+GF_MUL_STAGES         2               2
+NUM_CTX               256             16
+NUM_QUEUES            8               2
+RD_MAX_OUTSTANDING    16              4
+JOB_SLOTS             16              4
+INLINE_FRAMES         8               4
+====================  ==============  ===============
+
+Clocks, resets and CDC
+----------------------
+
+* ``clk_i`` (core, 500 MHz target) and ``pclk_i`` (APB, 100 MHz target) are asynchronous.
+  Constrain them as asynchronous clock groups; the one crossing is the APB request/acknowledge
+  handshake in ``jice_hs_cdc``, whose held data buses are sampled only after the synchronized
+  request (or acknowledge) has arrived: set a maximum delay of one destination clock period on
+  them (``set_max_delay -datapath_only``), no false path.
+* ``rst_ni`` (core) and ``presetn_i`` (APB) may be asserted asynchronously at any time; each
+  is released inside the block through ``jice_rst_sync``. After a core reset the engine is
+  idle with every context invalid and every queue disabled.
+* ``test_en_i``: tie low in functional mode. High forces every clock gate open and bypasses
+  the reset synchronizers.
+* ``irq_o`` is a level in the core clock domain; synchronize it at the interrupt controller if
+  that runs on another clock.
+
+Interfaces
+----------
+
+* AXI4 master: INCR bursts of at most 16 beats, never across a 4 KB boundary, full-width
+  beats (ARSIZE/AWSIZE = the bus width); read bursts carry one ARID per outstanding burst and
+  may return in any order and interleaved; write responses may return in any order across
+  IDs. RREADY and BREADY are constant 1 out of reset. AxPROT and AxCACHE come from the queue's
+  Q_CTRL register.
+* APB4 slave: 12-bit address; PREADY low until the core domain answers (about 2 pclk plus 4
+  clk cycles per access).
+* Key-load port: connect to the HSM only; keys never pass the APB.
+* AXI4-Stream: ingress and egress with tuser (64 bits). Not active in this release: ingress
+  holds TREADY low and egress holds TVALID low.
+
+Memories and ASAP7 macros
+-------------------------
+
+Every array over 4,096 bits sits behind ``jice_ram_1p`` or ``jice_ram_1r1w``; with
+``JICE_ASAP7`` defined (synthesis), the wrapper tiles the array over the platform's
+fakeram7 (one port) and fakeregfile (one read and one write port) macros; smaller arrays
+become flops. The mapping per array is in :doc:`units/common`. Simulation uses behavioral
+models of the wrappers.
+
+Software
+--------
+
+``sw/jice_regs.h`` is generated from ``rtl/pkg/jice_reg_pkg.sv`` by ``sw/gen_regs_h.py``;
+``sw/jice_drv.c`` shows ring setup, descriptor post, completion poll and interrupt
+acknowledge.

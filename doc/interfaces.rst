@@ -1,0 +1,503 @@
+Unit interfaces
+===============
+
+This section fixes the ports between the units of ``jice_top``. Types are those of
+``jice_pkg``; every valid/ready pair follows the AXI rule (the payload is held stable while
+valid is high and ready low; valid never waits for ready). A port without a ready has no
+backpressure: its consumer takes every beat. All units are in the core clock domain
+(``clk_i``, ``rst_ni``) except the APB side of the register file.
+
+.. contents::
+   :local:
+
+Unit map and data flow
+----------------------
+
+.. code-block:: text
+
+   regs  --q_cfg/flush-->  sched  --drd_req-->  rdma  --AR/R--> AXI
+   sched --job (rd)-->  rdma  --fld items-->  fmt
+   sched --job (fmt)--> fmt   --ctx req-->  ctx  --ctx rsp--> fmt
+   sched --job (wr)-->  wdma  <--dst segs--  rdma
+   fmt   --tokens-->  AES  -->  route  --> ghash --> tag --> outseq(LA) --> wdma --AW/W/B--> AXI
+   route --obuf writes--> outseq(LA), outseq(IL)     route --E(K,J0), exp tag--> tag
+   route --H--> ctx (H-power unit)   ctx --mul side port--> ghash   ctx --HKEY req--> fmt
+   wdma  --job done-->  sched  --cpl write req--> wdma --cpl B--> sched --events--> regs
+
+Job slots and the abort vector
+------------------------------
+
+A look-aside job is bound to a job slot ``0 .. JOB_SLOTS-1`` at dispatch and keeps it until
+its completion record's B response has returned; inline frames use slots ``JOB_SLOTS ..
+JOB_SLOTS+INLINE_FRAMES-1``. A slot identifies the job in every unit.
+
+``sched`` drives ``abort_slot[MAX_SLOTS]`` (level): bit *s* is set while the job in slot *s*
+is being flushed. The read DMA treats it like a read error of that job (no further reads,
+remaining beats discarded, one error item with ``ST_ABORTED`` ends the job's field stream if
+the stream has not ended yet); the formatter, when it sees the bit for the job it is
+formatting, ends the job with a NULL token carrying ``ST_ABORTED`` and discards the job's
+remaining field items. Once set for a job, the bit stays set until the slot is released.
+
+Dispatch rule: every dispatched job enters, in dispatch order, the three dispatch FIFOs of
+``sched`` (towards ``rdma``, ``fmt`` and ``wdma``). A job whose ``status`` is not ``ST_OK``
+at dispatch (malformed descriptor, invalid context) has no field items and no destination
+segments: ``rdma`` drops it at once, ``fmt`` issues one NULL token for it, ``wdma`` writes
+no data for it and waits for its end record.
+
+Queue scheduler: ``jice_sched``
+-------------------------------
+
+.. code-block:: systemverilog
+
+   module jice_sched #(
+     parameter int unsigned NUM_QUEUES = 8,
+     parameter int unsigned JOB_SLOTS  = 16,
+     parameter int unsigned NUM_CTX    = 256,
+     parameter int unsigned AXI_ADDR_W = 40
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // register file
+     input  logic                         eng_enable_i,              // CTRL.ENABLE
+     input  jice_pkg::q_cfg_t             q_cfg_i        [NUM_QUEUES],
+     input  logic [NUM_QUEUES-1:0]        q_flush_i,                 // pulse
+     output jice_pkg::q_stat_t            q_stat_o       [NUM_QUEUES],
+     output logic [NUM_QUEUES-1:0]        q_cpl_evt_o,    // pulse: a completion whose
+                                                          // descriptor IRQ bit was set, after
+                                                          // its B response
+     output logic [NUM_QUEUES-1:0]        q_flush_done_o, // pulse
+     // descriptor prefetch through the read DMA
+     output logic                         drd_req_valid_o,
+     input  logic                         drd_req_ready_i,
+     output logic [jice_pkg::QUEUE_W-1:0] drd_req_qid_o,
+     output logic [jice_pkg::PTR_W-1:0]   drd_req_addr_o,   // 64-byte aligned
+     output logic [2:0]                   drd_req_cnt_o,    // 1..4 descriptors, one burst,
+                                                            // never across a ring wrap or 4 KB
+     output logic [2:0]                   drd_req_axprot_o,
+     output logic [3:0]                   drd_req_axcache_o,
+     input  logic                         drd_valid_i,      // one descriptor per beat,
+     output logic                         drd_ready_o,      // in request order
+     input  jice_pkg::desc_t              drd_desc_i,
+     input  jice_pkg::status_e            drd_err_i,        // ST_OK, ST_RD_SLVERR, ST_RD_DECERR
+     input  logic [jice_pkg::QUEUE_W-1:0] drd_qid_i,
+     // context interlock (flops in the context store)
+     input  logic [NUM_CTX-1:0]           ctx_valid_i,      // usable by jobs
+     input  logic [NUM_CTX-1:0]           ctx_hold_i,       // install pending: do not dispatch
+     input  logic [jice_pkg::CTX_W-1:0]   drain_ctx_i,      // context being drained
+     output logic                         drain_busy_o,     // a dispatched look-aside job of
+                                                            // drain_ctx_i has not completed
+                                                            // (registered, one cycle behind)
+     // dispatch, one FIFO per consumer, same order
+     output logic                         rd_job_valid_o,
+     input  logic                         rd_job_ready_i,
+     output jice_pkg::job_t               rd_job_o,
+     output logic                         fmt_job_valid_o,
+     input  logic                         fmt_job_ready_i,
+     output jice_pkg::job_t               fmt_job_o,
+     output logic                         wr_job_valid_o,
+     input  logic                         wr_job_ready_i,
+     output jice_pkg::job_t               wr_job_o,
+     output logic [jice_pkg::MAX_SLOTS-1:0] abort_slot_o,
+     // job done (write DMA, in dispatch order)
+     input  logic                         done_valid_i,
+     output logic                         done_ready_o,
+     input  logic [jice_pkg::SLOT_W-1:0]  done_slot_i,
+     input  jice_pkg::status_e            done_status_i,
+     input  jice_pkg::phase_e             done_phase_i,
+     input  logic [31:0]                  done_bytes_i,     // bytes written (payload + tag)
+     // completion record writes through the write DMA
+     output logic                         cpl_valid_o,
+     input  logic                         cpl_ready_i,
+     output logic [jice_pkg::PTR_W-1:0]   cpl_addr_o,       // 16-byte aligned
+     output jice_pkg::cpl_t               cpl_o,
+     output logic [jice_pkg::QUEUE_W-1:0] cpl_qid_o,
+     output logic [2:0]                   cpl_axprot_o,
+     output logic [3:0]                   cpl_axcache_o,
+     input  logic                         cpl_rsp_valid_i,  // B of a completion write, in
+     input  logic [jice_pkg::QUEUE_W-1:0] cpl_rsp_qid_i,    // request order
+     input  jice_pkg::status_e            cpl_rsp_err_i     // ST_OK, ST_WR_SLVERR, ST_WR_DECERR
+   );
+
+Dispatch checks: the descriptor checks of :doc:`formats` give ``ST_DESC_MALFORMED``; a valid
+descriptor whose context has ``ctx_valid_i`` low gives ``ST_CTX_INVALID``; a context with
+``ctx_hold_i`` set holds the queue (not the others). The policy check needs the context word
+and is made by the formatter. A queue is eligible when enabled, not stopped, not halted,
+holding a prefetched descriptor, and with completion-ring space for every job in flight plus
+one.
+
+Read DMA: ``jice_rdma``
+-----------------------
+
+.. code-block:: systemverilog
+
+   module jice_rdma #(
+     parameter int unsigned AXI_DATA_W         = 128,
+     parameter int unsigned AXI_ADDR_W         = 40,
+     parameter int unsigned AXI_ID_W           = 4,
+     parameter int unsigned RD_MAX_OUTSTANDING = 16,
+     parameter int unsigned JOB_SLOTS          = 16
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // AXI4 read channels (master)
+     output logic [AXI_ID_W-1:0]          m_axi_arid_o,
+     output logic [AXI_ADDR_W-1:0]        m_axi_araddr_o,
+     output logic [7:0]                   m_axi_arlen_o,
+     output logic [2:0]                   m_axi_arsize_o,
+     output logic [1:0]                   m_axi_arburst_o,  // INCR
+     output logic                         m_axi_arlock_o,   // 0
+     output logic [3:0]                   m_axi_arcache_o,
+     output logic [2:0]                   m_axi_arprot_o,
+     output logic                         m_axi_arvalid_o,
+     input  logic                         m_axi_arready_i,
+     input  logic [AXI_ID_W-1:0]          m_axi_rid_i,
+     input  logic [AXI_DATA_W-1:0]        m_axi_rdata_i,
+     input  logic [1:0]                   m_axi_rresp_i,
+     input  logic                         m_axi_rlast_i,
+     input  logic                         m_axi_rvalid_i,
+     output logic                         m_axi_rready_o,   // constant 1 out of reset
+     // descriptor prefetch (from/to sched; ports mirror jice_sched's drd_*)
+     input  logic                         drd_req_valid_i,
+     output logic                         drd_req_ready_o,
+     input  logic [jice_pkg::QUEUE_W-1:0] drd_req_qid_i,
+     input  logic [jice_pkg::PTR_W-1:0]   drd_req_addr_i,
+     input  logic [2:0]                   drd_req_cnt_i,
+     input  logic [2:0]                   drd_req_axprot_i,
+     input  logic [3:0]                   drd_req_axcache_i,
+     output logic                         drd_valid_o,
+     input  logic                         drd_ready_i,
+     output jice_pkg::desc_t              drd_desc_o,
+     output jice_pkg::status_e            drd_err_o,
+     output logic [jice_pkg::QUEUE_W-1:0] drd_qid_o,
+     // jobs to read (from sched)
+     input  logic                         job_valid_i,
+     output logic                         job_ready_o,
+     input  jice_pkg::job_t               job_i,
+     input  logic [jice_pkg::MAX_SLOTS-1:0] abort_slot_i,
+     // field stream to the formatter, job order
+     output logic                         fld_valid_o,
+     input  logic                         fld_ready_i,
+     output jice_pkg::fld_item_t          fld_o,
+     // destination segments to the write DMA, job order
+     output logic                         dst_valid_o,
+     input  logic                         dst_ready_i,
+     output jice_pkg::dst_seg_t           dst_o
+   );
+
+Per job with ``status == ST_OK``: the SG lists are read first (AAD, source, destination, each
+only when its SG flag is set), then the IV (when not inline), AAD, payload and, on decryption,
+the expected tag (``tag_len`` bytes of the source after the payload). Field items: dense
+128-bit blocks in internal block order (first byte in bits [127:120]), each field zero-padded
+at its end, ``nbytes`` 1..16, ``fld_last`` on the field's last block, ``job_last`` on the job's
+last item. A job with no bytes to read has no field items. Destination segments: for every
+``ST_OK`` job, its segments in order ending with ``last`` (a non-SG destination is one segment
+``{dst_ptr, total}``; total = ``pld_len`` plus ``tag_len`` on encryption; a total of zero is one
+segment of length 0), or one segment with ``err`` set when the destination SG list read failed
+or its lengths do not add up. A read error (SLVERR, DECERR) or ``SG_MISMATCH`` on a field or SG
+list, the destination SG list included: one field item with ``err`` set and the phase ends that
+job's field stream; no further read of the job is issued; its remaining beats are discarded.
+
+Write DMA: ``jice_wdma``
+------------------------
+
+.. code-block:: systemverilog
+
+   module jice_wdma #(
+     parameter int unsigned AXI_DATA_W = 128,
+     parameter int unsigned AXI_ADDR_W = 40,
+     parameter int unsigned AXI_ID_W   = 4,
+     parameter int unsigned JOB_SLOTS  = 16
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // AXI4 write channels (master)
+     output logic [AXI_ID_W-1:0]          m_axi_awid_o,
+     output logic [AXI_ADDR_W-1:0]        m_axi_awaddr_o,
+     output logic [7:0]                   m_axi_awlen_o,
+     output logic [2:0]                   m_axi_awsize_o,
+     output logic [1:0]                   m_axi_awburst_o,
+     output logic                         m_axi_awlock_o,
+     output logic [3:0]                   m_axi_awcache_o,
+     output logic [2:0]                   m_axi_awprot_o,
+     output logic                         m_axi_awvalid_o,
+     input  logic                         m_axi_awready_i,
+     output logic [AXI_DATA_W-1:0]        m_axi_wdata_o,
+     output logic [AXI_DATA_W/8-1:0]      m_axi_wstrb_o,
+     output logic                         m_axi_wlast_o,
+     output logic                         m_axi_wvalid_o,
+     input  logic                         m_axi_wready_i,
+     input  logic [AXI_ID_W-1:0]          m_axi_bid_i,
+     input  logic [1:0]                   m_axi_bresp_i,
+     input  logic                         m_axi_bvalid_i,
+     output logic                         m_axi_bready_o,   // constant 1 out of reset
+     // jobs (from sched), destination segments (from rdma), output items (LA sequencer)
+     input  logic                         job_valid_i,
+     output logic                         job_ready_o,
+     input  jice_pkg::job_t               job_i,
+     input  logic                         dst_valid_i,
+     output logic                         dst_ready_o,
+     input  jice_pkg::dst_seg_t           dst_i,
+     input  logic                         out_valid_i,
+     output logic                         out_ready_o,
+     input  jice_pkg::out_item_t          out_i,
+     // job done to sched, after all B responses of the job's data and tag writes
+     output logic                         done_valid_o,
+     input  logic                         done_ready_i,
+     output logic [jice_pkg::SLOT_W-1:0]  done_slot_o,
+     output jice_pkg::status_e            done_status_o,
+     output jice_pkg::phase_e             done_phase_o,
+     output logic [31:0]                  done_bytes_o,
+     // completion record writes (from sched)
+     input  logic                         cpl_valid_i,
+     output logic                         cpl_ready_o,
+     input  logic [jice_pkg::PTR_W-1:0]   cpl_addr_i,
+     input  jice_pkg::cpl_t               cpl_i,
+     input  logic [jice_pkg::QUEUE_W-1:0] cpl_qid_i,
+     input  logic [2:0]                   cpl_axprot_i,
+     input  logic [3:0]                   cpl_axcache_i,
+     output logic                         cpl_rsp_valid_o,
+     output logic [jice_pkg::QUEUE_W-1:0] cpl_rsp_qid_o,
+     output jice_pkg::status_e            cpl_rsp_err_o
+   );
+
+The output items of a job are its data blocks (internal block order, ``nbytes`` valid) and
+then one end record (``job_end``; ``data`` holds the tag, ``nbytes`` the tag length,
+``status``/``phase`` the job's status so far). The write DMA scatters the data to the job's
+destination segments with WSTRB, then on encryption with ``ST_OK`` writes the tag after the
+payload, counts the job's B responses, and reports done. Status: the end record's status,
+except that the first write error of the job (``ST_WR_SLVERR`` or ``ST_WR_DECERR`` with phase
+``PH_DATA_WR`` or ``PH_TAG_WR``) replaces ``ST_OK`` and ``ST_AUTH_FAIL``. A read error of the
+destination SG list also ends the job's field stream (so the end record carries it); the write
+DMA then writes nothing for the job. Bytes written counts the bytes of every write beat whose
+B response was OKAY.
+
+Formatter: ``jice_fmt``
+-----------------------
+
+.. code-block:: systemverilog
+
+   module jice_fmt #(
+     parameter int unsigned NUM_CTX     = 256,
+     parameter int unsigned NUM_QUEUES  = 8,
+     parameter int unsigned LANES       = 4,
+     parameter int unsigned JOB_SLOTS   = 16,
+     parameter logic [2:0]  KS_MASK     = 3'b111,
+     parameter int unsigned LA_OBUF_DEPTH = 64,
+     parameter int unsigned IL_OBUF_DEPTH = 64
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // look-aside jobs (sched) and their field items (rdma)
+     input  logic                         job_valid_i,
+     output logic                         job_ready_o,
+     input  jice_pkg::job_t               job_i,
+     input  logic                         fld_valid_i,
+     output logic                         fld_ready_o,
+     input  jice_pkg::fld_item_t          fld_i,
+     input  logic [jice_pkg::MAX_SLOTS-1:0] abort_slot_i,
+     // context read (one per job); response two or more cycles later, in request order
+     output logic                         ctx_req_valid_o,
+     input  logic                         ctx_req_ready_i,
+     output logic [jice_pkg::CTX_W-1:0]   ctx_req_idx_o,
+     input  logic                         ctx_rsp_valid_i,
+     input  jice_pkg::ctx_rsp_t           ctx_rsp_i,
+     // H powers of the job into the GHASH job-slot RAM
+     output logic                         hp_we_o,
+     output logic [jice_pkg::SLOT_W-1:0]  hp_slot_o,
+     output logic [jice_pkg::HPOW_W-1:0]  hp_data_o,
+     // IV hash (GHASH port; see jice_ghash)
+     output logic                         ivh_valid_o,
+     input  logic                         ivh_ready_i,
+     output logic [jice_pkg::SLOT_W-1:0]  ivh_slot_o,
+     output logic [127:0]                 ivh_data_o,
+     output logic                         ivh_last_o,
+     input  logic                         ivh_done_i,
+     input  logic [127:0]                 ivh_j0_i,
+     // HKEY requests of the H-power unit (ctx): E(K, 0^128), or a zero-key flush token
+     input  logic                         hkey_valid_i,
+     output logic                         hkey_ready_o,
+     input  logic [255:0]                 hkey_key_i,
+     input  jice_pkg::key_size_e          hkey_key_size_i,
+     input  logic                         hkey_flush_i,
+     // inline channel tokens (stream unit); strict priority; tied off until it lands
+     input  logic                         il_tok_valid_i,
+     output logic                         il_tok_ready_o,
+     input  jice_pkg::tok_t               il_tok_i,
+     // output buffer credits returned by the sequencers (pulse per freed entry)
+     input  logic                         la_credit_i,
+     input  logic                         il_credit_i,
+     // token stream to the AES
+     output logic                         tok_valid_o,
+     input  logic                         tok_ready_i,      // low only for the iterative AES
+     output jice_pkg::tok_t               tok_o
+   );
+
+The formatter issues a token only with a credit of the token's channel output buffer when the
+token writes an entry there: look-aside TEXT tokens and every job's last token (the job-end
+marker); inline AAD and TEXT tokens and the last token. It keeps the GHASH spacing rule
+``GH_JOB_GAP`` with ``TOK_FILL`` tokens. Token arbiter: inline channel, then HKEY requests,
+then look-aside.
+
+Route stage: ``jice_route``
+---------------------------
+
+.. code-block:: systemverilog
+
+   module jice_route (
+     input  logic clk_i, input logic rst_ni,
+     input  logic                 aes_valid_i,
+     input  logic [127:0]         aes_block_i,     // keystream / E(K,J0) / H
+     input  jice_pkg::comp_t      aes_comp_i,
+     output logic                 gh_valid_o,
+     output jice_pkg::gh_in_t     gh_o,
+     output logic                 ekj0_valid_o,
+     output jice_pkg::tag_ekj0_t  ekj0_o,
+     output logic                 exp_valid_o,
+     output jice_pkg::tag_exp_t   exp_o,
+     output logic                 h_valid_o,       // HKEY result, not for flush tokens
+     output logic [127:0]         h_o,
+     output logic [1:0]           obuf_we_o,       // per channel
+     output jice_pkg::obuf_t      obuf_o
+   );
+
+One registered stage. TEXT: out = data XOR keystream, bytes beyond ``nbytes`` forced to zero;
+GHASH gets the ciphertext (the output on encryption, the input on decryption). AAD and LEN go
+to GHASH; inline AAD also to the inline output buffer. NULL goes to GHASH (``GH_NULL``). A
+token with ``last`` writes a job-end marker into its channel's output buffer. J0 goes to the
+tag unit with its tag length (``nbytes``), TAG to the tag unit, HKEY to the H-power unit,
+FILL nowhere.
+
+Output sequencer: ``jice_outseq``
+---------------------------------
+
+.. code-block:: systemverilog
+
+   module jice_outseq #(
+     parameter int unsigned DEPTH = 64
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic                 wr_valid_i,   // from the route stage, no backpressure
+     input  jice_pkg::obuf_t      wr_i,
+     output logic                 credit_o,     // pulse per entry freed
+     input  logic                 res_valid_i,  // tag unit result of this channel
+     output logic                 res_ready_o,
+     input  jice_pkg::tag_res_t   res_i,
+     output logic                 out_valid_o,
+     input  logic                 out_ready_i,
+     output jice_pkg::out_item_t  out_o
+   );
+
+The buffer is a ``jice_ram_1r1w`` of ``DEPTH`` entries. The sequencer emits a job's data
+entries as they come, and at the job-end marker waits for that job's tag result and emits the
+end record, then goes on with the next job.
+
+Context store and key-load port: ``jice_ctx``
+---------------------------------------------
+
+.. code-block:: systemverilog
+
+   module jice_ctx #(
+     parameter int unsigned NUM_CTX = 256,
+     parameter int unsigned LANES   = 4,
+     parameter logic [2:0]  KS_MASK = 3'b111
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // key-load port (top level)
+     input  logic                         kreq_valid_i,
+     output logic                         kreq_ready_o,
+     input  jice_pkg::kreq_t              kreq_i,
+     output logic                         krsp_valid_o,
+     input  logic                         krsp_ready_i,
+     output jice_pkg::krsp_t              krsp_o,
+     // formatter context reads
+     input  logic                         rd_valid_i,
+     output logic                         rd_ready_o,
+     input  logic [jice_pkg::CTX_W-1:0]   rd_idx_i,
+     output logic                         rd_rsp_valid_o,
+     output jice_pkg::ctx_rsp_t           rd_rsp_o,
+     // APB context attribute window (regs)
+     input  logic                         attr_valid_i,
+     output logic                         attr_ready_o,
+     input  logic                         attr_write_i,
+     input  logic [jice_pkg::CTX_W-1:0]   attr_idx_i,
+     input  logic [5:0]                   attr_wmask_i,     // CTX_WMASK bits
+     input  jice_pkg::ctx_state_t         attr_wdata_i,     // only attribute fields used
+     output logic                         attr_rsp_valid_o, // pulse, reads and writes
+     output jice_pkg::ctx_state_t         attr_rsp_o,       // key and H never included
+     output logic                         attr_rsp_ctx_valid_o,
+     output logic                         attr_rsp_pending_o,
+     // interlock
+     output logic [NUM_CTX-1:0]           ctx_valid_o,
+     output logic [NUM_CTX-1:0]           ctx_hold_o,
+     output logic [jice_pkg::CTX_W-1:0]   drain_ctx_o,
+     input  logic                         drain_busy_i,     // look-aside or inline job of
+                                                            // drain_ctx_o in flight
+     // H-power unit: HKEY tokens through the formatter, H back from the route stage
+     output logic                         hkey_valid_o,
+     input  logic                         hkey_ready_i,
+     output logic [255:0]                 hkey_key_o,
+     output jice_pkg::key_size_e          hkey_key_size_o,
+     output logic                         hkey_flush_o,
+     input  logic                         h_valid_i,
+     input  logic [127:0]                 h_i,
+     // GHASH multiplier side port (master)
+     output logic                         mul_valid_o,
+     input  logic                         mul_ready_i,
+     output logic [127:0]                 mul_a_o,
+     output logic [127:0]                 mul_b_o,
+     input  logic                         mul_rsp_valid_i,
+     input  logic [127:0]                 mul_rsp_i,
+     // status and events
+     output logic                         key_busy_o,
+     output logic                         key_done_evt_o    // pulse per response
+   );
+
+Register file: ``jice_regs``
+----------------------------
+
+.. code-block:: systemverilog
+
+   module jice_regs #(
+     parameter int unsigned NUM_QUEUES = 8,
+     parameter logic [31:0] CFG0_VALUE = '0,   // configuration readback, built in jice_top
+     parameter logic [31:0] CFG1_VALUE = '0,
+     parameter logic [31:0] CFG2_VALUE = '0
+   ) (
+     // APB4 slave, pclk domain
+     input  logic        pclk_i,
+     input  logic        presetn_i,
+     input  logic        psel_i,
+     input  logic        penable_i,
+     input  logic        pwrite_i,
+     input  logic [11:0] paddr_i,
+     input  logic [31:0] pwdata_i,
+     input  logic [3:0]  pstrb_i,
+     input  logic [2:0]  pprot_i,
+     output logic [31:0] prdata_o,
+     output logic        pready_o,
+     output logic        pslverr_o,
+     // core domain
+     input  logic clk_i, input logic rst_ni,
+     output logic                         eng_enable_o,
+     output logic                         il_enable_o,
+     output jice_pkg::q_cfg_t             q_cfg_o        [NUM_QUEUES],
+     output logic [NUM_QUEUES-1:0]        q_flush_o,
+     input  jice_pkg::q_stat_t            q_stat_i       [NUM_QUEUES],
+     input  logic [NUM_QUEUES-1:0]        q_cpl_evt_i,
+     input  logic [NUM_QUEUES-1:0]        q_flush_done_i,
+     input  logic                         idle_i,
+     input  logic                         key_busy_i,
+     input  logic                         key_done_evt_i,
+     // context attribute window master (to jice_ctx attr_*)
+     output logic                         attr_valid_o,
+     input  logic                         attr_ready_i,
+     output logic                         attr_write_o,
+     output logic [jice_pkg::CTX_W-1:0]   attr_idx_o,
+     output logic [5:0]                   attr_wmask_o,
+     output jice_pkg::ctx_state_t         attr_wdata_o,
+     input  logic                         attr_rsp_valid_i,
+     input  jice_pkg::ctx_state_t         attr_rsp_i,
+     input  logic                         attr_rsp_ctx_valid_i,
+     input  logic                         attr_rsp_pending_i,
+     // inline unit events (tied off until the inline unit lands)
+     input  logic                         pn_evt_valid_i,
+     input  logic [jice_pkg::CTX_W-1:0]   pn_evt_ctx_i,
+     input  logic [6:0]                   il_stat_inc_i,    // one bit per statistics counter
+     output logic                         irq_o
+   );

@@ -1,0 +1,138 @@
+Registers
+=========
+
+The APB4 port (``pclk_i``, 100 MHz) has a 12-bit byte address; every register is 32 bits and
+word aligned. Each access crosses to the core clock domain through one request/acknowledge
+handshake; ``PREADY`` is low until the core side has answered. ``PSLVERR`` is set for an
+unmapped address, a write to a read-only register, a per-queue register of a queue the
+configuration lacks, and a write with ``PSTRB`` other than ``4'b1111`` (sub-word writes are not
+supported). Reads of unmapped addresses return zero with ``PSLVERR``. No register returns key
+or H bits. Names and offsets are those of ``jice_reg_pkg``; the C header ``sw/jice_regs.h`` is
+generated from it.
+
+Access types: RO read-only; RW read/write; RW1C read, write 1 to clear; WO write-only (reads
+return 0); RC read-only, any write clears to zero (the write is not an error).
+
+.. contents::
+   :local:
+
+Global registers
+----------------
+
+=======  =============  ======  ==============================================================
+Offset   Name           Access  Fields
+=======  =============  ======  ==============================================================
+0x000    ID             RO      0x4A494345 ("JICE")
+0x004    VERSION        RO      [31:16] major, [15:8] minor, [7:0] patch: 0x00010000
+0x008    CFG0           RO      [7:0] AXI data bytes, [11:8] GHASH_LANES, [15:12]
+                                GF_MUL_STAGES, [19:16] NUM_QUEUES, [20] AES_UNROLLED,
+                                [23:21] AES_KS_MASK (bit 0 AES-128, 1 AES-192, 2 AES-256),
+                                [31:24] AXI_ADDR_W
+0x00C    CFG1           RO      [15:0] NUM_CTX, [23:16] JOB_SLOTS, [31:24] RD_MAX_OUTSTANDING
+0x010    CFG2           RO      [7:0] INLINE_FRAMES, [15:8] stream data bytes
+0x020    CTRL           RW      [0] ENABLE: look-aside dispatch on; [1] INLINE_EN: the inline
+                                port accepts frames. Reset 0.
+0x024    STATUS         RO      [0] IDLE: no job or frame in flight; [1] KEY_BUSY: a key-load
+                                command is in progress; [15:8] queue q halted
+0x030    IRQ_STATUS     RW1C    [7:0] queue q completion interrupt (after coalescing);
+                                [15:8] queue q halted; [16] PN threshold event FIFO not
+                                empty (clears only when the FIFO is empty); [17] a queue
+                                flush finished; [18] a key-load command finished
+0x034    IRQ_ENABLE     RW      same bits; ``irq_o`` = OR of IRQ_STATUS AND IRQ_ENABLE
+0x040    PN_EVT         RO      a read pops one event: [31] VALID (an event was returned),
+                                [7:0] context index whose transmit PN crossed its threshold
+0x044    PN_EVT_CNT     RO      [4:0] events in the FIFO (depth 16; a full FIFO drops new
+                                events and sets [8] OVERFLOW until the next read of PN_EVT)
+=======  =============  ======  ==============================================================
+
+Per-queue registers
+-------------------
+
+Queue *q* (0 .. NUM_QUEUES-1) at ``0x100 + 0x40*q``.
+
+=======  =============  ======  ==============================================================
+Offset   Name           Access  Fields
+=======  =============  ======  ==============================================================
++0x00    Q_CTRL         RW      [0] ENABLE; [1] STOP: dispatch no more jobs; [2] FLUSH: write
+                                1 while STOP is set: in-flight jobs end ABORTED, prefetched
+                                descriptors are dropped, DR_CONS is set to DR_PROD; reads 1
+                                until done (a write of 1 while STOP is 0 is ignored);
+                                [11:8] WRR weight (0 taken as 1); [14:12] AxPROT;
+                                [19:16] AxCACHE. Reset 0.
++0x04    Q_STATUS       RO      [0] IDLE: nothing of the queue in flight; [1] HALTED; [2]
+                                FLUSHING; [7:4] halt phase (DESC or CPL_WR); [15:8] halt status
+                                (RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR); [21:16] jobs in
+                                flight
++0x08    Q_DR_BASE_LO   RW      descriptor ring base [31:6]; [5:0] read 0
++0x0C    Q_DR_BASE_HI   RW      descriptor ring base [63:32]
++0x10    Q_DR_SIZE      RW      [3:0] log2 of the ring entries, 1..15
++0x14    Q_DR_PROD      RW      [15:0] producer index (doorbell): index of the next entry
+                                software will fill, modulo the ring size
++0x18    Q_DR_CONS      RO      [15:0] consumer index: descriptors fetched by the engine; the
+                                entries before it may be reused
++0x1C    Q_CR_BASE_LO   RW      completion ring base [31:4]; [3:0] read 0
++0x20    Q_CR_BASE_HI   RW      completion ring base [63:32]
++0x24    Q_CR_SIZE      RW      [3:0] log2 of the ring entries, 1..15
++0x28    Q_CR_PROD      RO      [15:0] completions written, each after its B response
++0x2C    Q_CR_CONS      RW      [15:0] software consumer index: entries before it are free
++0x30    Q_COAL_CNT     RW      [7:0] completions (with the descriptor IRQ bit) per interrupt;
+                                0 taken as 1
++0x34    Q_COAL_TIMER   RW      [23:0] core cycles after the first pending completion at which
+                                the interrupt is raised even below the count; 0: no timer
++0x38    Q_JOBS         RC      completions written since the last clear
+=======  =============  ======  ==============================================================
+
+Ring indices run modulo ``2^SIZE``: a ring is empty when producer equals consumer and full
+with ``2^SIZE - 1`` entries. A queue halted by a descriptor read error or a completion write
+error restarts when software clears ENABLE and sets it again (the halt is cleared; DR_CONS
+and CR_PROD keep their values).
+
+Context attribute window
+------------------------
+
+=======  =============  ======  ==============================================================
+Offset   Name           Access  Fields
+=======  =============  ======  ==============================================================
+0x400    CTX_SEL        RW      [7:0] context index for CTX_CMD
+0x404    CTX_CMD        WO      [0] READ: load the window from the context; [1] WRITE: store
+                                the window fields selected by CTX_WMASK into the context
+                                (read-modify-write of the state word). The APB write
+                                completes when the command has (a context at or above
+                                NUM_CTX gives PSLVERR).
+0x408    CTX_STATUS     RO      after READ: [0] VALID, [1] PENDING (install or zeroize in
+                                progress), [5:4] key size, [31:16] policy
+0x40C    CTX_WMASK      RW      [0] SCI, [1] TX_PN, [2] PN_THR, [3] RX_PN, [4] WINDOW, [5]
+                                REPLAY
+0x410    CTX_SCI_LO     RW      SCI [31:0]
+0x414    CTX_SCI_HI     RW      SCI [63:32]
+0x418    CTX_TX_PN      RW      last transmitted PN
+0x41C    CTX_PN_THR     RW      PN threshold: a transmit PN at or above it pushes an event
+0x420    CTX_RX_PN      RW      receive next PN
+0x424    CTX_WINDOW     RW      replay window
+0x428    CTX_REPLAY     RW      [0] replay check enable
+=======  =============  ======  ==============================================================
+
+Inline statistics
+-----------------
+
+All RC, 32 bits, wrapping.
+
+=======  ===============  ============================================================
+Offset   Name             Counts
+=======  ===============  ============================================================
+0x500    IL_TX_FRAMES     transmit frames protected
+0x504    IL_RX_FRAMES     receive frames verified good
+0x508    IL_AUTH_FAIL     receive frames with an ICV mismatch
+0x50C    IL_REPLAY        receive frames failing the replay check
+0x510    IL_BYPASS        frames passed in bypass mode
+0x514    IL_DROP          frames failing a check before encryption (context, policy, PN)
+0x518    IL_PN_EXHAUST    transmit frames at or above the PN threshold
+=======  ===============  ============================================================
+
+Interrupt coalescing
+--------------------
+
+Per queue, each completion written with the descriptor IRQ bit set (after its B response)
+increments a pending count. The queue's IRQ_STATUS bit is set when the count reaches
+Q_COAL_CNT, or when Q_COAL_TIMER is not zero and that many core cycles have passed since the
+first pending completion; either clears the count and stops the timer.
