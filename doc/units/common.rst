@@ -1,0 +1,310 @@
+Common cells: ``rtl/common``
+============================
+
+The common cells are the only place where the design meets a clock or reset crossing, a
+clock gate or a memory macro, and the shared building blocks for flow control: FIFOs, a
+skid buffer, arbiters and a credit counter. Every unit uses them through the ports below;
+none of them is copied or re-implemented in a unit. Every cell includes ``jice_assert.svh``
+and carries concurrent assertions (compiled out when ``SYNTHESIS`` is defined), checks its
+parameters at elaboration with ``JICE_STATIC_ASSERT``, and resets its control state with
+the active-low asynchronous ``rst_ni``; data registers have enables and no reset.
+
+.. contents::
+   :local:
+
+Files
+-----
+
+=============================  ==============================================================
+File                           Content
+=============================  ==============================================================
+``jice_assert.svh``            assertion macros (``JICE_ASSERT``, ``JICE_ASSERT_KNOWN``,
+                               ``JICE_ASSERT_ONEHOT0``, ``JICE_ASSERT_HS``, ``JICE_COVER``,
+                               ``JICE_STATIC_ASSERT``)
+``jice_sync.sv``               multi-flop synchronizer
+``jice_rst_sync.sv``           reset synchronizer
+``jice_hs_cdc.sv``             four-phase request/acknowledge CDC of a request and a response
+``jice_clk_gate.sv``           integrated clock gate wrapper
+``jice_ram_1p.sv``             single-port RAM wrapper
+``jice_ram_1r1w.sv``           one-read one-write RAM wrapper
+``jice_ram_macro_pkg.sv``      ASAP7 macro table and the macro choice (constant functions)
+``jice_ram_1p_macro.sv``       one fakeram7 macro by index (``JICE_ASAP7`` only)
+``jice_ram_1r1w_macro.sv``     one fakeregfile macro by index (``JICE_ASAP7`` only)
+``jice_fifo.sv``               first-word fall-through FIFO, flop or RAM storage
+``jice_skid.sv``               skid buffer
+``jice_rr_arb.sv``             round-robin arbiter, registered grant
+``jice_wrr_arb.sv``            weighted round-robin arbiter, registered grant
+``jice_credit.sv``             credit counter
+``common.f``                   file list (read by ``rtl/jice.f``)
+``asap7/``                     simulation models of the ASAP7 macros and of the clock gate
+                               cell (``asap7/asap7.f``); never read by synthesis
+=============================  ==============================================================
+
+Synchronizers and CDC
+---------------------
+
+``jice_sync #(WIDTH=1, STAGES=2)`` (``clk_i``, ``rst_ni``, ``d_i``, ``q_o``)
+  ``STAGES`` flops in series, reset to 0. Latency ``STAGES`` destination cycles (plus up to
+  one for the sampling phase). Each bit is synchronized on its own: ``WIDTH`` above 1 only
+  for independent or quasi-static bits. The source must hold a level for more than one
+  destination period. Assertion: ``q_o`` known out of reset.
+
+``jice_rst_sync #(RST_STAGES=2)`` (``clk_i``, ``rst_ni``, ``test_en_i``, ``rst_no``)
+  Asynchronous assertion, synchronous release: ``rst_no`` falls with ``rst_ni`` without a
+  clock and rises on the second ``clk_i`` edge after ``rst_ni`` rises. ``test_en_i`` high
+  (scan) passes ``rst_ni`` straight to ``rst_no``. Assertions: ``rst_no`` low on every edge
+  where ``rst_ni`` is low (armed after the first clock edge, since a simulation may start
+  with the reset already low and no falling edge); ``test_en_i`` known.
+
+``jice_hs_cdc #(REQ_W, RSP_W, SYNC_STAGES=2)``
+  The design's one clock-domain crossing of data (the APB access between ``pclk_i`` and
+  ``clk_i``).
+
+  * Source side (``src_clk_i``, ``src_rst_ni``): a request is accepted on an edge with
+    ``src_req_i`` high and ``src_busy_o`` low (a valid/ready pair: hold ``src_req_i`` and
+    ``src_req_data_i`` until accepted). The word is captured into a source register that does
+    not change while the request level is high; ``src_busy_o`` stays high until the
+    four-phase handshake has completed. ``src_done_o`` pulses once per request with
+    ``src_rsp_data_o``, which then holds until the next ``src_done_o``.
+  * Destination side (``dst_clk_i``, ``dst_rst_ni``): ``dst_req_o`` pulses once per request
+    with ``dst_req_data_o`` valid in the same cycle and held until the next request.
+    ``dst_ack_i`` pulses once per ``dst_req_o``, in that cycle or later, with
+    ``dst_rsp_data_i`` valid in the same cycle; the response is captured into a destination
+    register on ``dst_ack_i``.
+  * What crosses: only the request level (source to destination) and the acknowledge level
+    (destination to source), each through a ``jice_sync``. The two held buses (request word,
+    response word) are sampled by the other side only after its synchronized control level
+    has risen, and they do not change until that level has fallen again: the only CDC path.
+    Constrain the buses with a maximum delay of one destination clock period
+    (``set_max_delay -datapath_only``), not a false path.
+  * Latency: request to ``dst_req_o`` about ``SYNC_STAGES + 2`` destination cycles;
+    ``dst_ack_i`` to ``src_done_o`` about ``SYNC_STAGES + 2`` source cycles; ``src_busy_o``
+    falls about ``SYNC_STAGES + 1`` cycles of each clock after ``src_done_o``.
+  * Reset: both sides are reset together; a reset of one side alone during a request loses
+    that request.
+  * Assertions: the source request handshake (``JICE_ASSERT_HS``), ``src_req_i`` and
+    ``dst_ack_i`` known, the held request bus stable while the request level is high, the
+    held response bus stable while the acknowledge level is high, and no ``dst_ack_i``
+    without a pending request.
+
+Clock gate
+----------
+
+``jice_clk_gate`` (``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``)
+  ``clk_o = clk_i AND latch(en_i OR test_en_i)``, the latch transparent while ``clk_i`` is
+  low, so an enable change during the high phase never cuts or stretches a pulse. With
+  ``JICE_ASAP7`` defined the cell ``ICGx1_ASAP7_75t_R`` is instantiated (pins ``CLK``,
+  ``ENA``, ``SE``, ``GCLK``, from the platform's Liberty and Verilog views; the cell is
+  ``latch_posedge_precontrol``); otherwise a behavioral latch and AND. This latch is the only
+  one in the design and the elaboration check waives it by its source file. ``en_i`` comes
+  from a flop of the ``clk_i`` domain. Assertion: ``test_en_i`` known.
+
+RAM wrappers
+------------
+
+``jice_ram_1p #(DEPTH, WIDTH)``
+  Ports: ``clk_i``, ``req_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``rdata_o``.
+
+  One read or one write per cycle. Read data the cycle after a read request, held until the
+  next request. After a write request ``rdata_o`` is undefined (X in simulation) until the
+  next read: no user may rely on it.
+
+``jice_ram_1r1w #(DEPTH, WIDTH)``
+  Ports: ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``, ``re_i``, ``raddr_i``, ``rdata_o``.
+
+  One write and one read per cycle. Read data the cycle after ``re_i``, held until the next
+  read. A read and a write of the same address in one cycle return the old word; a write is
+  visible to reads from the next cycle.
+
+Neither wrapper has a reset; the contents after reset are unknown. Assertions: controls
+known, addresses below ``DEPTH``. The read data is the macro output (or the row
+multiplexer after it, below): users register it before other logic.
+
+ASAP7 mapping
+~~~~~~~~~~~~~
+
+Without ``JICE_ASAP7`` the storage is a behavioral array (simulation, and the
+technology-independent elaboration check). With ``JICE_ASAP7`` (synthesis on ASAP7, and the
+``common_ram`` testbench) an array of more than 4,096 bits (the flow's
+``SYNTH_MEMORY_MAX_BITS``) is tiled from one macro type; smaller arrays stay behavioral and
+become flops.
+
+* Macros: single port ``fakeram7_256x256``, ``_64x256``, ``_256x32``, ``_256x34``,
+  ``_128x64``, ``_2048x39``, ``_64x21``, ``_64x25``, ``_64x28`` (pins ``clk``, ``ce_in``,
+  ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``; no write mask); one read and one write port
+  ``fakeregfile_128x64``, ``_64x64``, ``_32x46`` (pins ``wclk``, ``wen_in``, ``waddr_in``,
+  ``wdata_in``, ``wmask_in``, ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``; the write
+  mask is tied to all ones, both clocks to ``clk_i``). Pin names are those of the platform's
+  LEF and Liberty views (the platform's own Verilog model of the fakeregfile macros has
+  single-port pin names and is not used).
+* Choice (``jice_ram_macro_pkg::pick_macro``, at elaboration): the macro whose tiling has
+  the least total area (LEF size times the number of tiles); on equal area the fewer tiles.
+* Tiling: ``ceil(WIDTH / MW)`` columns side by side, data zero-padded; ``ceil(DEPTH / MD)``
+  rows selected by the upper address bits (per port for the register files). With more than
+  one row, a register of the last read's row (loaded only on a read) drives a row
+  multiplexer after the macro outputs, so the output holds like the macros'.
+* Read-during-write on the register files: the wrapper's contract (old word) is that of the
+  macro model; the platform's Liberty view does not state the collision behavior.
+
+Mapping of the arrays of the specification's memory table, as printed by the
+``common_ram_asap7`` test (widths as the owning units define them; the context state is
+274 bits in ``jice_pkg::ctx_state_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Kind
+     - zonal-gateway
+     - body-controller
+   * - context key
+     - 1-port
+     - 256 x 256: 1 ``fakeram7_256x256``
+     - 16 x 256: flops
+   * - context H powers
+     - 1-port
+     - 256 x 512: 1 x 2 ``fakeram7_256x256``
+     - 16 x 256: flops
+   * - context state
+     - 1-port
+     - 256 x 274: 1 x 9 ``fakeram7_256x32``
+       (256 x 256: 1 ``fakeram7_256x256``)
+     - 16 x 274: 1 x 14 ``fakeram7_64x21``
+       (16 x 256: flops)
+   * - read reorder buffer
+     - 1r1w
+     - 256 x 130: 2 x 3 ``fakeregfile_128x64``
+     - 64 x 66: 2 x 2 ``fakeregfile_32x46``
+   * - descriptor prefetch buffer
+     - 1r1w
+     - 32 x 512: 1 x 12 ``fakeregfile_32x46``
+     - 8 x 512: flops
+   * - AES companion FIFO
+     - 1r1w
+     - 64 x 145: 1 x 3 ``fakeregfile_64x64``
+     - 64 x 145: 1 x 3 ``fakeregfile_64x64``
+   * - output buffer (per channel)
+     - 1r1w
+     - 64 x 139: 1 x 3 ``fakeregfile_64x64``
+     - 16 x 139: flops
+   * - job-slot H powers
+     - 1r1w
+     - 24 x 512: 1 x 12 ``fakeregfile_32x46``
+     - 8 x 256: flops
+
+Tiles are given as rows x columns. The entries in parentheses are the mapping if the state
+word is 256 bits, as the memory table states. The companion FIFO and output buffer widths
+are ``jice_pkg::COMP_W`` and ``$bits(obuf_t)``; the reorder buffer is taken as the data width
+plus two flag bits.
+
+FIFO and skid buffer
+--------------------
+
+``jice_fifo #(WIDTH, DEPTH, RAM=0)``
+  Ports: ``clk_i``, ``rst_ni``, ``flush_i``, ``in_valid_i``, ``in_ready_o``, ``in_data_i``,
+  ``out_valid_o``, ``out_ready_i``, ``out_data_o``, ``count_o``.
+
+  First-word fall-through, full throughput (one push and one pop per cycle), ``count_o``
+  words held.
+
+  * ``in_ready_o`` is high while fewer than ``DEPTH`` words are held (from the count
+    register; it does not depend on ``out_ready_i``, so a full FIFO takes no word in the
+    cycle it is popped). ``out_valid_o`` comes from registers.
+  * Latency: a word pushed into an empty FIFO is at the output in the next cycle.
+  * ``RAM=0``: flop array, head word through a multiplexer of ``DEPTH`` entries.
+  * ``RAM=1``: a ``jice_ram_1r1w`` of ``DEPTH`` words and a two-entry output buffer (head
+    and skid registers; ``out_data_o`` is the head register). Reads are issued ahead
+    whenever the buffer, counting the read in flight, has room, which keeps one pop per
+    cycle; a word pushed while neither the RAM nor a read in flight holds data goes straight
+    to the buffer (no RAM latency). Needs ``DEPTH >= 2``.
+  * ``flush_i`` empties the FIFO at the end of its cycle: a word pushed in that cycle is
+    dropped, a word popped in that cycle is a normal transfer.
+  * Assertions: no overflow (count at most ``DEPTH``, no push when full), no underflow (no
+    pop when empty, ``out_valid_o`` only with words held), the count follows the transfers,
+    valid/ready rules on both sides (valid held and data stable until taken, except across a
+    flush), controls known; ``RAM=1``: every word in exactly one place (RAM, in flight,
+    buffer), no read of an empty RAM, no arrival at a full buffer.
+
+``jice_skid #(WIDTH)``
+  Ports: ``clk_i``, ``rst_ni``, ``in_valid_i``, ``in_ready_o``, ``in_data_i``,
+  ``out_valid_o``, ``out_ready_i``, ``out_data_o``.
+
+  Two registers (output and skid); ``in_ready_o`` is the registered "skid empty",
+  ``out_valid_o`` and ``out_data_o`` are registers: no combinational path through the cell.
+  Latency one cycle; full throughput. Assertions: ``JICE_ASSERT_HS`` on both sides, controls
+  known, skid used only while the output is stalled.
+
+Arbiters
+--------
+
+``jice_rr_arb #(N)``
+  Ports: ``clk_i``, ``rst_ni``, ``req_i[N]``, ``take_i``, ``gnt_o[N]``, ``gnt_idx_o``,
+  ``gnt_valid_o``.
+
+  ``gnt_o`` (one-hot), ``gnt_idx_o`` and ``gnt_valid_o`` are registers loaded every cycle
+  with the first requester at or after the priority pointer, from that cycle's ``req_i``.
+  ``take_i`` consumes the current grant and moves the pointer past ``gnt_idx_o``; the grant
+  loaded in the same cycle already uses the moved pointer, so one requester that keeps
+  requesting alone is granted every cycle, and several share the cycles in turn. Without a
+  take the pointer stays, and the grant may change to another requester.
+
+  **When take_i may be asserted**: only in a cycle where ``gnt_valid_o`` is high and the
+  granted requester still requests (``req_i[gnt_idx_o]``), since the grant was computed from
+  the previous cycle's requests. A requester holds its request until its grant is taken.
+  The usual consumer logic is ``take = gnt_valid_o && req_i[gnt_idx_o] && ready``.
+
+  Fairness: a requester that holds its request sees at most ``N-1`` takes of others.
+  Assertions: one-hot grant, ``gnt_valid_o`` and ``gnt_idx_o`` consistent with ``gnt_o``,
+  grant only to a requester of the previous cycle, some grant after any request, the take
+  rule above, and (simulation only) the fairness bound per requester.
+
+``jice_wrr_arb #(N, WEIGHT_W)``
+  Ports: as ``jice_rr_arb``, plus ``weight_i``: ``logic [N-1:0][WEIGHT_W-1:0]``,
+  ``weight_i[i]`` the weight of requester i.
+
+  The pointer holder keeps the highest priority for up to its weight of consecutive takes
+  (0 taken as 1); the take that reaches the weight moves the pointer past it; a take of any
+  other requester starts a new run for that requester. ``weight_i`` is quasi-static. Same
+  take rule as ``jice_rr_arb``. Fairness: at most the sum of the other requesters' weights,
+  at most ``(N-1) * (2^WEIGHT_W - 1)``, takes of others. Additional assertion: the run
+  counter is non-zero exactly while there is a pointer holder.
+
+Credit counter
+--------------
+
+``jice_credit #(MAX)``
+  Ports: ``clk_i``, ``rst_ni``, ``take_i``, ``give_i``, ``avail_o``, ``count_o``.
+
+  Starts at ``MAX``. ``take_i`` spends a credit, ``give_i`` returns one, both together leave
+  the count unchanged. ``avail_o = count_o != 0``, from the register: a returned credit can
+  be spent from the next cycle. Rules: ``take_i`` only while ``avail_o``; ``give_i`` never
+  above ``MAX``. Assertions: no underflow, no overflow, count at most ``MAX``, the count
+  follows takes and returns, controls known.
+
+Verification
+------------
+
+* ``dv/unit/common`` (bench ``common``, top ``tb_common``): random traffic against
+  independent models, selected by ``+test``: ``fifo`` (flop FIFOs of depth 5 and 1, a RAM
+  FIFO of depth 8 and a skid buffer of ``AXI_DATA_W`` bits against SystemVerilog queues:
+  order, count, capacity, fall-through latency, one transfer per cycle at full rate,
+  flushes), ``arb`` (``jice_rr_arb`` with ``NUM_QUEUES`` and ``jice_wrr_arb`` with
+  ``NUM_QUEUES + 1`` requesters and random weights, every grant predicted by a behavioral
+  model of the rule above, fairness bound), ``credit``, ``cdc`` (both directions between
+  500 MHz and 100 MHz clocks, response noise outside ``dst_ack_i``), ``misc``
+  (``jice_sync``, ``jice_rst_sync`` with random reset pulses and scan bypass,
+  ``jice_clk_gate`` with enable changes in both clock phases).
+* Bench ``common_ram`` (top ``tb_common_ram``, built with ``JICE_ASAP7`` and the macro
+  models): every array of the memory table at the configuration's size, two odd-depth
+  arrays tiled in depth, and a RAM FIFO on register-file macros, each against its own model.
+* ``dv/formal`` (``make formal``): SymbiYosys proofs (engine ``abc pdr``, unbounded) of
+  ``jice_fifo`` with flop storage (depth 4 and 3), ``jice_rr_arb`` (4 and 3 requesters),
+  ``jice_wrr_arb`` (3 requesters, 2-bit weights, weights free but constant) and
+  ``jice_credit`` (MAX 5 and 1). Each property is written once as an immediate assertion in
+  the wrapper and once as the corresponding concurrent assertion in the cell (run in
+  Verilator by the tests above); the FIFO order property (one word, chosen by the solver,
+  tracked from push to pop) corresponds to the testbench's queue model. The proofs were
+  checked to fail on planted faults in each cell.
+* ``jice_hs_cdc`` is checked by simulation only: metastability and the timing of the held
+  buses are matters of the flow's constraints, not of RTL simulation.
+

@@ -1,0 +1,229 @@
+#!/usr/bin/env python3
+"""Build the testbenches with Verilator and run the test suite (make test).
+
+Reads dv/benches.txt, dv/tests/suite.txt and dv/tests/known_failures.txt (formats in
+doc/build.rst), builds each bench a selected test needs once per configuration in
+build/<config>/<bench>/, runs the tests in parallel with a wall-clock limit each, prints one
+PASS/FAIL line per test and closes with the line "N passed, N failed".
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+CONFIGS = ("zonal-gateway", "body-controller")
+FAIL_PATTERNS = ("TEST FAILED", "%Error", "%Fatal", "Assertion failed", "$fatal")
+PASS_RE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
+
+
+def die(msg):
+    print(f"run_tests: {msg}", file=sys.stderr)
+    sys.exit(2)
+
+
+def read_table(path, min_fields):
+    """Lines of a whitespace-separated table, without comments and blank lines."""
+    if not os.path.isfile(path):
+        die(f"missing file {path}")
+    rows = []
+    with open(path, encoding="utf-8") as f:
+        for num, line in enumerate(f, 1):
+            text = line.split("#", 1)[0].strip()
+            if not text:
+                continue
+            fields = text.split()
+            if len(fields) < min_fields:
+                die(f"{path}:{num}: expected at least {min_fields} fields: {line.rstrip()}")
+            rows.append((num, fields))
+    return rows
+
+
+def parse_configs(path, num, text):
+    cfgs = CONFIGS if text == "both" else tuple(text.split(","))
+    for c in cfgs:
+        if c not in CONFIGS:
+            die(f"{path}:{num}: unknown configuration '{c}'")
+    return cfgs
+
+
+def cfg_params(cfg):
+    out = subprocess.run(["scripts/cfg_params.sh", f"cfg/{cfg}.cfg", "gflag"],
+                         capture_output=True, text=True, check=False)
+    if out.returncode != 0:
+        die(out.stderr.strip() or f"cannot read cfg/{cfg}.cfg")
+    return out.stdout.split()
+
+
+def build(bench, cfg, benches, build_dir, jobs):
+    """Verilate and compile one bench for one configuration; returns (ok, log path)."""
+    flist, top, params = benches[bench]
+    out = os.path.join(build_dir, cfg, bench)
+    os.makedirs(out, exist_ok=True)
+    log = os.path.join(out, "build.log")
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+           "--x-initial", "unique", "--x-assign", "unique",
+           "-j", str(jobs), "--top-module", top, "-Mdir", os.path.join(out, "obj"),
+           "-o", "sim", "lint/verilator.vlt", "lint/verilator_assert.vlt", "-f", flist]
+    if params == "cfg":
+        cmd += cfg_params(cfg)
+    with open(log, "w", encoding="utf-8") as f:
+        f.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+        f.flush()
+        rc = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT, check=False).returncode
+    if rc != 0:
+        return False, log, f"build failed (see {log})"
+    obj = os.path.join(out, "obj")
+    for name in os.listdir(obj):
+        if name.endswith(".mk"):
+            with open(os.path.join(obj, name), encoding="utf-8") as mk:
+                if "march=native" in mk.read():
+                    return False, log, f"{name} compiles with -march=native"
+    return True, log, ""
+
+
+def run_test(test, cfg, bench, seed, plusargs, build_dir, timeout):
+    """Run one test; returns (passed, reason, log path)."""
+    out = os.path.join(build_dir, cfg, bench)
+    log = os.path.join(out, f"{test}.log")
+    cmd = [os.path.join(out, "obj", "sim"), "+verilator+rand+reset+2",
+           f"+verilator+seed+{seed}"] + plusargs
+    start = time.monotonic()
+    try:
+        res = subprocess.run(cmd, capture_output=True, text=True, errors="replace",
+                             timeout=timeout, check=False)
+        text = res.stdout + res.stderr
+        rc = res.returncode
+    except subprocess.TimeoutExpired as exc:
+        text = ((exc.stdout or b"").decode(errors="replace")
+                if isinstance(exc.stdout, bytes) else (exc.stdout or ""))
+        rc = None
+    with open(log, "w", encoding="utf-8") as f:
+        f.write(" ".join(shlex.quote(c) for c in cmd) + "\n" + text)
+    secs = time.monotonic() - start
+    if rc is None:
+        return False, f"wall-clock limit of {timeout} s reached", log
+    bad = [p for p in FAIL_PATTERNS if p in text]
+    if rc != 0:
+        return False, f"exit status {rc}", log
+    if bad:
+        return False, f"log has '{bad[0]}'", log
+    if not PASS_RE.search(text):
+        return False, "no TEST PASSED line", log
+    return True, f"{secs:.1f} s", log
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--configs", default=" ".join(CONFIGS))
+    ap.add_argument("--suite", default="dv/tests/suite.txt")
+    ap.add_argument("--benches", default="dv/benches.txt")
+    ap.add_argument("--known", default="dv/tests/known_failures.txt")
+    ap.add_argument("--build", default="build")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    ap.add_argument("--filter", default="", help="regular expression on test names")
+    args = ap.parse_args()
+
+    configs = args.configs.split()
+    for c in configs:
+        if c not in CONFIGS:
+            die(f"unknown configuration '{c}'")
+
+    benches = {}
+    for num, f in read_table(args.benches, 4):
+        bench, flist, top, params = f[:4]
+        if len(f) != 4 or params not in ("cfg", "none"):
+            die(f"{args.benches}:{num}: expected '<bench> <file list> <top> cfg|none'")
+        if not os.path.isfile(flist):
+            die(f"{args.benches}:{num}: no file list {flist}")
+        benches[bench] = (flist, top, params)
+
+    tests = []
+    names = set()
+    for num, f in read_table(args.suite, 4):
+        name, bench, cfgtext, seed = f[:4]
+        if bench not in benches:
+            die(f"{args.suite}:{num}: unknown bench '{bench}'")
+        if not re.fullmatch(r"[1-9][0-9]*", seed):
+            die(f"{args.suite}:{num}: seed must be a positive integer: {seed}")
+        plusargs = f[4:]
+        for p in plusargs:
+            if not p.startswith("+"):
+                die(f"{args.suite}:{num}: plusargs start with '+': {p}")
+        if name in names:
+            die(f"{args.suite}:{num}: duplicate test name {name}")
+        names.add(name)
+        for cfg in parse_configs(args.suite, num, cfgtext):
+            if cfg in configs and re.search(args.filter, name):
+                tests.append((name, cfg, bench, int(seed), plusargs))
+
+    known = {}
+    if os.path.exists(args.known):
+        for num, f in read_table(args.known, 3):
+            name, cfgtext = f[0], f[1]
+            if name not in names:
+                print(f"run_tests: warning: {args.known}:{num}: no test {name} in the suite")
+            for cfg in parse_configs(args.known, num, cfgtext):
+                known[(name, cfg)] = " ".join(f[2:])
+
+    if not tests:
+        print("run_tests: no test selected")
+        print("0 passed, 0 failed")
+        return 1
+
+    # Build each (configuration, bench) pair once, in order.
+    built = {}
+    for key in sorted({(cfg, bench) for _, cfg, bench, _, _ in tests}):
+        cfg, bench = key
+        print(f"build {bench} {cfg}", flush=True)
+        ok, log, reason = build(bench, cfg, benches, args.build, args.jobs)
+        built[key] = (ok, reason)
+        if not ok:
+            print(f"build {bench} {cfg}: FAILED: {reason}", flush=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for name, cfg, bench, seed, plusargs in tests:
+            ok, reason = built[(cfg, bench)]
+            if not ok:
+                results.append((name, cfg, False, reason, ""))
+                print(f"FAIL {name} {cfg}: {reason}", flush=True)
+                continue
+            fut = pool.submit(run_test, name, cfg, bench, seed, plusargs, args.build,
+                              args.timeout)
+            futures[fut] = (name, cfg)
+        for fut in concurrent.futures.as_completed(futures):
+            name, cfg = futures[fut]
+            passed, reason, log = fut.result()
+            results.append((name, cfg, passed, reason, log))
+            word = "PASS" if passed else "FAIL"
+            tag = " (known failure)" if (name, cfg) in known and not passed else ""
+            print(f"{word} {name} {cfg}: {reason}{tag}" + ("" if passed else f" [{log}]"),
+                  flush=True)
+
+    n_pass = n_fail = 0
+    xfail, xpass = [], []
+    for name, cfg, passed, _, _ in sorted(results):
+        if passed:
+            n_pass += 1
+            if (name, cfg) in known:
+                xpass.append(f"{name} {cfg}")
+        elif (name, cfg) in known:
+            xfail.append(f"{name} {cfg} ({known[(name, cfg)]})")
+        else:
+            n_fail += 1
+    for t in xpass:
+        print(f"UNEXPECTED PASS {t}: remove it from {args.known}")
+    if xfail:
+        print(f"expected failures ({len(xfail)}, not counted): " + "; ".join(xfail))
+    print(f"{n_pass} passed, {n_fail} failed")
+    return 0 if n_fail == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
