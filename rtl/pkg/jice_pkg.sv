@@ -382,7 +382,7 @@ package jice_pkg;
   // ---------------------------------------------------------------------------------------
   // Non-key state word of a context (one 256-bit RAM word).
   typedef struct packed {
-    logic [61:0]       rsvd;
+    logic [43:0]       rsvd;
     logic              replay_en;
     logic              has_key;      // a key has been installed since the last zeroize
     key_size_e         key_size;
