@@ -336,6 +336,7 @@ module jice_top
     .CFG1_VALUE(CFG1_VALUE),
     .CFG2_VALUE(CFG2_VALUE)
   ) u_regs (
+    .test_en_i           (test_en_i),
     .pclk_i              (pclk_i),
     .presetn_i           (presetn_i),
     .psel_i              (psel_i),

@@ -1,0 +1,262 @@
+Context store, key-load port and H-power unit
+=============================================
+
+``rtl/ctx`` holds every key context of the engine: the three context arrays in single-port
+SRAM, their port arbiter, the per-context valid and install-pending flops, the key-load port
+of the HSM with install and zeroize, and the H-power unit that computes H = E(K, 0^128) and
+H^2..H^q for an install. Ports: ``jice_ctx`` in :doc:`../interfaces`; formats: the key-load
+port and ``ctx_state_t`` in :doc:`../formats` and ``jice_pkg``.
+
+.. contents::
+   :local:
+
+Modules
+-------
+
+=====================  =====================================================================
+Module                 Function
+=====================  =====================================================================
+``jice_ctx``           unit top: connects the three modules below; cross-module assertions
+``jice_ctx_store``     key, H-power and state arrays (``jice_ram_1p``), registered port
+                       arbiter, formatter read pipeline, internal operation sequencer
+                       (read-modify-write of the state word), APB attribute front end
+``jice_ctx_keyport``   key-load command sequencer, request checks, valid and hold flops,
+                       drain interlock, zeroize walk, reset initialization, responses
+``jice_ctx_hpow``      HKEY and flush tokens towards the formatter's token arbiter, H
+                       capture, H^2..H^q through the GHASH multiplier side port
+=====================  =====================================================================
+
+Arrays
+------
+
+All three arrays share one index (the context) and one address bus; each is its own
+``jice_ram_1p`` because the ASAP7 macros have no write mask and the arrays are written
+separately.
+
+==========  ====================  ============================================================
+Array       Word                  Content
+==========  ====================  ============================================================
+key         256 bits              key bytes from bit 255 down; bits beyond the key size are
+                                  stored as zero
+hpow        LANES x 128 bits      H^1 at [127:0], H^(k+1) at [128k +: 128]
+state       212 bits              ``ctx_state_t`` without its reserved field: attributes
+                                  (SCI, TX PN, PN threshold, RX next PN, replay window,
+                                  replay enable), key size, policy, has_key; the reserved
+                                  bits are not stored and read as zero
+==========  ====================  ============================================================
+
+The formatter's read returns the three words of one context together (``ctx_rsp_t``; the
+``hpow`` field is zero above ``LANES*128``). Per-context ``valid`` and ``hold``
+(install or zeroize pending) are flops (``ctx_valid_o``, ``ctx_hold_o``), so the scheduler's
+interlock never reads the SRAM.
+
+Port arbiter and formatter reads
+--------------------------------
+
+The RAM port has two users: the formatter's reads and the internal operation sequencer. The
+grant is a register, ``int_gnt_q``, computed in the previous cycle:
+
+* ``rd_ready_o = !int_gnt_q``. While the sequencer holds no grant, a formatter read is
+  accepted in every cycle it is requested (reads back to back pipeline one per cycle), and
+  the RAM address comes straight from ``rd_idx_i`` in the accepting cycle.
+* The sequencer asks for the port for one cycle per RAM access. The grant for the next cycle
+  is given when the access belongs to a key command (install, zeroize: highest priority), or
+  when the formatter did not request in the current cycle, or when the sequencer was
+  refused once already. A formatter read therefore waits at most one cycle per internal
+  access, and an attribute access waits at most one cycle for the formatter.
+* Internal accesses are rare: an attribute read takes one, an attribute write two, an install
+  three (state read, key and state write, H-power write).
+
+Formatter read latency: ``rd_valid_i && rd_ready_o`` in cycle *t*; RAM read in *t*; RAM
+output in *t+1*, registered; ``rd_rsp_valid_o`` and ``rd_rsp_o`` in *t+2* (a one-cycle
+pulse; the formatter takes every response). Responses are in request order. The register
+that holds the response is the SRAM output register, so no logic follows the macros.
+
+Internal operations and the read-modify-write
+---------------------------------------------
+
+The sequencer runs one operation at a time, taken from the key-load sequencer first, then
+from the attribute front end:
+
+==============  ===============================================================================
+Operation       RAM accesses
+==============  ===============================================================================
+INSTALL         read state; write key (the command's key) and state (key size, policy,
+                has_key = 1 merged into the read word; attributes kept)
+HPOW            write the H-power word
+ZERO            write zeros to key, H-power and state
+SCRUB           read all three words of the last context of a zeroize walk (already
+                zeroed) into the formatter response register (no ``rd_rsp_valid_o``): clears
+                the last key read out of the RAM output latches and the response register
+ATTR_RD         read state; respond with the word
+ATTR_WR         read state; write the word with the fields selected by ``attr_wmask_i``
+                replaced; respond with the word written
+==============  ===============================================================================
+
+A read-modify-write reads the state word into a register (``st_q``), merges in the next
+cycle and writes when granted; ``st_q`` holds until the write is granted. Consistency: only
+the sequencer writes the RAM and it runs one operation at a time, so no other write can
+fall between the read and the write of a merge. A formatter read that falls between them
+returns the complete old word; one after the write returns the complete new word. No reader
+ever sees a partly merged word, because the word is written in one RAM access.
+
+Attribute window
+----------------
+
+``attr_ready_o`` is high while no attribute command is in progress. The command is
+registered; the response (``attr_rsp_valid_o``, one-cycle pulse) carries the state word and,
+sampled in the response cycle, the context's ``valid`` and ``hold`` flops. The attribute
+response register is loaded only from ``st_q`` (the state array's output) or from the
+merged state word: no path leads from the key or H-power arrays, the command key or the
+H-power registers to ``attr_rsp_o``. Writable fields are exactly the six of ``CTX_WMASK``
+(SCI, TX PN, PN threshold, RX next PN, replay window, replay enable); key size, policy and
+has_key change only by install and zeroize. An index at or above ``NUM_CTX`` (the register
+file gives PSLVERR and does not send one) is answered with a zero word and no RAM access.
+
+Key-load port
+-------------
+
+One command at a time: ``kreq_ready_o`` is high only in the idle state, so it is low from
+acceptance until the response has been taken. The command is registered at acceptance; the
+key is stored masked to its key size (bits beyond the key size zero) and only for INSTALL.
+In the cycle after acceptance the command is checked, in this order:
+
+=================  =============================================================================
+Response           Condition (nothing changes)
+=================  =============================================================================
+``BAD_CMD``        reserved command
+``BAD_INDEX``      INSTALL or ZEROIZE with ``ctx`` at or above ``NUM_CTX``
+``BAD_KEY_SIZE``   INSTALL with a key size outside ``KS_MASK`` (or the unused code 3)
+=================  =============================================================================
+
+The response (``krsp_t``, the command's context index) is held until ``krsp_ready_i``;
+``key_done_evt_o`` pulses once per response, in the cycle the response becomes valid.
+``key_busy_o`` is high whenever the sequencer is not idle (a command or the reset
+initialization in progress).
+
+Drain interlock
+~~~~~~~~~~~~~~~
+
+``drain_ctx_o`` and the context's ``hold`` (and, for zeroize, ``valid`` = 0) are set at the
+same clock edge, the edge after the check cycle. ``drain_busy_i`` is the scheduler's
+registered answer, one cycle behind ``drain_ctx_o`` (the top level ORs in the inline
+unit's). The first two samples after the edge are not used (``DRAIN_SETTLE`` = 2: one for
+the answer's register, one for a job whose dispatch was decided in the cycle before the hold
+was seen); then the context is drained when ``drain_busy_i`` is low in two consecutive
+cycles (``DRAIN_STABLE`` = 2). A high sample restarts the two-cycle count. Because hold is
+set first, no job of the context can be dispatched after the settle time, so the count of
+in-flight jobs only falls and the wait ends.
+
+Install of context *c*
+~~~~~~~~~~~~~~~~~~~~~~
+
+1. Check cycle; then ``hold[c]`` = 1 and ``drain_ctx_o`` = *c*. ``valid[c]`` keeps its
+   value: a context that was valid stays valid, and its new jobs are held, not failed.
+2. Drain wait.
+3. INSTALL operation: key and state words written.
+4. H-power unit: one HKEY token (``hkey_valid_o``, key and key size of the command,
+   ``hkey_flush_o`` = 0) to the formatter's token arbiter; H returns on ``h_valid_i`` after
+   the AES latency. H^2 = H*H is requested on the multiplier side port; when it returns,
+   H^3 = H^2*H and H^4 = H^2*H^2 are requested back to back (``LANES`` = 4; ``LANES`` = 3
+   stops after H^3, ``LANES`` = 2 after H^2, ``LANES`` = 1 needs no product). Products
+   return in request order.
+5. HPOW operation: the H-power word written.
+6. ``valid[c]`` = 1, ``hold[c]`` = 0, response DONE; the command key register and the H
+   registers are loaded with zeros.
+
+Jobs of every other context run throughout: the only shared resources are the RAM port (one
+cycle per internal access), one token slot of the AES stream and two to three cycles of the
+GHASH side port. A second install of the same context is the next command; it is accepted
+only after the first one's response.
+
+Zeroize of context *c*
+~~~~~~~~~~~~~~~~~~~~~~
+
+Check cycle; then ``valid[c]`` = 0 (new jobs end with CTX_INVALID once released), ``hold[c]``
+= 1 (no new job enters, so the drain ends); drain wait; ZERO operation; ``hold[c]`` = 0;
+response DONE.
+
+Zeroize all
+~~~~~~~~~~~
+
+Check cycle; then ``valid`` = 0 and ``hold`` = 1 for every context at once. The sequencer
+walks the contexts in order with one counter: for each context the drain wait of that context
+(``drain_ctx_o`` follows the counter), then its ZERO operation. There is no all-contexts
+drain signal; the walk drains each context in turn, and since every context is held from the
+start no context already passed can receive a new job. After the last context: a SCRUB
+operation, then ``FLUSH_TOKENS`` = ``jice_pkg::AES_UNROLLED_LAT`` (57) zero-key flush tokens
+(``hkey_flush_o`` = 1, key 0, the largest key size of ``KS_MASK``), then a wait of
+``FLUSH_WAIT`` = ``AES_UNROLLED_LAT`` + 4 cycles, then ``hold`` = 0 for every context and
+response DONE.
+
+Why that many flush tokens: the AES registers are loaded only by cipher tokens
+(valid-driven enables), and after the walk no token can carry a real key, since no context
+is valid. Unrolled pipeline: the first flush token passes all 57 stages and loads every
+cipher and key register on its way; the wait after the last token covers the formatter's
+output register and the route stage. Iterative unit: at most four blocks are in the round
+unit at once and a block leaves only when done, so when the 57th token is accepted at least
+53 flush tokens have passed every round, and every block slot and its key-expansion
+registers were last loaded by a flush token. The largest configured key size makes every
+flush token run every round the configuration has.
+
+Reset initialization
+~~~~~~~~~~~~~~~~~~~~
+
+Out of reset every ``hold`` bit is 1 and every ``valid`` bit 0; the sequencer writes zeros
+over all contexts (the zeroize walk without drain waits or flush tokens), runs a SCRUB
+operation, then releases every ``hold`` bit and becomes idle. The RAM contents are unknown
+at power-up; after the initialization every word is zero, so an install keeps defined
+attributes and an attribute read never returns power-up contents. No response is given.
+
+Timing and latencies
+--------------------
+
+Measured in the unit's smoke test: a stand-in AES path of 57 to 63 cycles with HKEY
+acceptance three cycles in four, a stand-in multiplier of three cycles with ready two
+cycles in three, formatter reads of other contexts running. Cycles from the accepting cycle
+to the response:
+
+==============================  ===========================================================
+Event                           Cycles
+==============================  ===========================================================
+formatter read                  2, one per cycle back to back (16 reads in 19 cycles)
+attribute read / write          6 / 8 (``attr_valid_i`` accepted to ``attr_rsp_valid_o``)
+install, context idle           94 to 105 (``LANES`` = 4), 85 to 95 (``LANES`` = 2)
+zeroize one, context idle       10 to 11
+zeroize all                     2,269 (256 contexts), 329 (16 contexts), flush included
+reset initialization            1,029 (256 contexts), 69 (16 contexts)
+==============================  ===========================================================
+
+An install spends about 15 cycles before the HKEY token (check, drain, state read and key
+write), the AES latency, about 12 cycles for the products and 5 for the H-power write.
+A zeroize-all walk takes about 8 cycles per context (drain wait and zero write).
+
+Every RAM input is driven by a register or by the formatter's request through one 2:1
+multiplexer; every RAM output goes into a register before any logic. The merge is an AND-OR
+of two registers. The per-context flops are updated from a decode of a registered index.
+
+Assertions
+----------
+
+Valid/ready handshakes on every port (``JICE_ASSERT_HS``); at most one RAM user per cycle
+and the grant only in an access state (arbiter one-hot); one command in progress (no request
+accepted outside idle; H, products and key-store completions only when expected); the
+response codes; the walk counter, drain counter, product counters and flush counter in
+range; ``hold`` one-hot outside zeroize-all and initialization; no formatter read of a
+context after its drain and before the end of its install or zeroize; reserved state bits
+zero on every attribute response (with the structural rule above, no key or H bit can reach
+``attr_rsp_o``).
+
+Limitations
+-----------
+
+* The drain interlock relies on ``drain_busy_i`` covering every dispatched job of the context
+  until it has finished, and on the scheduler seeing ``ctx_hold_o`` no later than one cycle
+  after it rises; a scheduler with a longer dispatch pipeline needs a larger
+  ``DRAIN_SETTLE``.
+* Zeroize of one context does not flush the AES pipeline or the GHASH job-slot H RAM; only
+  zeroize-all flushes the AES, as the specification states.
+* An attribute access can be delayed by a formatter request for one cycle only; the smoke
+  test does not produce that conflict, so only the assertion covers the bound.
+* The inline unit has no port here to store the transmit PN or the receive replay state of a
+  frame into the state word; the attribute window is the only writer of those fields.

@@ -1,0 +1,162 @@
+APB4 register file
+==================
+
+``rtl/regs`` is the software view of the engine: the APB4 slave in the APB clock domain, one
+request/acknowledge crossing, and every register of :doc:`../registers` in the core clock
+domain. Ports: ``jice_regs`` in :doc:`../interfaces`; addresses and fields: ``jice_reg_pkg``.
+
+.. contents::
+   :local:
+
+Modules
+-------
+
+====================  ======================================================================
+Module                Function
+====================  ======================================================================
+``jice_regs``         unit top: APB reset synchronizer, ``jice_apb_if``, ``jice_hs_cdc``,
+                      ``jice_regfile``; packs the request and response words
+``jice_apb_if``       APB4 protocol (``pclk_i``): captures the access, raises the crossing
+                      request, holds PREADY low until the response
+``jice_regfile``      core domain: access sequencer, address decode and PSLVERR rules,
+                      global registers, context attribute window, inline statistics, PN
+                      event FIFO, read multiplexer
+``jice_reg_queue``    one queue's ring and control registers, flush, Q_JOBS counter
+``jice_irq``          IRQ_STATUS / IRQ_ENABLE, per-queue coalescing, ``irq_o``
+====================  ======================================================================
+
+Clock domains and the crossing
+------------------------------
+
+Only ``jice_apb_if`` and the source half of ``jice_hs_cdc`` run on ``pclk_i``. Their reset is
+``presetn_i`` through ``jice_rst_sync`` in the APB domain; the core side takes ``rst_ni`` as
+already synchronized by ``jice_top``. Each access crosses as one request word and comes back
+as one response word:
+
+=============  ======  ==================================================================
+Word           Bits    Fields
+=============  ======  ==================================================================
+request        49      [11:0] PADDR, [43:12] PWDATA, [47:44] PSTRB, [48] PWRITE
+response       33      [31:0] PRDATA, [32] PSLVERR
+=============  ======  ==================================================================
+
+The APB side captures PADDR, PWDATA, PSTRB and PWRITE in the setup phase and holds them in
+the crossing's source register until the response; no other signal crosses, so the crossing
+is the one CDC path of the unit. ``pprot_i`` is not used.
+
+APB side (``jice_apb_if``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+States: IDLE, REQ (request held until the crossing accepts it), WAIT (until ``src_done``),
+DONE (PREADY high for one cycle with PRDATA and PSLVERR). PREADY is low in the access phase
+until the response is back; PRDATA, PREADY and PSLVERR are registers. Latency at 100 MHz
+APB and 500 MHz core: about 9 APB cycles from the setup phase to PREADY (the request
+register, two synchronizer stages each way with their edge detection, four core cycles, the
+completion); a CTX_CMD READ measured 10 APB cycles (50 core cycles), the attribute access
+included.
+
+Core side (``jice_regfile``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One access at a time, in four steps of one core cycle each:
+
+1. ``dst_req`` pulse: the request word is held by the crossing.
+2. DECODE: the address decodes to a register select, a queue index and offset, and the
+   PSLVERR conditions; all registered.
+3. EXEC: a write without error takes effect (one write strobe); a read without error loads
+   the read word (register multiplexer of registered sources) and its side effect happens
+   (a PN_EVT read pops the FIFO). A CTX_CMD write with READ or WRITE set goes on to the
+   attribute access: ``attr_valid_o`` until ``attr_ready_i``, then the wait for
+   ``attr_rsp_valid_i``; READ loads the window and CTX_STATUS from the response.
+4. RESP: the response word is registered and ``dst_ack`` pulses in the next cycle.
+
+PSLVERR rules
+~~~~~~~~~~~~~
+
+An access with PSLVERR has no effect, and a read with PSLVERR returns zero. PSLVERR is set
+for:
+
+* an unmapped address, including one with PADDR[1:0] not zero and the per-queue offset 0x3C;
+* a write to a read-only register (ID, VERSION, CFG0..2, STATUS, PN_EVT, PN_EVT_CNT,
+  Q_STATUS, Q_DR_CONS, Q_CR_PROD, CTX_STATUS);
+* any access to a per-queue register of a queue at or above ``NUM_QUEUES``;
+* a write with PSTRB other than ``4'b1111`` (PSTRB is not looked at on a read);
+* a CTX_CMD write with READ or WRITE set while CTX_SEL is at or above the number of
+  contexts (``CFG1_VALUE[15:0]``; no attribute access is made).
+
+A write to an RC register clears it and is not an error; a read of the WO register CTX_CMD
+returns zero and is not an error.
+
+Register behavior
+-----------------
+
+* CTRL: ``eng_enable_o`` and ``il_enable_o`` are its bits.
+* STATUS: IDLE from ``idle_i``, KEY_BUSY from ``key_busy_i``, halted bits from the queues'
+  ``q_stat_i``; all sampled into registers every cycle.
+* Per queue: ``q_cfg_o`` is the queue's registers directly (register outputs). A Q_DR_PROD
+  write is the doorbell: ``q_cfg_o.dr_prod`` takes the written value. Q_STATUS, Q_DR_CONS
+  and Q_CR_PROD read a registered copy of ``q_stat_i`` (one cycle old); FLUSHING and
+  Q_CTRL.FLUSH read the flush-pending bit.
+* FLUSH: a Q_CTRL write with FLUSH = 1 and STOP = 1, while STOP is already set and no flush is
+  pending, sets flush-pending and pulses ``q_flush_o`` once; ``q_flush_done_i`` clears it. A
+  write with FLUSH = 1 otherwise has no flush effect (its other fields are still written).
+* Q_JOBS: counts the completions written; a completion is seen as a change of
+  ``q_stat_i.cr_prod`` (one per completion, one completion per cycle at most). Any write
+  clears it; an increment in the clearing cycle is kept.
+* PN event FIFO: ``jice_fifo`` of depth 16 holding context indices; ``pn_evt_valid_i``
+  pushes ``pn_evt_ctx_i``; with the FIFO full the event is dropped and OVERFLOW set; a read of
+  PN_EVT pops one event (or returns VALID = 0 when empty) and clears OVERFLOW.
+* Inline statistics: seven 32-bit wrapping counters, bit *k* of ``il_stat_inc_i`` counting
+  the register at ``0x500 + 4k``; a write clears (an increment in that cycle is kept).
+* Context window: CTX_SEL, CTX_WMASK and the attribute registers are plain RW registers.
+  CTX_CMD READ loads every attribute register and CTX_STATUS (VALID, PENDING from
+  ``attr_rsp_ctx_valid_i`` and ``attr_rsp_pending_i``, key size, policy) from the response.
+  WRITE sends the attribute registers with CTX_WMASK. With both bits set, the write is made
+  and the window is loaded from the word written. The APB write completes when the response
+  has come back.
+
+Interrupts (``jice_irq``)
+-------------------------
+
+IRQ_STATUS bits are set by events and cleared by writing 1 (an event in the clearing cycle
+wins):
+
+==========  ===============================================================================
+Bit         Set by
+==========  ===============================================================================
+[q]         queue q's coalescing (below)
+[8+q]       the rising edge of queue q's ``halted``
+[16]        the PN event FIFO not empty; a write of 1 clears it only while the FIFO is empty
+[17]        any ``q_flush_done_i`` pulse
+[18]        ``key_done_evt_i``
+==========  ===============================================================================
+
+Bits of queues the configuration lacks read zero and cannot be set or enabled.
+``irq_o`` is a register: the OR of IRQ_STATUS AND IRQ_ENABLE, one cycle later.
+
+Coalescing, per queue: each ``q_cpl_evt_i`` pulse increments a pending count; the count
+threshold is Q_COAL_CNT (0 taken as 1), kept as threshold minus one in a register so the
+compare never follows an add. With the timer not zero, a cycle counter starts at the first
+pending completion. The queue's IRQ_STATUS bit is set, the count cleared and the timer
+stopped when the count reaches the threshold (on an event with count >= threshold - 1) or
+the timer reaches Q_COAL_TIMER cycles. Lowering the threshold below a pending count fires at
+the next event. Each count and compare runs on registers in parallel; the result only
+selects the next value.
+
+Assertions
+----------
+
+APB protocol (PENABLE only with PSEL and after a setup cycle, address, control and write
+data stable while PREADY is low, PREADY only in the access phase); the crossing request held
+with stable data until accepted (``JICE_ASSERT_HS``); one acknowledge per request; the
+attribute handshake and its response only while waited for; the PN FIFO count in range;
+the coalescing counters in range.
+
+Limitations
+-----------
+
+* ``jice_regs`` has no ``test_en_i`` port: the APB reset synchronizer's scan bypass is tied
+  off (functional mode only) until the port exists.
+* The number of contexts comes from ``CFG1_VALUE[15:0]``; ``jice_regs`` has no ``NUM_CTX``
+  parameter.
+* Q_JOBS depends on ``q_stat_i.cr_prod`` changing once per completion.

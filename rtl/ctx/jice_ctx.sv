@@ -1,0 +1,210 @@
+// jice_ctx: context store of Jerez-ICE: key, H-power and state arrays in single-port SRAM,
+//           per-context valid and install-pending flops, the key-load port of the HSM
+//           (install, zeroize, zeroize-all), the H-power unit and the attribute window.
+// Latency:  formatter read: response two cycles after the accepting cycle, one read per
+//           cycle back to back (jice_ctx_store). Key commands: see jice_ctx_keyport; after
+//           reset every context is written with zeros before the first command is taken.
+// Handshakes: every valid/ready pair follows the AXI rule; rd_rsp_valid_o,
+//           attr_rsp_valid_o, h_valid_i and mul_rsp_valid_i have no backpressure.
+// Security: no key or H bit reaches attr_rsp_o (its register is loaded only from the state
+//           array), and the command key and H registers are zeroed with every response.
+`include "jice_assert.svh"
+
+module jice_ctx #(
+    parameter int unsigned NUM_CTX = 256,
+    parameter int unsigned LANES = 4,
+    parameter logic [2:0] KS_MASK = 3'b111
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // key-load port (top level)
+    input  logic                                       kreq_valid_i,
+    output logic                                       kreq_ready_o,
+    input  jice_pkg::kreq_t                            kreq_i,
+    output logic                                       krsp_valid_o,
+    input  logic                                       krsp_ready_i,
+    output jice_pkg::krsp_t                            krsp_o,
+    // formatter context reads
+    input  logic                                       rd_valid_i,
+    output logic                                       rd_ready_o,
+    input  logic                 [jice_pkg::CTX_W-1:0] rd_idx_i,
+    output logic                                       rd_rsp_valid_o,
+    output jice_pkg::ctx_rsp_t                         rd_rsp_o,
+    // APB context attribute window (regs)
+    input  logic                                       attr_valid_i,
+    output logic                                       attr_ready_o,
+    input  logic                                       attr_write_i,
+    input  logic                 [jice_pkg::CTX_W-1:0] attr_idx_i,
+    input  logic                 [                5:0] attr_wmask_i,
+    input  jice_pkg::ctx_state_t                       attr_wdata_i,
+    output logic                                       attr_rsp_valid_o,
+    output jice_pkg::ctx_state_t                       attr_rsp_o,
+    output logic                                       attr_rsp_ctx_valid_o,
+    output logic                                       attr_rsp_pending_o,
+    // interlock
+    output logic                 [        NUM_CTX-1:0] ctx_valid_o,
+    output logic                 [        NUM_CTX-1:0] ctx_hold_o,
+    output logic                 [jice_pkg::CTX_W-1:0] drain_ctx_o,
+    input  logic                                       drain_busy_i,
+    // H-power unit: HKEY tokens through the formatter, H back from the route stage
+    output logic                                       hkey_valid_o,
+    input  logic                                       hkey_ready_i,
+    output logic                 [              255:0] hkey_key_o,
+    output jice_pkg::key_size_e                        hkey_key_size_o,
+    output logic                                       hkey_flush_o,
+    input  logic                                       h_valid_i,
+    input  logic                 [              127:0] h_i,
+    // GHASH multiplier side port (master)
+    output logic                                       mul_valid_o,
+    input  logic                                       mul_ready_i,
+    output logic                 [              127:0] mul_a_o,
+    output logic                 [              127:0] mul_b_o,
+    input  logic                                       mul_rsp_valid_i,
+    input  logic                 [              127:0] mul_rsp_i,
+    // status and events
+    output logic                                       key_busy_o,
+    output logic                                       key_done_evt_o
+);
+
+  import jice_pkg::*;
+
+  `JICE_STATIC_ASSERT(g_ctx_chk, (NUM_CTX >= 2) && (NUM_CTX <= MAX_CTX),
+                      "jice_ctx: NUM_CTX must be 2..256")
+  `JICE_STATIC_ASSERT(g_lanes_chk, (LANES >= 1) && (LANES <= MAX_LANES),
+                      "jice_ctx: LANES must be 1..4")
+  `JICE_STATIC_ASSERT(g_ks_chk, (KS_MASK != 3'b000), "jice_ctx: KS_MASK is empty")
+
+  // Key operations between the sequencer and the store
+  logic                      kop_ins;
+  logic                      kop_hpw;
+  logic                      kop_zero;
+  logic                      kop_scrub;
+  logic                      kop_ready;
+  logic                      kop_done;
+  logic      [    CTX_W-1:0] kop_idx;
+  logic      [    KEY_W-1:0] kop_key;
+  key_size_e                 kop_key_size;
+  policy_t                   kop_policy;
+  // H-power unit commands
+  logic                      hp_install;
+  logic                      hp_flush;
+  logic                      hp_ready;
+  logic                      hp_done;
+  logic                      hp_clear;
+  logic      [LANES*128-1:0] hpow;
+  // Context under install or zeroize, after its drain
+  logic                      lock_valid;
+  logic      [    CTX_W-1:0] lock_idx;
+
+  jice_ctx_keyport #(
+      .NUM_CTX(NUM_CTX),
+      .KS_MASK(KS_MASK)
+  ) u_keyport (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kreq_valid_i  (kreq_valid_i),
+      .kreq_ready_o  (kreq_ready_o),
+      .kreq_i        (kreq_i),
+      .krsp_valid_o  (krsp_valid_o),
+      .krsp_ready_i  (krsp_ready_i),
+      .krsp_o        (krsp_o),
+      .ctx_valid_o   (ctx_valid_o),
+      .ctx_hold_o    (ctx_hold_o),
+      .drain_ctx_o   (drain_ctx_o),
+      .drain_busy_i  (drain_busy_i),
+      .kop_ins_o     (kop_ins),
+      .kop_hpw_o     (kop_hpw),
+      .kop_zero_o    (kop_zero),
+      .kop_scrub_o   (kop_scrub),
+      .kop_ready_i   (kop_ready),
+      .kop_done_i    (kop_done),
+      .kop_idx_o     (kop_idx),
+      .kop_key_o     (kop_key),
+      .kop_key_size_o(kop_key_size),
+      .kop_policy_o  (kop_policy),
+      .hp_install_o  (hp_install),
+      .hp_flush_o    (hp_flush),
+      .hp_ready_i    (hp_ready),
+      .hp_done_i     (hp_done),
+      .hp_clear_o    (hp_clear),
+      .key_busy_o    (key_busy_o),
+      .key_done_evt_o(key_done_evt_o),
+      .lock_valid_o  (lock_valid),
+      .lock_idx_o    (lock_idx)
+  );
+
+  jice_ctx_store #(
+      .NUM_CTX(NUM_CTX),
+      .LANES  (LANES)
+  ) u_store (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .rd_valid_i          (rd_valid_i),
+      .rd_ready_o          (rd_ready_o),
+      .rd_idx_i            (rd_idx_i),
+      .rd_rsp_valid_o      (rd_rsp_valid_o),
+      .rd_rsp_o            (rd_rsp_o),
+      .attr_valid_i        (attr_valid_i),
+      .attr_ready_o        (attr_ready_o),
+      .attr_write_i        (attr_write_i),
+      .attr_idx_i          (attr_idx_i),
+      .attr_wmask_i        (attr_wmask_i),
+      .attr_wdata_i        (attr_wdata_i),
+      .attr_rsp_valid_o    (attr_rsp_valid_o),
+      .attr_rsp_o          (attr_rsp_o),
+      .attr_rsp_ctx_valid_o(attr_rsp_ctx_valid_o),
+      .attr_rsp_pending_o  (attr_rsp_pending_o),
+      .ctx_valid_i         (ctx_valid_o),
+      .ctx_hold_i          (ctx_hold_o),
+      .kop_ins_i           (kop_ins),
+      .kop_hpw_i           (kop_hpw),
+      .kop_zero_i          (kop_zero),
+      .kop_scrub_i         (kop_scrub),
+      .kop_ready_o         (kop_ready),
+      .kop_done_o          (kop_done),
+      .kop_idx_i           (kop_idx),
+      .kop_key_i           (kop_key),
+      .kop_key_size_i      (kop_key_size),
+      .kop_policy_i        (kop_policy),
+      .kop_hpow_i          (hpow)
+  );
+
+  jice_ctx_hpow #(
+      .LANES  (LANES),
+      .KS_MASK(KS_MASK)
+  ) u_hpow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .install_i      (hp_install),
+      .flush_i        (hp_flush),
+      .ready_o        (hp_ready),
+      .done_o         (hp_done),
+      .clear_i        (hp_clear),
+      .key_i          (kop_key),
+      .key_size_i     (kop_key_size),
+      .hpow_o         (hpow),
+      .hkey_valid_o   (hkey_valid_o),
+      .hkey_ready_i   (hkey_ready_i),
+      .hkey_key_o     (hkey_key_o),
+      .hkey_key_size_o(hkey_key_size_o),
+      .hkey_flush_o   (hkey_flush_o),
+      .h_valid_i      (h_valid_i),
+      .h_i            (h_i),
+      .mul_valid_o    (mul_valid_o),
+      .mul_ready_i    (mul_ready_i),
+      .mul_a_o        (mul_a_o),
+      .mul_b_o        (mul_b_o),
+      .mul_rsp_valid_i(mul_rsp_valid_i),
+      .mul_rsp_i      (mul_rsp_i)
+  );
+
+  // The lock is observed only by the assertion below.
+  logic unused_lock;
+  assign unused_lock = ^{lock_valid, lock_idx};
+
+  // No job of a context reads it between the end of its drain and the end of its install or
+  // zeroize (the scheduler holds it; jobs in flight have finished).
+  `JICE_ASSERT(no_read_locked_a, rd_valid_i && rd_ready_o && lock_valid |-> (rd_idx_i != lock_idx))
+  `JICE_ASSERT(key_busy_ready_a, kreq_ready_o |-> !key_busy_o)
+
+endmodule : jice_ctx

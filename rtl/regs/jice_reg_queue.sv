@@ -1,0 +1,172 @@
+// jice_reg_queue: registers of one descriptor queue: Q_CTRL with the flush request, ring
+//           bases, sizes and software indices, coalescing settings, the Q_JOBS counter and
+//           a registered copy of the scheduler's queue status.
+// Function: q_cfg_o is the registers themselves. A Q_CTRL write with FLUSH and STOP set,
+//           while STOP is already set and no flush is pending, pulses q_flush_o and sets
+//           flush-pending until q_flush_done_i. Q_JOBS counts changes of cr_prod (one per
+//           completion written); any write clears it, keeping an increment of that cycle.
+// Latency:  a write takes effect at the edge of its strobe; reads are combinational from
+//           registers (the register file registers the word); status is one cycle old.
+// Handshakes: none; we_i is a one-cycle pulse for a write without error.
+`include "jice_assert.svh"
+
+module jice_reg_queue (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Register access (offset inside the queue's window)
+    input  logic                     we_i,
+    input  logic              [11:0] off_i,
+    input  logic              [31:0] wdata_i,
+    output logic              [31:0] rdata_o,
+    // Scheduler
+    output jice_pkg::q_cfg_t         q_cfg_o,
+    output logic                     q_flush_o,       // pulse
+    input  jice_pkg::q_stat_t        q_stat_i,
+    input  logic                     q_flush_done_i,  // pulse
+    // Interrupt unit
+    output logic                     halted_o,
+    output logic              [ 7:0] coal_cnt_o,
+    output logic              [23:0] coal_timer_o
+);
+
+  import jice_pkg::*;
+  import jice_reg_pkg::*;
+
+  localparam int unsigned DR_ALIGN = 6;  // descriptor ring base: 64-byte aligned
+  localparam int unsigned CR_ALIGN = 4;  // completion ring base: 16-byte aligned
+
+  q_cfg_t                   cfg_q;
+  logic                     flush_pend_q;
+  logic                     flush_q;
+  logic                     flush_req;
+  logic    [           7:0] coal_cnt_q;
+  logic    [          23:0] coal_timer_q;
+  q_stat_t                  stat_q;
+  logic    [RING_IDX_W-1:0] cr_prev_q;
+  logic                     cpl_inc_q;
+  logic    [          31:0] jobs_q;
+  logic                     jobs_clr;
+
+  assign flush_req = we_i && (off_i == Q_CTRL) && wdata_i[QCTRL_FLUSH_BIT] &&
+                     wdata_i[QCTRL_STOP_BIT] && cfg_q.stop && !flush_pend_q;
+  assign jobs_clr = we_i && (off_i == Q_JOBS);
+
+  // ---------------------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q        <= '0;
+      coal_cnt_q   <= '0;
+      coal_timer_q <= '0;
+    end else if (we_i) begin
+      case (off_i)
+        Q_CTRL: begin
+          cfg_q.enable  <= wdata_i[QCTRL_ENABLE_BIT];
+          cfg_q.stop    <= wdata_i[QCTRL_STOP_BIT];
+          cfg_q.weight  <= wdata_i[QCTRL_WEIGHT_LSB+:WEIGHT_W];
+          cfg_q.axprot  <= wdata_i[QCTRL_AXPROT_LSB+:3];
+          cfg_q.axcache <= wdata_i[QCTRL_AXCACHE_LSB+:4];
+        end
+        Q_DR_BASE_LO: cfg_q.dr_base[31:DR_ALIGN] <= wdata_i[31:DR_ALIGN];
+        Q_DR_BASE_HI: cfg_q.dr_base[63:32] <= wdata_i;
+        Q_DR_SIZE:    cfg_q.dr_log2 <= wdata_i[RING_LOG2_W-1:0];
+        Q_DR_PROD:    cfg_q.dr_prod <= wdata_i[RING_IDX_W-1:0];
+        Q_CR_BASE_LO: cfg_q.cr_base[31:CR_ALIGN] <= wdata_i[31:CR_ALIGN];
+        Q_CR_BASE_HI: cfg_q.cr_base[63:32] <= wdata_i;
+        Q_CR_SIZE:    cfg_q.cr_log2 <= wdata_i[RING_LOG2_W-1:0];
+        Q_CR_CONS:    cfg_q.cr_cons <= wdata_i[RING_IDX_W-1:0];
+        Q_COAL_CNT:   coal_cnt_q <= wdata_i[7:0];
+        Q_COAL_TIMER: coal_timer_q <= wdata_i[23:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Flush request
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_pend_q <= 1'b0;
+      flush_q      <= 1'b0;
+    end else begin
+      flush_q <= flush_req;
+      if (flush_req) begin
+        flush_pend_q <= 1'b1;
+      end else if (q_flush_done_i) begin
+        flush_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Status copy and the Q_JOBS counter
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q    <= '0;
+      cr_prev_q <= '0;
+      cpl_inc_q <= 1'b0;
+      jobs_q    <= '0;
+    end else begin
+      stat_q    <= q_stat_i;
+      cr_prev_q <= stat_q.cr_prod;
+      cpl_inc_q <= (stat_q.cr_prod != cr_prev_q);
+      jobs_q    <= jobs_clr ? {31'd0, cpl_inc_q} : jobs_q + {31'd0, cpl_inc_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Read word
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    rdata_o = '0;
+    case (off_i)
+      Q_CTRL: begin
+        rdata_o[QCTRL_ENABLE_BIT]           = cfg_q.enable;
+        rdata_o[QCTRL_STOP_BIT]             = cfg_q.stop;
+        rdata_o[QCTRL_FLUSH_BIT]            = flush_pend_q;
+        rdata_o[QCTRL_WEIGHT_LSB+:WEIGHT_W] = cfg_q.weight;
+        rdata_o[QCTRL_AXPROT_LSB+:3]        = cfg_q.axprot;
+        rdata_o[QCTRL_AXCACHE_LSB+:4]       = cfg_q.axcache;
+      end
+      Q_STATUS: begin
+        rdata_o[QSTAT_IDLE_BIT]          = stat_q.idle;
+        rdata_o[QSTAT_HALTED_BIT]        = stat_q.halted;
+        rdata_o[QSTAT_FLUSHING_BIT]      = flush_pend_q;
+        rdata_o[QSTAT_HALT_PHASE_LSB+:4] = stat_q.halt_phase;
+        rdata_o[QSTAT_HALT_STAT_LSB+:8]  = stat_q.halt_status;
+        rdata_o[QSTAT_INFLIGHT_LSB+:6]   = stat_q.in_flight;
+      end
+      Q_DR_BASE_LO: rdata_o[31:DR_ALIGN] = cfg_q.dr_base[31:DR_ALIGN];
+      Q_DR_BASE_HI: rdata_o = cfg_q.dr_base[63:32];
+      Q_DR_SIZE:    rdata_o[RING_LOG2_W-1:0] = cfg_q.dr_log2;
+      Q_DR_PROD:    rdata_o[RING_IDX_W-1:0] = cfg_q.dr_prod;
+      Q_DR_CONS:    rdata_o[RING_IDX_W-1:0] = stat_q.dr_cons;
+      Q_CR_BASE_LO: rdata_o[31:CR_ALIGN] = cfg_q.cr_base[31:CR_ALIGN];
+      Q_CR_BASE_HI: rdata_o = cfg_q.cr_base[63:32];
+      Q_CR_SIZE:    rdata_o[RING_LOG2_W-1:0] = cfg_q.cr_log2;
+      Q_CR_PROD:    rdata_o[RING_IDX_W-1:0] = stat_q.cr_prod;
+      Q_CR_CONS:    rdata_o[RING_IDX_W-1:0] = cfg_q.cr_cons;
+      Q_COAL_CNT:   rdata_o[7:0] = coal_cnt_q;
+      Q_COAL_TIMER: rdata_o[23:0] = coal_timer_q;
+      Q_JOBS:       rdata_o = jobs_q;
+      default:      ;
+    endcase
+  end
+
+  assign q_cfg_o      = cfg_q;
+  assign q_flush_o    = flush_q;
+  assign halted_o     = stat_q.halted;
+  assign coal_cnt_o   = coal_cnt_q;
+  assign coal_timer_o = coal_timer_q;
+
+  // Ring bases keep their alignment bits zero.
+  `JICE_ASSERT(dr_align_a, cfg_q.dr_base[DR_ALIGN-1:0] == '0)
+  `JICE_ASSERT(cr_align_a, cfg_q.cr_base[CR_ALIGN-1:0] == '0)
+  `JICE_ASSERT(flush_once_a, q_flush_o |=> !q_flush_o)
+  `JICE_ASSERT(flush_stopped_a, q_flush_o |-> cfg_q.stop)
+  `JICE_ASSERT_KNOWN(we_known_a, we_i)
+
+endmodule : jice_reg_queue

@@ -1,0 +1,341 @@
+/* jice_drv.c: small bare-metal driver of the Jerez-ICE look-aside rings (see jice_drv.h).
+ * Records are written and parsed byte by byte in little-endian order, so the driver does
+ * not depend on the CPU's byte order. */
+#include "jice_drv.h"
+
+/* ---------------------------------------------------------------------------------------
+ * MMIO and byte helpers
+ * ------------------------------------------------------------------------------------- */
+static uint32_t reg_rd(const struct jice_dev *dev, uint32_t off)
+{
+  return dev->base[off / 4u];
+}
+
+static void reg_wr(const struct jice_dev *dev, uint32_t off, uint32_t val)
+{
+  dev->base[off / 4u] = val;
+}
+
+static void put_le(uint8_t *p, uint64_t v, unsigned bytes)
+{
+  unsigned i;
+  for (i = 0; i < bytes; i++) {
+    p[i] = (uint8_t)(v >> (8u * i));
+  }
+}
+
+static uint64_t get_le(const volatile uint8_t *p, unsigned bytes)
+{
+  uint64_t v = 0;
+  unsigned i;
+  for (i = 0; i < bytes; i++) {
+    v |= (uint64_t)p[i] << (8u * i);
+  }
+  return v;
+}
+
+static uint16_t ring_mask(unsigned log2)
+{
+  return (uint16_t)((1u << log2) - 1u);
+}
+
+/* ---------------------------------------------------------------------------------------
+ * Setup
+ * ------------------------------------------------------------------------------------- */
+int jice_init(struct jice_dev *dev, volatile void *base)
+{
+  uint32_t cfg0;
+  uint32_t cfg1;
+  unsigned q;
+
+  if (dev == NULL || base == NULL) {
+    return JICE_EINVAL;
+  }
+  dev->base = (volatile uint32_t *)base;
+  if (reg_rd(dev, JICE_REG_ID) != JICE_ID_VALUE ||
+      (reg_rd(dev, JICE_REG_VERSION) >> 16) != (JICE_VERSION_VALUE >> 16)) {
+    return JICE_EDEV;
+  }
+  cfg0 = reg_rd(dev, JICE_REG_CFG0);
+  cfg1 = reg_rd(dev, JICE_REG_CFG1);
+  dev->num_queues = (cfg0 >> JICE_CFG0_QUEUES_LSB) & 0xFu;
+  dev->num_ctx = (cfg1 >> JICE_CFG1_CTX_LSB) & 0xFFFFu;
+  if (dev->num_queues == 0u || dev->num_queues > JICE_MAX_QUEUES) {
+    return JICE_EDEV;
+  }
+  for (q = 0; q < JICE_MAX_QUEUES; q++) {
+    dev->q[q].dr = NULL;
+    dev->q[q].cr = NULL;
+  }
+  reg_wr(dev, JICE_REG_CTRL, 0u);
+  reg_wr(dev, JICE_REG_IRQ_ENABLE, 0u);
+  reg_wr(dev, JICE_REG_IRQ_STATUS, 0xFFFFFFFFu);
+  return JICE_OK;
+}
+
+int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys,
+                    unsigned dr_log2, void *cr, uint64_t cr_phys, unsigned cr_log2,
+                    unsigned weight)
+{
+  struct jice_ring *r;
+  size_t i;
+  size_t cr_bytes;
+
+  if (dev == NULL || q >= dev->num_queues || dr == NULL || cr == NULL ||
+      dr_log2 < 1u || dr_log2 > 15u || cr_log2 < 1u || cr_log2 > 15u ||
+      (dr_phys & (JICE_DESC_BYTES - 1u)) != 0u || (cr_phys & (JICE_CPL_BYTES - 1u)) != 0u ||
+      weight < 1u || weight > 15u) {
+    return JICE_EINVAL;
+  }
+  r = &dev->q[q];
+  r->dr = (volatile uint8_t *)dr;
+  r->cr = (volatile uint8_t *)cr;
+  r->dr_log2 = dr_log2;
+  r->cr_log2 = cr_log2;
+  r->prod = 0;
+  r->cons = 0;
+  r->phase = 1;
+  /* The engine writes PHASE = 1 on the first lap: a zeroed ring reads as empty. */
+  cr_bytes = (size_t)JICE_CPL_BYTES << cr_log2;
+  for (i = 0; i < cr_bytes; i++) {
+    r->cr[i] = 0;
+  }
+  JICE_WMB();
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL), 0u);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_LO), (uint32_t)dr_phys);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_HI), (uint32_t)(dr_phys >> 32));
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_SIZE), dr_log2);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_PROD), reg_rd(dev, JICE_Q_REG(q, JICE_Q_DR_CONS)));
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_BASE_LO), (uint32_t)cr_phys);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_BASE_HI), (uint32_t)(cr_phys >> 32));
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_SIZE), cr_log2);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_CONS), reg_rd(dev, JICE_Q_REG(q, JICE_Q_CR_PROD)));
+  r->prod = (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_DR_CONS)) & ring_mask(dr_log2));
+  r->cons = (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_CR_PROD)) & ring_mask(cr_log2));
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL),
+         (1u << JICE_QCTRL_ENABLE_BIT) | (weight << JICE_QCTRL_WEIGHT_LSB));
+  return JICE_OK;
+}
+
+void jice_enable(struct jice_dev *dev, int lookaside, int inline_port)
+{
+  uint32_t v = 0;
+  if (lookaside) {
+    v |= 1u << JICE_CTRL_ENABLE_BIT;
+  }
+  if (inline_port) {
+    v |= 1u << JICE_CTRL_INLINE_EN_BIT;
+  }
+  reg_wr(dev, JICE_REG_CTRL, v);
+}
+
+/* ---------------------------------------------------------------------------------------
+ * Descriptors and completions
+ * ------------------------------------------------------------------------------------- */
+int jice_desc_post(struct jice_dev *dev, unsigned q, const struct jice_job *job)
+{
+  struct jice_ring *r;
+  uint8_t d[JICE_DESC_BYTES];
+  uint32_t ctrl;
+  uint32_t sgcnt;
+  uint16_t mask;
+  uint16_t next;
+  uint16_t cons;
+  volatile uint8_t *slot;
+  unsigned i;
+
+  if (dev == NULL || job == NULL || q >= dev->num_queues || dev->q[q].dr == NULL) {
+    return JICE_EINVAL;
+  }
+  r = &dev->q[q];
+  mask = ring_mask(r->dr_log2);
+  next = (uint16_t)((r->prod + 1u) & mask);
+  cons = (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_DR_CONS)) & mask);
+  if (next == cons) {
+    return JICE_EFULL;  /* a ring holds at most 2^size - 1 descriptors */
+  }
+  for (i = 0; i < JICE_DESC_BYTES; i++) {
+    d[i] = 0;
+  }
+  ctrl = ((uint32_t)(job->decrypt & 1u) << 0) | ((uint32_t)(job->iv_inline & 1u) << 1) |
+         ((uint32_t)(job->aad_sg & 1u) << 2) | ((uint32_t)(job->src_sg & 1u) << 3) |
+         ((uint32_t)(job->dst_sg & 1u) << 4) | ((uint32_t)(job->irq & 1u) << 5) |
+         ((uint32_t)(job->tag_len & 0x1Fu) << 8) | ((uint32_t)(job->iv_len & 0x7Fu) << 16) |
+         ((uint32_t)job->ctx << 24);
+  sgcnt = ((uint32_t)(job->aad_cnt & 0x3FFu)) | ((uint32_t)(job->src_cnt & 0x3FFu) << 10) |
+          ((uint32_t)(job->dst_cnt & 0x3FFu) << 20);
+  put_le(&d[0], ctrl, 4);
+  put_le(&d[4], sgcnt, 4);
+  put_le(&d[8], job->cookie, 8);
+  put_le(&d[16], job->aad_len & 0xFFFFFFu, 4);
+  put_le(&d[20], job->pld_len & 0xFFFFFFu, 4);
+  if (job->iv_inline) {
+    for (i = 0; i < 16u; i++) {
+      d[24 + i] = job->iv[i];
+    }
+  } else {
+    put_le(&d[24], job->iv_ptr, 8);
+  }
+  put_le(&d[40], job->aad_ptr, 8);
+  put_le(&d[48], job->src_ptr, 8);
+  put_le(&d[56], job->dst_ptr, 8);
+  slot = r->dr + (size_t)r->prod * JICE_DESC_BYTES;
+  for (i = 0; i < JICE_DESC_BYTES; i++) {
+    slot[i] = d[i];
+  }
+  r->prod = next;
+  /* The descriptor must be in memory before the engine sees the new producer index. */
+  JICE_WMB();
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_PROD), r->prod);
+  return JICE_OK;
+}
+
+int jice_cpl_poll(struct jice_dev *dev, unsigned q, struct jice_cpl *cpl)
+{
+  struct jice_ring *r;
+  volatile uint8_t *e;
+  uint16_t mask;
+
+  if (dev == NULL || cpl == NULL || q >= dev->num_queues || dev->q[q].cr == NULL) {
+    return JICE_EINVAL;
+  }
+  r = &dev->q[q];
+  e = r->cr + (size_t)r->cons * JICE_CPL_BYTES;
+  if (((e[11] >> 7) & 1u) != r->phase) {
+    return 0;
+  }
+  /* The phase bit is read first; the rest of the record only after it. */
+  JICE_RMB();
+  cpl->cookie = get_le(&e[0], 8);
+  cpl->status = e[8];
+  cpl->err_phase = (uint8_t)(e[9] & 0xFu);
+  cpl->queue = (uint8_t)(e[9] >> 4);
+  cpl->ctx = e[10];
+  cpl->bytes = (uint32_t)get_le(&e[12], 4);
+  mask = ring_mask(r->cr_log2);
+  r->cons = (uint16_t)((r->cons + 1u) & mask);
+  if (r->cons == 0u) {
+    r->phase ^= 1u;  /* the engine flips PHASE on each wrap */
+  }
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_CONS), r->cons);
+  return 1;
+}
+
+/* ---------------------------------------------------------------------------------------
+ * Interrupts, queue control, PN events
+ * ------------------------------------------------------------------------------------- */
+void jice_irq_enable(struct jice_dev *dev, uint32_t mask)
+{
+  reg_wr(dev, JICE_REG_IRQ_ENABLE, mask);
+}
+
+uint32_t jice_irq_ack(struct jice_dev *dev)
+{
+  uint32_t st = reg_rd(dev, JICE_REG_IRQ_STATUS);
+  /* RW1C; the PN bit stays set while PN events wait in the FIFO. */
+  reg_wr(dev, JICE_REG_IRQ_STATUS, st);
+  return st;
+}
+
+void jice_coalesce(struct jice_dev *dev, unsigned q, uint8_t count, uint32_t timer)
+{
+  if (q < dev->num_queues) {
+    reg_wr(dev, JICE_Q_REG(q, JICE_Q_COAL_CNT), count);
+    reg_wr(dev, JICE_Q_REG(q, JICE_Q_COAL_TIMER), timer & 0xFFFFFFu);
+  }
+}
+
+int jice_queue_stop_flush(struct jice_dev *dev, unsigned q)
+{
+  uint32_t v;
+  if (dev == NULL || q >= dev->num_queues) {
+    return JICE_EINVAL;
+  }
+  v = reg_rd(dev, JICE_Q_REG(q, JICE_Q_CTRL)) & ~(1u << JICE_QCTRL_FLUSH_BIT);
+  v |= 1u << JICE_QCTRL_STOP_BIT;
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL), v);  /* STOP first: FLUSH needs it set */
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL), v | (1u << JICE_QCTRL_FLUSH_BIT));
+  return jice_queue_flush_done(dev, q);
+}
+
+int jice_queue_flush_done(struct jice_dev *dev, unsigned q)
+{
+  if (dev == NULL || q >= dev->num_queues) {
+    return JICE_EINVAL;
+  }
+  if (reg_rd(dev, JICE_Q_REG(q, JICE_Q_CTRL)) & (1u << JICE_QCTRL_FLUSH_BIT)) {
+    return JICE_EBUSY;
+  }
+  /* The flush set DR_CONS to DR_PROD: software's view of the ring restarts there. */
+  dev->q[q].prod =
+      (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_DR_CONS)) & ring_mask(dev->q[q].dr_log2));
+  return JICE_OK;
+}
+
+int jice_pn_event_pop(struct jice_dev *dev, uint8_t *ctx)
+{
+  uint32_t v = reg_rd(dev, JICE_REG_PN_EVT);
+  if (((v >> JICE_PN_EVT_VALID_BIT) & 1u) == 0u) {
+    return 0;
+  }
+  if (ctx != NULL) {
+    *ctx = (uint8_t)(v >> JICE_PN_EVT_CTX_LSB);
+  }
+  return 1;
+}
+
+/* ---------------------------------------------------------------------------------------
+ * Context attribute window (never key or H bits)
+ * ------------------------------------------------------------------------------------- */
+int jice_ctx_attr_read(struct jice_dev *dev, unsigned ctx, struct jice_ctx_attr *attr,
+                       struct jice_ctx_info *info)
+{
+  uint32_t st;
+  if (dev == NULL || ctx >= dev->num_ctx) {
+    return JICE_EINVAL;
+  }
+  reg_wr(dev, JICE_REG_CTX_SEL, ctx);
+  reg_wr(dev, JICE_REG_CTX_CMD, 1u << JICE_CTXCMD_READ_BIT);  /* completes with the data */
+  if (attr != NULL) {
+    attr->sci = (uint64_t)reg_rd(dev, JICE_REG_CTX_SCI_LO) |
+                ((uint64_t)reg_rd(dev, JICE_REG_CTX_SCI_HI) << 32);
+    attr->tx_pn = reg_rd(dev, JICE_REG_CTX_TX_PN);
+    attr->pn_thr = reg_rd(dev, JICE_REG_CTX_PN_THR);
+    attr->rx_pn = reg_rd(dev, JICE_REG_CTX_RX_PN);
+    attr->window = reg_rd(dev, JICE_REG_CTX_WINDOW);
+    attr->replay_en = (uint8_t)(reg_rd(dev, JICE_REG_CTX_REPLAY) & 1u);
+  }
+  if (info != NULL) {
+    st = reg_rd(dev, JICE_REG_CTX_STATUS);
+    info->valid = (uint8_t)((st >> JICE_CTXST_VALID_BIT) & 1u);
+    info->pending = (uint8_t)((st >> JICE_CTXST_PENDING_BIT) & 1u);
+    info->key_size = (uint8_t)((st >> JICE_CTXST_KEYSIZE_LSB) & 3u);
+    info->policy = (uint16_t)(st >> JICE_CTXST_POLICY_LSB);
+  }
+  return JICE_OK;
+}
+
+int jice_ctx_attr_write(struct jice_dev *dev, unsigned ctx, const struct jice_ctx_attr *attr,
+                        unsigned wmask)
+{
+  if (dev == NULL || attr == NULL || ctx >= dev->num_ctx || (wmask & ~0x3Fu) != 0u) {
+    return JICE_EINVAL;
+  }
+  reg_wr(dev, JICE_REG_CTX_SEL, ctx);
+  reg_wr(dev, JICE_REG_CTX_WMASK, wmask);
+  reg_wr(dev, JICE_REG_CTX_SCI_LO, (uint32_t)attr->sci);
+  reg_wr(dev, JICE_REG_CTX_SCI_HI, (uint32_t)(attr->sci >> 32));
+  reg_wr(dev, JICE_REG_CTX_TX_PN, attr->tx_pn);
+  reg_wr(dev, JICE_REG_CTX_PN_THR, attr->pn_thr);
+  reg_wr(dev, JICE_REG_CTX_RX_PN, attr->rx_pn);
+  reg_wr(dev, JICE_REG_CTX_WINDOW, attr->window);
+  reg_wr(dev, JICE_REG_CTX_REPLAY, attr->replay_en & 1u);
+  /* Read-modify-write of the selected fields in the context; completes when stored. */
+  reg_wr(dev, JICE_REG_CTX_CMD, 1u << JICE_CTXCMD_WRITE_BIT);
+  return JICE_OK;
+}
+
+int jice_key_busy(struct jice_dev *dev)
+{
+  return (int)((reg_rd(dev, JICE_REG_STATUS) >> JICE_STATUS_KEY_BUSY_BIT) & 1u);
+}

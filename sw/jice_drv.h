@@ -1,0 +1,171 @@
+/* jice_drv.h: small bare-metal driver of the Jerez-ICE look-aside rings.
+ *
+ * Covers ring setup, descriptor post, completion poll, interrupt acknowledge, queue stop and
+ * flush, the PN event FIFO and the context attribute window. Record layouts are those of the
+ * specification, section "Memory and record formats"; register offsets come from
+ * jice_regs.h (generated from rtl/pkg/jice_reg_pkg.sv).
+ *
+ * Keys: keys never travel over APB. Install, zeroize and zeroize-all are commands of the
+ * dedicated key-load port, driven by the HSM; no register accepts or returns key or H bits.
+ * Software sees only STATUS.KEY_BUSY, the IRQ_STATUS key-command bit and, per context, the
+ * valid and pending flags, key size and usage policy (CTX_STATUS), and reads or writes the
+ * non-secret attributes (SCI, PNs, replay window) through the attribute window.
+ *
+ * Platform hooks (define before including to override):
+ *   JICE_WMB()  order normal-memory writes before a following MMIO write (doorbell)
+ *   JICE_RMB()  order an MMIO or ring read before following reads of the ring entry
+ * The driver takes physical (bus) addresses from the caller and never translates them. */
+#ifndef JICE_DRV_H
+#define JICE_DRV_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "jice_regs.h"
+
+#ifndef JICE_WMB
+#define JICE_WMB() __sync_synchronize()
+#endif
+#ifndef JICE_RMB
+#define JICE_RMB() __sync_synchronize()
+#endif
+
+#define JICE_MAX_QUEUES 8u
+#define JICE_DESC_BYTES 64u
+#define JICE_CPL_BYTES  16u
+
+/* Return codes of the driver functions. */
+#define JICE_OK      0
+#define JICE_EINVAL  (-1) /* argument out of range */
+#define JICE_EFULL   (-2) /* descriptor ring full */
+#define JICE_EDEV    (-3) /* wrong ID or unsupported version */
+#define JICE_EBUSY   (-4) /* operation still in progress */
+
+/* Completion status codes. */
+enum jice_status {
+  JICE_ST_OK = 0,
+  JICE_ST_AUTH_FAIL = 1,
+  JICE_ST_DESC_MALFORMED = 2,
+  JICE_ST_CTX_INVALID = 3,
+  JICE_ST_POLICY_DENIED = 4,
+  JICE_ST_RD_SLVERR = 5,
+  JICE_ST_RD_DECERR = 6,
+  JICE_ST_WR_SLVERR = 7,
+  JICE_ST_WR_DECERR = 8,
+  JICE_ST_SG_MISMATCH = 9,
+  JICE_ST_ABORTED = 10
+};
+
+/* One look-aside job, serialized by jice_desc_post into the 64-byte descriptor. */
+struct jice_job {
+  uint8_t ctx;       /* context index */
+  uint8_t decrypt;   /* 0 encrypt / GMAC generate, 1 decrypt / GMAC verify */
+  uint8_t tag_len;   /* 4, 8 or 12..16 */
+  uint8_t iv_len;    /* 1..64 (1..16 when iv_inline) */
+  uint8_t iv_inline; /* IV in the descriptor */
+  uint8_t aad_sg;    /* aad_ptr is an SG list of aad_cnt entries */
+  uint8_t src_sg;
+  uint8_t dst_sg;
+  uint8_t irq;       /* completion counts toward the queue interrupt */
+  uint16_t aad_cnt;  /* SG entry counts, 0..1023 */
+  uint16_t src_cnt;
+  uint16_t dst_cnt;
+  uint64_t cookie;
+  uint32_t aad_len;  /* bytes, below 16 MiB */
+  uint32_t pld_len;
+  uint8_t iv[16];    /* inline IV, byte 0 first */
+  uint64_t iv_ptr;   /* IV address when not inline */
+  uint64_t aad_ptr;
+  uint64_t src_ptr;  /* decryption: the expected tag follows the payload */
+  uint64_t dst_ptr;  /* encryption: the tag is written after the payload */
+};
+
+/* One completion record, parsed. */
+struct jice_cpl {
+  uint64_t cookie;
+  uint8_t status;    /* enum jice_status */
+  uint8_t err_phase;
+  uint8_t queue;
+  uint8_t ctx;
+  uint32_t bytes;    /* destination bytes written with an OKAY response */
+};
+
+/* Non-secret context attributes and the read-only context status. */
+struct jice_ctx_attr {
+  uint64_t sci;
+  uint32_t tx_pn;
+  uint32_t pn_thr;
+  uint32_t rx_pn;
+  uint32_t window;
+  uint8_t replay_en;
+};
+
+struct jice_ctx_info {
+  uint8_t valid;     /* usable by jobs */
+  uint8_t pending;   /* install or zeroize in progress */
+  uint8_t key_size;  /* 0 AES-128, 1 AES-192, 2 AES-256 */
+  uint16_t policy;
+};
+
+struct jice_ring {
+  volatile uint8_t *dr;  /* descriptor ring, 2^dr_log2 x 64 bytes */
+  volatile uint8_t *cr;  /* completion ring, 2^cr_log2 x 16 bytes */
+  unsigned dr_log2;
+  unsigned cr_log2;
+  uint16_t prod;         /* next descriptor to fill */
+  uint16_t cons;         /* next completion to read */
+  uint8_t phase;         /* expected completion phase bit */
+};
+
+struct jice_dev {
+  volatile uint32_t *base;
+  unsigned num_queues;
+  unsigned num_ctx;
+  struct jice_ring q[JICE_MAX_QUEUES];
+};
+
+/* Checks ID and VERSION, reads the configuration, disables the engine and interrupts. */
+int jice_init(struct jice_dev *dev, volatile void *base);
+
+/* Programs queue q's rings (physical addresses, log2 sizes 1..15) and enables it with WRR
+ * weight 1..15. dr/cr are the CPU views of the rings; the completion ring is zeroed. */
+int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys,
+                    unsigned dr_log2, void *cr, uint64_t cr_phys, unsigned cr_log2,
+                    unsigned weight);
+
+/* Engine dispatch on/off (CTRL.ENABLE), inline port on/off (CTRL.INLINE_EN). */
+void jice_enable(struct jice_dev *dev, int lookaside, int inline_port);
+
+/* Copies the job into the ring and rings the doorbell. JICE_EFULL when the ring is full. */
+int jice_desc_post(struct jice_dev *dev, unsigned q, const struct jice_job *job);
+
+/* Takes the next completion of queue q: 1 with *cpl filled, 0 when none is ready. */
+int jice_cpl_poll(struct jice_dev *dev, unsigned q, struct jice_cpl *cpl);
+
+/* Interrupt enable mask (IRQ_ENABLE) and acknowledge: reads IRQ_STATUS, clears the bits
+ * read, and returns them. */
+void jice_irq_enable(struct jice_dev *dev, uint32_t mask);
+uint32_t jice_irq_ack(struct jice_dev *dev);
+
+/* Completion coalescing of queue q: count threshold (0 taken as 1) and timer in core
+ * cycles (0: none). */
+void jice_coalesce(struct jice_dev *dev, unsigned q, uint8_t count, uint32_t timer);
+
+/* Stops queue q and flushes it; JICE_EBUSY while the flush is still running
+ * (call jice_queue_flush_done until it returns JICE_OK). */
+int jice_queue_stop_flush(struct jice_dev *dev, unsigned q);
+int jice_queue_flush_done(struct jice_dev *dev, unsigned q);
+
+/* Pops one PN threshold event: 1 with *ctx filled, 0 when the FIFO is empty. */
+int jice_pn_event_pop(struct jice_dev *dev, uint8_t *ctx);
+
+/* Context attribute window. wmask: bits JICE_CTXW_*_BIT selecting the fields written. */
+int jice_ctx_attr_read(struct jice_dev *dev, unsigned ctx, struct jice_ctx_attr *attr,
+                       struct jice_ctx_info *info);
+int jice_ctx_attr_write(struct jice_dev *dev, unsigned ctx, const struct jice_ctx_attr *attr,
+                        unsigned wmask);
+
+/* Key-load port activity as software can see it (STATUS.KEY_BUSY). */
+int jice_key_busy(struct jice_dev *dev);
+
+#endif /* JICE_DRV_H */
