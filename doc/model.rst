@@ -1,0 +1,229 @@
+Reference model
+===============
+
+The transaction-level reference model is the SystemVerilog package ``jice_model_pkg`` in
+``dv/model/`` (file list ``dv/model/model.f``, paths relative to the repository root; it
+needs ``rtl/pkg/jice_pkg.sv`` listed before it, as ``rtl/jice.f`` does). It is
+written from the standards and from this specification, not from the RTL, and shares only
+``jice_pkg`` with the design. Every unit and top-level testbench takes its expected values
+from it. It is untimed: it predicts what a job, a frame or a block gives, not when.
+
+.. contents::
+   :local:
+
+Conventions
+-----------
+
+* Byte strings are ``bytes_t`` (``byte unsigned`` queues, index 0 first).
+* A 128-bit block holds byte 0 of its string in bits ``[127:120]``, the bit order of NIST
+  SP 800-38D; ``jice_bytes`` converts between strings and blocks.
+* A key field is 256 bits with key byte 0 in bits ``[255:248]``: AES-128 in ``[255:128]``,
+  AES-192 in ``[255:64]``; lower bits are ignored.
+* Tag lengths are in bytes (4, 8, 12..16 for the engine); a shorter tag is the leading bytes
+  of the 16-byte tag (NIST SP 800-38D, section 5.2.1.2).
+* Memory records are little-endian, as :doc:`formats` defines them.
+
+Classes and API
+---------------
+
+``jice_bytes``
+   ``to_blk(b, off)``, ``put_blk(b, blk, n)``, ``to_blks(b, blks)``, ``key_bytes``,
+   ``to_key``, ``from_hex``/``to_hex`` (``-`` is the empty string), ``equal``, ``head``.
+
+``jice_aes_ref`` (FIPS-197)
+   ``encrypt(key, ks, blk)``: one block through the forward cipher. ``expand_key(key, ks, w)``
+   and ``cipher(w, blk)`` cipher many blocks under one key. ``sbox(x)``: the S-box, computed
+   from its definition (multiplicative inverse in GF(2^8), then the affine transformation,
+   FIPS-197 section 5.1.1), not typed in. There is no inverse cipher: GCM uses only the
+   forward cipher.
+
+``jice_gf128_ref`` (NIST SP 800-38D, section 6.3)
+   ``mul(x, y)``: Algorithm 1 in the bit order of the recommendation, R = 11100001 || 0^120.
+   ``pow(x, n)``.
+
+``jice_ghash_ref`` (NIST SP 800-38D, sections 6.4 and 7.1)
+   ``ghash_blocks(h, blocks)``; ``ghash(h, aad, c)`` with padding and the length block;
+   ``j0(h, iv)`` (IV || 0^31 || 1 for a 96-bit IV, else GHASH of the padded IV and its
+   length block); ``len_blk``; ``hpow(h, n)`` = H^n; ``ghash_qway(h, blocks, q)``: the
+   q-way modified Horner form of the architecture (groups of q blocks times H^q..H, a last
+   group of n blocks times H^n..H), for the GHASH unit's bench.
+
+``jice_gcm_ref`` (NIST SP 800-38D, sections 7.1 and 7.2)
+   ``encrypt(key, ks, iv, aad, pt, tag_len, ct, tag)``;
+   ``decrypt(key, ks, iv, aad, ct, tag, pt)`` returns 1 when the tag (its length is the tag
+   length) matches and always gives the plaintext, since the engine writes it before the tag
+   is known. Helpers: ``hash_key`` (H), ``inc32``, ``gctr``, ``full_tag``. GMAC is the case
+   of an empty plaintext.
+
+``jice_mem_model``
+   Sparse byte memory (associative array on a 64-bit address; unwritten bytes read as the
+   fill value given to ``new``): ``write_byte``/``read_byte``, ``write_bytes``/
+   ``read_bytes``, ``write64``/``read64``, ``write128``/``read128``, ``write_le``/``read_le``
+   (up to 64 bytes), ``write_desc``/``read_desc``, ``write_sg``/``read_sg``,
+   ``write_cpl``/``read_cpl``, AXI beat access ``read_beat(addr, nbytes)`` and
+   ``write_beat(addr, data, strb, nbytes)`` (lane *i* is byte ``addr + i``), ``written``,
+   ``clear``, ``copy``.
+
+``jice_job_ref`` (look-aside jobs)
+   ``predict(desc, qid, ctx, cfg, mem, err)``; results in the object: ``status``, ``phase``,
+   ``reason``, ``err_applied``, ``has_cpl``, ``cpl_exact``, ``halts_queue``,
+   ``halt_status``/``halt_phase``, ``bw_min``/``bw_max`` (range of the completion's BYTES),
+   ``dst`` (expected destination bytes by address), the inputs it read (``iv``, ``aad``,
+   ``pld``, ``etag``) and the outputs it computed (``out``, ``tag``, ``tag_match``).
+   ``cpl(phase_bit)`` gives the completion record; ``check_cpl(got, phase_bit, why)`` and
+   ``check_dst(mem, msgs)`` compare a record and the memory after the job.
+   ``allow_abort()`` widens the prediction for a job in flight during a flush of its queue.
+   ``access_phases(ph)`` lists the phases in which the job makes a bus access, for error
+   injection. Static checks for other benches: ``malformed_reason``, ``policy_reason``,
+   ``src_bytes``, ``dst_bytes``.
+
+``jice_macsec_ref`` (inline frames)
+   ``process(frame, sideband, ctx, cfg)``; results: ``out`` (egress frame), ``status``,
+   ``egress_user()`` (egress tuser of the last beat), ``state`` (context state after the
+   frame) and ``state_changed``, ``pn_event``, ``pn_crossed``, ``stat_inc`` (one bit per
+   inline statistics counter, register order IL_TX_FRAMES .. IL_PN_EXHAUST), and the split
+   ``a``, ``p``, ``c``, ``icv``, ``icv_rx``. Static: ``iv(sci, pn)``, ``replay_ok``.
+
+Package types: ``jice_eng_cfg_t`` (NUM_CTX, NUM_QUEUES, AES_KS_MASK, AXI_ADDR_W; built with
+``eng_cfg``), ``jice_ctx_info_t`` (valid, key, ``ctx_state_t``), ``jice_err_inj_t`` (phase
+and AXI response), ``jice_exp_byte_t`` (value, old value, kind, tag flag), the kinds
+``EXP_EXACT`` (must equal the value), ``EXP_EITHER`` (the value or the byte before the job:
+output that may or may not have been written) and ``EXP_ANY`` (not defined; never produced by
+``predict``, available to benches), and ``AXI_OKAY`` .. ``AXI_DECERR``.
+
+Look-aside job semantics
+------------------------
+
+``predict`` follows the engine's order and reports the job's first error:
+
+1. Descriptor read error (``PH_DESC``): no completion, the queue halts.
+2. Descriptor checks (:doc:`formats`, "Descriptor checks"), in the order listed there:
+   ``DESC_MALFORMED``, phase ``DISPATCH``; then a context that is not valid:
+   ``CTX_INVALID``; then the policy (look-aside path, direction, queue) and the key size
+   against AES_KS_MASK: ``POLICY_DENIED``. No output; a policy-denied job ignores its read
+   errors and SG mismatches (the formatter drops its items).
+3. SG lists (AAD, source, destination, each only with its flag set and a non-zero total;
+   list pointer bits [3:0] ignored, entry addresses cut to AXI_ADDR_W bits): a read error
+   gives ``RD_SLVERR``/``RD_DECERR``, phase ``SG``; lengths that do not add up give
+   ``SG_MISMATCH``, phase ``SG``. The lists run ahead of the data, so the payload output
+   whose input was gathered may or may not be written (``EXP_EITHER``), along the
+   destination segments as far as they reach; the tag only when the destination list is the
+   one in error (a read error is taken as possibly on any list).
+4. IV read error, AAD read error (phases ``IV``, ``AAD``): nothing written.
+5. Payload read error (``PLD``): a prefix of the output payload may be written
+   (``EXP_EITHER``), no tag; BYTES 0 .. PLDLEN-1.
+6. Expected-tag read error (``ETAG``, decryption): the plaintext is written
+   (``EXP_EXACT``), BYTES = PLDLEN.
+7. Otherwise ``OK``, or ``AUTH_FAIL`` on a decryption tag mismatch with the plaintext
+   written; BYTES = PLDLEN plus the tag length on encryption.
+8. Write errors replace ``OK`` and ``AUTH_FAIL``; the job runs to its end. A write burst
+   holding a tag byte reports ``TAG_WR``, so a bench injecting ``DATA_WR`` fails a burst
+   without tag bytes (``jice_exp_byte_t.is_tag`` marks them). ``DATA_WR``: payload bytes
+   ``EXP_EITHER``, tag exact, BYTES tag length .. total-1. ``TAG_WR``: tag ``EXP_EITHER``,
+   and payload bytes that can share a burst with a tag byte (same destination segment and
+   same 256-byte window, since the write DMA splits bursts at spans of at most 256 bytes)
+   ``EXP_EITHER``, the others exact; BYTES from the exact payload bytes to total-1.
+9. Completion write error (``CPL_WR``): the job's prediction is unchanged, the record in
+   memory is not reliable (``cpl_exact = 0``) and the queue halts.
+10. Flush: with ``allow_abort()`` the completion may be the clean one or ``ABORTED`` with
+    phase ``NONE`` and any BYTES up to the total; every output byte becomes
+    ``EXP_EITHER``.
+
+An injected error whose phase has no access in the job (an IV read with an inline IV, an
+expected-tag read on an encryption, a payload error with no payload, a tag write on a
+decryption) is not applied (``err_applied = 0``). The model takes one error per job: with a
+mismatching SG list no other error is injected, since which is found first depends on timing.
+For a job that fails before any output the destination bytes (along the destination SG list
+when it adds up) are predicted unchanged, for destinations up to 64 KiB.
+
+Inline frame semantics
+----------------------
+
+IV = SCI || PN, SCI bits [63:56] first, PN most significant byte first. Integrity only: A =
+the frame (transmit) or the frame less its last 16 bytes (receive), no P; confidentiality:
+A = the first AAD_LEN bytes; with offset: the first AAD_LEN + CONF_OFS bytes; P = the rest.
+Transmit appends the 16-byte ICV; receive strips the last 16 bytes and compares all 16.
+
+Order of the checks: bypass passes the frame unchanged with no check; a context at or above
+NUM_CTX or not valid gives ``CTX_INVALID``; the policy (inline path, direction) or a key size
+outside AES_KS_MASK gives ``POLICY_DENIED``; on transmit a PN not above the last transmitted
+PN gives ``PN_INVALID``. Such a frame leaves with every byte after the AAD_LEN header zeroed
+and, on transmit, a zero ICV; it counts in IL_DROP. On receive the replay check (enabled:
+PN below next PN minus the window, floored at 0, fails) gives ``REPLAY`` and ranks above the
+ICV compare (``AUTH_FAIL``); both are made at frame end, so the decrypted payload leaves
+either way. A good received frame with PN at or above next PN sets next PN to PN + 1
+(modulo 2^32). A transmitted frame stores its PN as the last transmitted PN; a PN at or above
+the threshold sets ``pn_event`` (an event FIFO push) and counts in IL_PN_EXHAUST;
+``pn_crossed`` says whether the previous PN was below the threshold.
+
+What each part is checked against
+---------------------------------
+
+The self-test bench ``tb_model`` (``dv/model/test/tb_model.sv``, file list
+``dv/model/test/model_test.f``, top ``tb_model``) prints ``TEST PASSED`` only when every check
+ran and passed, and has a time watchdog.
+
+* AES: FIPS-197, appendix C (C.1, C.2, C.3) and the S-box values of section 5.1.1.
+* GCM, GHASH, H: "The Galois/Counter Mode of Operation (GCM)", McGrew and Viega, appendix
+  B, test cases 1 to 18 (96-bit, 64-bit and 480-bit IVs; AES-128, -192, -256): H, GHASH(H,
+  A, C), ciphertext, tag, every allowed tag length, decryption and a flipped tag bit.
+* q-way GHASH against the serial GHASH for q = 1..4 and 0..13 blocks.
+* GCM against independent implementations: every vector of
+  ``dv/tests/cases/gcm_vectors.txt`` (``+vectors=<path>`` selects another file; a missing
+  file, an unparsed line or an empty file fails).
+* Job semantics: directed cases built on the GCM test cases 1, 4 and 5 and on the IEEE Std
+  802.1AE-2018 annex C GMAC frame, with the expected bytes taken from the published values
+  and scattered along SG lists whose mapping the bench computes itself; every descriptor
+  check, context and policy check, SG mismatch of each list, every injected error phase with
+  SLVERR and DECERR, and the checks ``check_cpl``/``check_dst`` shown to fail on wrong data.
+* MACsec framing: IEEE Std 802.1AE-2018, annex C (MACsec test vectors): the 54-octet frame
+  with integrity protection (GCM-AES-128 and GCM-AES-256) and the 60-octet frame with
+  confidentiality protection (GCM-AES-128); receive round trips, forged and replayed frames,
+  PN check and threshold, context and policy checks, bypass and the confidentiality offset.
+
+Build and run from the repository root::
+
+   verilator --binary --timing -f dv/model/test/model_test.f --top-module tb_model \
+     -Mdir build/model/obj -o tb_model
+   build/model/obj/tb_model
+
+Independent vectors
+-------------------
+
+``dv/tests/gen_vectors.py`` writes ``dv/tests/cases/gcm_vectors.txt``: 200 jobs fixed by a
+seed, all three key sizes, every IV length 1..64, AAD and payload 0..600 bytes with nine jobs
+up to 9 KiB, empty and GMAC-only jobs, AAD and payload lengths around block boundaries, and
+every tag length. Vectors with IVs of 8 bytes or more come from the Python cryptography
+package's AESGCM and are cross-checked with OpenSSL's libcrypto; IVs under 8 bytes (which
+AESGCM refuses) come from OpenSSL through ctypes (``EVP_aes_*_gcm`` with
+``EVP_CTRL_GCM_SET_IVLEN``). Every vector is decrypted by OpenSSL. One vector a line:
+``key_size key iv aad pt ct tag`` in hexadecimal, ``-`` for an empty string; the header says
+so. Rerun::
+
+   python3 -m venv build/venv && build/venv/bin/pip install cryptography
+   build/venv/bin/python dv/tests/gen_vectors.py            # writes the file
+   build/venv/bin/python dv/tests/gen_vectors.py --check    # compares with the file
+
+Lint
+----
+
+The model and its bench are clean under ``verilator --lint-only -Wall`` with two warning
+classes off, and under ``slang`` with no warning:
+
+* ``-Wno-UNUSEDSIGNAL``: the model's result properties are read by the testbenches that use
+  the classes, which Verilator's analysis of one file list does not see, and records such as
+  ``desc_t`` are passed whole while a function reads a few fields.
+* ``-Wno-UNUSEDPARAM``: the model imports ``jice_pkg`` and uses a few of its constants.
+
+Limits
+------
+
+* Untimed: no cycle, ordering between queues, WRR, prefetch, interrupt coalescing, ring
+  index or key-install timing. Which output bytes a failed job wrote before it ended depends
+  on timing; the model gives the set that may be written, not which.
+* One injected error per job; a write error is given by phase, not by burst, so BYTES is a
+  range.
+* The context is given per job: key rotation, zeroize and the drain interlock are the
+  bench's to sequence.
+* Inline: 32-bit PN only (no extended packet numbers); no SecTAG parsing (the sideband gives
+  the lengths); the frame is the byte string of one frame.

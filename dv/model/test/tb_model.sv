@@ -1,0 +1,89 @@
+// tb_model: self-test of the reference model jice_model_pkg.
+// Function: checks the model against published vectors and an independent implementation:
+//           - FIPS-197, appendix C (C.1, C.2, C.3): AES-128, AES-192, AES-256 example vectors;
+//           - "The Galois/Counter Mode of Operation (GCM)", McGrew and Viega, appendix B:
+//             test cases 1 to 18 (96-bit, 64-bit and 480-bit IVs, all three key sizes), with
+//             H and GHASH(H, A, C) where that appendix lists them;
+//           - the q-way modified Horner GHASH against the serial GHASH, q = 1..4;
+//           - every vector of dv/tests/cases/gcm_vectors.txt (Python cryptography AESGCM and
+//             OpenSSL libcrypto), file name from +vectors=<path>;
+//           - IEEE Std 802.1AE-2018, annex C (MACsec test vectors): integrity and
+//             confidentiality frames through jice_macsec_ref;
+//           - the memory model, the look-aside job semantics and the inline frame checks
+//             (directed cases, expected bytes from the published vectors above).
+//           Prints TEST PASSED only when every check ran and passed; a missing or unparsed
+//           vector file fails. Iteration watchdogs (checks, vector-file lines) and a time
+//           watchdog end a run that hangs.
+// Latency:  none (untimed checks in an initial block).
+// Handshakes: none.
+module tb_model;
+  import jice_pkg::*;
+  import jice_model_pkg::*;
+
+  // Watchdogs: the checks run in zero simulated time, so a run that loops is caught by the
+  // iteration limits (checks made, vector-file lines read); the time limit covers timed code.
+  localparam time WATCHDOG = 1s;
+  localparam int unsigned MAX_CHECKS = 1_000_000;
+  localparam int unsigned MAX_LINES = 100_000;
+
+  int unsigned n_checks = 0;
+  int unsigned n_errors = 0;
+
+  function automatic void check(bit ok, string what);
+    n_checks++;
+    if (!ok) begin
+      n_errors++;
+      $display("FAIL: %s", what);
+    end
+    if (n_checks > MAX_CHECKS) begin
+      $display("FAIL: iteration watchdog: more than %0d checks", MAX_CHECKS);
+      $display("TEST FAILED");
+      $fatal(1, "iteration watchdog");
+    end
+  endfunction
+
+  function automatic bytes_t hx(string s);
+    bytes_t b;
+    if (!jice_bytes::from_hex(s, b)) begin
+      n_errors++;
+      $display("FAIL: bad hex literal in the bench: %s", s);
+    end
+    return b;
+  endfunction
+
+  function automatic logic [127:0] hblk(string s);
+    return jice_bytes::to_blk(hx(s), 0);
+  endfunction
+
+  `include "tb_model_aes.svh"
+  `include "tb_model_gcm.svh"
+  `include "tb_model_vectors.svh"
+  `include "tb_model_mem.svh"
+  `include "tb_model_macsec.svh"
+  `include "tb_model_job.svh"
+
+  initial begin : watchdog
+    #(WATCHDOG);
+    $display("FAIL: watchdog expired after %0t", WATCHDOG);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog");
+  end
+
+  initial begin : main
+    string vec_path;
+    if (!$value$plusargs("vectors=%s", vec_path)) vec_path = "dv/tests/cases/gcm_vectors.txt";
+    #1;
+    test_aes_fips197();
+    test_gcm_spec();
+    test_ghash_qway();
+    test_mem_model();
+    test_job_ref();
+    test_macsec_ref();
+    test_vector_file(vec_path);
+    $display("tb_model: %0d checks, %0d errors", n_checks, n_errors);
+    if (n_errors == 0 && n_checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule : tb_model
