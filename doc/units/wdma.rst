@@ -1,0 +1,163 @@
+Write DMA: ``jice_wdma``
+========================
+
+The write DMA scatters each look-aside job's output byte stream (data blocks from the
+look-aside output sequencer, then the tag on an encryption with ``ST_OK``) to the job's
+destination segments at any byte address, with AXI4 write bursts and WSTRB; it counts each
+job's B responses, reports the job done to ``sched`` in dispatch order, and writes the
+completion records that ``sched`` requests. Ports are those of :doc:`../interfaces`.
+
+.. contents::
+   :local:
+
+Structure
+---------
+
+.. code-block:: text
+
+   job_i --> intake --+--> split job queue --> jice_wdma_split <-- dst_i (segments)
+                      |                              | burst entries (burst FIFO)
+                      +--> pack job queue            v
+   out_i --> jice_wdma_pack (tag merge) --> block FIFO --> jice_wdma_wgen (window, beats)
+                                                       |  AW entries      | W beats
+                                                       v                  v
+   cpl_i --> cpl FIFO ------------------> jice_rr_arb (data AW / cpl AW), AW register --> AW
+                                           W order FIFO --> W multiplexer, W register --> W
+   B --> B register --> ID table (slot, bytes, phase) --> per-slot table --> done --> sched
+                    +-> completion ID: cpl_rsp (request order)
+
+===================  ========================================================================
+Module               Function
+===================  ========================================================================
+``jice_wdma``        top: intake, per-slot table, AW arbitration, W ordering, B handling,
+                     write IDs, done reporting, completion writes
+``jice_wdma_pack``   output items to a dense block stream; the tag joined to the last
+                     partial data block
+``jice_wdma_split``  destination segments to bursts (span split, first and last lanes);
+                     one job-end entry per job
+``jice_wdma_wgen``   beat engine: two-block window, byte rotation to the lanes, WSTRB,
+                     padding and dropping at a job's end, write ID per burst
+===================  ========================================================================
+
+``BB`` = AXI data bytes (16 or 8); a span is ``16 * BB`` bytes.
+
+Byte stream and packer
+----------------------
+
+Data items are dense (16 bytes each except the job's last data item: the read DMA delivers
+dense field items and the formatter makes one TEXT token per item); this is asserted. The
+packer passes full blocks and holds a partial block until the job's end record arrives.
+The tag is written when the job is an encryption and the end record's status is ``ST_OK``.
+With a held block of ``m`` bytes and a tag of ``t`` bytes the tag is rotated by ``m`` (one
+16-way byte rotate of a registered amount) and merged: one block of ``m + t`` bytes, or,
+when ``m + t > 16``, a full block and then a block of ``m + t - 16`` bytes (the input waits one
+cycle). Each block carries its byte count, a job-end flag on the job's last block (a job
+without bytes gets one empty end block), the offset where tag bytes start, and on the end
+block the end record's status and phase.
+
+Segments to bursts
+------------------
+
+``jice_wdma_split`` takes the jobs in dispatch order. A job whose dispatch status is not
+``ST_OK`` has no segments: it gets one job-end entry. Otherwise the job's segments are taken
+up to the one with ``last`` or ``err``; a zero-length segment gives no burst; an error
+segment ends the job's list with a job-end entry carrying the error. A segment is split at
+span boundaries (never more than 16 beats, never across 4 KB): stage 1 ``len - 1``; stage 2
+``end = addr[span bits] + len - 1`` and the upper address plus one; stage 3 one burst per
+cycle with AWLEN from beat indices, first lane of the first beat and last lane of the last
+beat, the upper address incremented from a register. Segment lengths are at most the
+destination total (the read DMA's list check), below 2^25, so no add exceeds 26 bits.
+
+Beat engine
+-----------
+
+``jice_wdma_wgen`` holds a window of two blocks (A, B) and a read position ``rp`` in A.
+For the next beat of the current burst (lanes ``lo..hi``, ``n`` bytes) the control stage finds
+the bytes available (16 - ``rp`` of a full block A plus block B; a job's end block is never
+followed by B) and, when enough are there or the job's bytes end in the window, issues the
+beat: rotate amount ``(rp - lo) mod 32``, lane mask, bytes taken, tag flag; ``rp`` advances and
+A is released when consumed (a job-end block stays until the job-end entry). The data stage
+rotates the registered 32-byte window copy by the registered amount (a 5-level byte
+multiplexer) and pushes WDATA, WSTRB and WLAST into the W FIFO. So one beat issues per cycle
+whenever the blocks come at one per cycle.
+
+At the first beat of a burst a write ID is taken from the free list and the AW entry is
+pushed; the slot's outstanding count rises. At the last beat the ID's record (slot, bytes
+with strobes, phase ``PH_TAG_WR`` if the burst holds a tag byte, else ``PH_DATA_WR``) is
+written. End of a job:
+
+* bytes end before the bursts (the end record's status is an error, or the job had less
+  data): the burst in progress is completed with WSTRB = 0 beats; later bursts of the job are
+  dropped without an AW;
+* bursts end before the bytes (the segments do not cover the stream, or an error segment):
+  the remaining blocks of the job are dropped;
+* at the job-end entry, once the job's end block is consumed, the job (slot, end status and
+  phase, segment error) enters the done-order FIFO.
+
+Responses, done and status
+--------------------------
+
+IDs ``0 .. 2^AXI_ID_W - 2`` are data bursts (one per outstanding burst, from a free list with
+a registered next-free index); ID ``2^AXI_ID_W - 1`` is used by every completion write, so
+their B responses return in request order. ``m_axi_bready_o`` is 1 out of reset; B is
+registered, then the ID's record updates the slot's table: outstanding count minus one,
+bytes written plus the burst's bytes when the response is OKAY or EXOKAY, and the first
+write error (``ST_WR_SLVERR`` or ``ST_WR_DECERR`` with the burst's phase; first in arrival
+order). Each slot has its own 32-bit byte counter (no shared adder, no multiplexer before an
+add). The table entry of a slot is cleared when a job of the slot is taken.
+
+The head of the done-order FIFO is reported (``done_valid_o``, a registered output) when its
+slot's outstanding count is zero. Status precedence:
+
+1. the end record's status when it is neither ``ST_OK`` nor ``ST_AUTH_FAIL`` (a read error,
+   an abort or a dispatch failure ended the job), with its phase;
+2. else an error segment of the destination list: its status, phase ``PH_SG``
+   (``PH_NONE`` for ``ST_ABORTED``);
+3. else the first write error with its phase;
+4. else the end record's status (``ST_OK`` or ``ST_AUTH_FAIL``) and phase.
+
+``done_bytes_o`` = the slot's bytes written.
+
+Completion writes
+-----------------
+
+``cpl_i`` enters a two-entry FIFO. A ``jice_rr_arb`` (registered grant) alternates, at burst
+granularity, between the data AW FIFO and the completion FIFO; eligibility includes a free AW
+register and room in the W-order FIFO. A taken completion pushes its record into the
+completion W FIFO and its queue into the response FIFO (4 deep: at most four completion
+writes outstanding). One beat at 128 bits (WSTRB all ones), two at 64 bits (record bits
+[63:0] first). The W multiplexer follows the W-order FIFO, so W bursts leave in AW order and
+never before their AW has been registered. ``cpl_rsp_valid_o`` pulses with the queue and
+``ST_OK``, ``ST_WR_SLVERR`` or ``ST_WR_DECERR`` per completion B, in request order.
+
+Timing
+------
+
+No add wider than 26 bits (burst split) except the per-slot byte counters (32 bits, from
+registers, result registered). The beat control uses 5- and 6-bit arithmetic; the byte
+rotation uses registered operands only. The AW grant is registered.
+
+Throughput
+----------
+
+One beat per cycle at 128 bits with any destination alignment: the packer and the beat
+engine each take one block per cycle; a job end costs at most one cycle in the packer (tag
+joined across a block boundary) and one in the beat engine (job-end entry).
+
+Assertions
+----------
+
+``JICE_ASSERT_HS`` on every valid/ready port and on AW and W; AWLEN at most 15, no 4 KB
+crossing, WLAST exactly on beat AWLEN of the burst at the head of the W order, WSTRB only
+within the lanes of the beat; B only for IDs in use; outstanding counts within range and
+never below zero; no allocation of a busy ID; dense data items; a completion B only with a
+request outstanding; done only with no outstanding B of the job.
+
+Known limitations
+-----------------
+
+* The phase of a write error is that of the burst whose B arrived first, not the burst
+  first in address order.
+* A burst holding both payload and tag bytes reports ``PH_TAG_WR``.
+* A job's bursts after the point where its data ended are dropped, but the burst in
+  progress then is completed with WSTRB = 0 beats.

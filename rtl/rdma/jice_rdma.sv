@@ -1,0 +1,890 @@
+// jice_rdma: AXI4 read DMA of Jerez-ICE.
+// Function: four read sources (descriptor prefetch, SGL lists, DST lists, field extents)
+//           offer registered AR candidates; a registered round robin picks among those that
+//           can proceed; each burst takes a reorder-buffer region of 16 beats whose index is
+//           its ARID, and its record enters the consumer's order FIFO. R beats are written
+//           into the reorder buffer (jice_ram_1r1w) at {RID, beat}; RREADY stays high. Four
+//           read engines deliver each consumer's beats in AR order (read-port priority DESC,
+//           DST, SGL, FLD): descriptors to sched, segments to the planner, destination
+//           segments to the write DMA, field items through the gather realigner to the
+//           formatter. A per-slot error table keeps each job's first error and stops it.
+// Latency:  AR one cycle after the grant; R beat to reorder buffer two cycles; buffer read to
+//           consumer two cycles.
+// Handshakes: AXI AR valid/ready from a register; every unit port valid/ready as in the
+//           interfaces section; abort_slot_i is a level per slot.
+`include "jice_assert.svh"
+
+module jice_rdma #(
+    parameter int unsigned AXI_DATA_W         = 128,
+    parameter int unsigned AXI_ADDR_W         = 40,
+    parameter int unsigned AXI_ID_W           = 4,
+    parameter int unsigned RD_MAX_OUTSTANDING = 16,
+    parameter int unsigned JOB_SLOTS          = 16
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // AXI4 read channels (master)
+    output logic                [           AXI_ID_W-1:0] m_axi_arid_o,
+    output logic                [         AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic                [                    7:0] m_axi_arlen_o,
+    output logic                [                    2:0] m_axi_arsize_o,
+    output logic                [                    1:0] m_axi_arburst_o,
+    output logic                                          m_axi_arlock_o,
+    output logic                [                    3:0] m_axi_arcache_o,
+    output logic                [                    2:0] m_axi_arprot_o,
+    output logic                                          m_axi_arvalid_o,
+    input  logic                                          m_axi_arready_i,
+    input  logic                [           AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic                [         AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic                [                    1:0] m_axi_rresp_i,
+    input  logic                                          m_axi_rlast_i,
+    input  logic                                          m_axi_rvalid_i,
+    output logic                                          m_axi_rready_o,
+    // descriptor prefetch (sched)
+    input  logic                                          drd_req_valid_i,
+    output logic                                          drd_req_ready_o,
+    input  logic                [  jice_pkg::QUEUE_W-1:0] drd_req_qid_i,
+    input  logic                [    jice_pkg::PTR_W-1:0] drd_req_addr_i,
+    input  logic                [                    2:0] drd_req_cnt_i,
+    input  logic                [                    2:0] drd_req_axprot_i,
+    input  logic                [                    3:0] drd_req_axcache_i,
+    output logic                                          drd_valid_o,
+    input  logic                                          drd_ready_i,
+    output jice_pkg::desc_t                               drd_desc_o,
+    output jice_pkg::status_e                             drd_err_o,
+    output logic                [  jice_pkg::QUEUE_W-1:0] drd_qid_o,
+    // jobs to read (sched)
+    input  logic                                          job_valid_i,
+    output logic                                          job_ready_o,
+    input  jice_pkg::job_t                                job_i,
+    input  logic                [jice_pkg::MAX_SLOTS-1:0] abort_slot_i,
+    // field stream to the formatter
+    output logic                                          fld_valid_o,
+    input  logic                                          fld_ready_i,
+    output jice_pkg::fld_item_t                           fld_o,
+    // destination segments to the write DMA
+    output logic                                          dst_valid_o,
+    input  logic                                          dst_ready_i,
+    output jice_pkg::dst_seg_t                            dst_o
+);
+
+  import jice_pkg::*;
+  import jice_rdma_pkg::*;
+
+  localparam int unsigned NREG = RD_MAX_OUTSTANDING;
+  localparam int unsigned RW = $clog2(NREG);
+  localparam int unsigned ODEPTH = NREG + 4;
+  localparam int unsigned BB = AXI_DATA_W / 8;
+  localparam int unsigned ROBW = AXI_DATA_W + 2;
+  localparam int unsigned DPW = $bits(desc_rec_t);
+  localparam int unsigned LPW = $bits(lst_rec_t);
+  localparam int unsigned FPW = $bits(fld_rec_t);
+  localparam int unsigned SW = $clog2(NUM_SRC);
+
+  `JICE_STATIC_ASSERT(g_width_chk, (AXI_DATA_W == 64) || (AXI_DATA_W == 128),
+                      "jice_rdma: AXI_DATA_W must be 64 or 128")
+  `JICE_STATIC_ASSERT(g_out_chk, (NREG >= 2) && (NREG <= 16) && ((NREG & (NREG - 1)) == 0),
+                      "jice_rdma: RD_MAX_OUTSTANDING must be 2, 4, 8 or 16")
+  `JICE_STATIC_ASSERT(g_id_chk, (1 << AXI_ID_W) >= NREG,
+                      "jice_rdma: AXI_ID_W too narrow for one ID per outstanding burst")
+  `JICE_STATIC_ASSERT(g_slot_chk, (JOB_SLOTS >= 1) && (JOB_SLOTS <= MAX_SLOTS),
+                      "jice_rdma: JOB_SLOTS out of range")
+  `JICE_STATIC_ASSERT(g_addr_chk, AXI_ADDR_W <= 32 + $clog2(AXI_DATA_W / 8) + 4,
+                      "jice_rdma: AXI_ADDR_W too wide for the burst address increment")
+
+  // ---------------------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------------------
+  // sources
+  logic      [   NUM_SRC-1:0]      cand_vld;
+  ar_cand_t                        cand        [  NUM_SRC];
+  logic      [   NUM_SRC-1:0]      cand_take;
+  desc_rec_t                       desc_rec;
+  lst_rec_t                        sgl_rec;
+  lst_rec_t                        dst_rec;
+  fld_rec_t                        fld_rec;
+  // AR stage
+  logic      [   NUM_SRC-1:0]      elig;
+  logic      [   NUM_SRC-1:0]      gnt;
+  logic      [        SW-1:0]      gnt_idx;
+  logic                            gnt_vld;
+  logic                            take;
+  logic                            take_burst;
+  ar_cand_t                        cand_sel;
+  logic                            ar_free;
+  logic                            arvalid_q;
+  ar_cand_t                        ar_q;
+  logic      [        RW-1:0]      arid_q;
+  logic      [   NUM_SRC-1:0]      ord_ready;
+  // regions
+  logic      [      NREG-1:0]      free_q;
+  logic      [      NREG-1:0]      free_d;
+  logic      [      NREG-1:0]      alloc_oh;
+  logic      [      NREG-1:0]      rel_oh;
+  logic      [        RW-1:0]      nxt_q;
+  logic                            nxt_vld_q;
+  logic      [      NREG-1:0][4:0] cnt_q;
+  logic      [      NREG-1:0][3:0] rlen_q;
+  logic      [          RW:0]      fld_use_q;
+  logic                            fld_cap_ok;
+  // R channel and reorder buffer
+  logic                            rready_q;
+  logic                            r_vld_q;
+  logic      [        RW-1:0]      r_id_q;
+  logic      [AXI_DATA_W-1:0]      r_data_q;
+  logic      [           1:0]      r_resp_q;
+  logic                            r_last_q;
+  logic                            rob_re;
+  logic      [        RW+3:0]      rob_raddr;
+  logic      [      ROBW-1:0]      rob_rdata;
+  logic                            rob_pend_q;
+  logic      [AXI_DATA_W-1:0]      rob_data_q;
+  logic      [           1:0]      rob_resp_q;
+  // read engines
+  logic      [   NUM_SRC-1:0]      eng_cur_vld;
+  logic      [   NUM_SRC-1:0]      eng_stop;
+  logic      [   NUM_SRC-1:0]      eng_space;
+  logic      [   NUM_SRC-1:0]      eng_req;
+  logic      [   NUM_SRC-1:0]      eng_gnt;
+  logic      [        RW+3:0]      eng_addr    [  NUM_SRC];
+  logic      [   NUM_SRC-1:0]      eng_free;
+  logic      [        RW-1:0]      eng_free_r  [  NUM_SRC];
+  logic      [   NUM_SRC-1:0]      el_vld;
+  el_kind_e                        el_kind     [  NUM_SRC];
+  logic      [   NUM_SRC-1:0]      el_first;
+  logic      [   NUM_SRC-1:0]      el_last;
+  logic      [           1:0]      el_infl     [  NUM_SRC];
+  logic      [       DPW-1:0]      desc_cur;
+  logic      [       LPW-1:0]      sgl_cur;
+  logic      [       LPW-1:0]      dst_cur;
+  logic      [       FPW-1:0]      fld_cur;
+  logic      [       DPW-1:0]      desc_el;
+  logic      [       LPW-1:0]      sgl_el;
+  logic      [       LPW-1:0]      dst_el;
+  logic      [       FPW-1:0]      fld_el;
+  lst_rec_t                        sgl_cur_r;
+  lst_rec_t                        dst_cur_r;
+  fld_rec_t                        fld_cur_r;
+  lst_rec_t                        dst_el_r;
+  fld_rec_t                        fld_el_r;
+  // error table
+  logic      [ JOB_SLOTS-1:0]      err_vld_q;
+  status_e                         err_st_q    [JOB_SLOTS];
+  phase_e                          err_ph_q    [JOB_SLOTS];
+  logic                            clr;
+  logic      [    SLOT_W-1:0]      clr_slot;
+  err_rep_t                        rep         [        4];
+  status_e                         dst_el_st;
+  status_e                         fld_el_st;
+  phase_e                          fld_el_ph;
+  // job queue and planner links
+  logic                            sglj_vld;
+  logic                            sglj_rdy;
+  lst_job_t                        sglj;
+  logic                            dstj_vld;
+  logic                            dstj_rdy;
+  lst_job_t                        dstj;
+  logic                            planj_vld;
+  logic                            planj_rdy;
+  plan_job_t                       planj;
+  logic                            sglq_vld;
+  logic                            sglq_rdy;
+  lst_job_t                        sglq;
+  logic                            dstq_vld;
+  logic                            dstq_rdy;
+  lst_job_t                        dstq;
+  logic                            planq_vld;
+  logic                            planq_rdy;
+  plan_job_t                       planq;
+  logic                            seg_vld;
+  logic                            seg_rdy;
+  seg_t                            seg;
+  logic                            ext_vld;
+  logic                            ext_rdy;
+  extent_t                         ext;
+  logic      [    SLOT_W-1:0]      sglrd_slot;
+  logic      [    SLOT_W-1:0]      dstrd_slot;
+  logic      [    SLOT_W-1:0]      plan_slot;
+  logic      [    SLOT_W-1:0]      burst_slot;
+  logic      [           4:0]      sgl_qcnt;
+  logic      [           4:0]      dst_qcnt;
+  logic                            sgl_rel;
+  logic      [           3:0]      sgl_rel_n;
+  logic                            dst_rel;
+  logic      [           3:0]      dst_rel_n;
+  logic      [           1:0]      sglq_cnt;
+  logic      [           2:0]      dstq_cnt;
+  logic      [           1:0]      planq_cnt;
+
+  // Error flag of a slot (slots at or above JOB_SLOTS never occur; asserted).
+  function automatic logic slot_err(logic [JOB_SLOTS-1:0] v, logic [SLOT_W-1:0] s);
+    logic r;
+    r = 1'b0;
+    for (int unsigned i = 0; i < JOB_SLOTS; i++) begin
+      if (s == SLOT_W'(i)) r = v[i];
+    end
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Job intake and queues
+  // ---------------------------------------------------------------------------------------
+  jice_rdma_jobq #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_jobq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_valid_i (job_valid_i),
+      .job_ready_o (job_ready_o),
+      .job_i       (job_i),
+      .clr_o       (clr),
+      .clr_slot_o  (clr_slot),
+      .sgl_valid_o (sglj_vld),
+      .sgl_ready_i (sglj_rdy),
+      .sgl_o       (sglj),
+      .dst_valid_o (dstj_vld),
+      .dst_ready_i (dstj_rdy),
+      .dst_o       (dstj),
+      .plan_valid_o(planj_vld),
+      .plan_ready_i(planj_rdy),
+      .plan_o      (planj)
+  );
+
+  jice_fifo #(
+      .WIDTH($bits(lst_job_t)),
+      .DEPTH(2),
+      .RAM  (1'b0)
+  ) u_sglq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sglj_vld),
+      .in_ready_o (sglj_rdy),
+      .in_data_i  (sglj),
+      .out_valid_o(sglq_vld),
+      .out_ready_i(sglq_rdy),
+      .out_data_o (sglq),
+      .count_o    (sglq_cnt)
+  );
+
+  jice_fifo #(
+      .WIDTH($bits(lst_job_t)),
+      .DEPTH(4),
+      .RAM  (1'b0)
+  ) u_dstq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (dstj_vld),
+      .in_ready_o (dstj_rdy),
+      .in_data_i  (dstj),
+      .out_valid_o(dstq_vld),
+      .out_ready_i(dstq_rdy),
+      .out_data_o (dstq),
+      .count_o    (dstq_cnt)
+  );
+
+  jice_fifo #(
+      .WIDTH($bits(plan_job_t)),
+      .DEPTH(2),
+      .RAM  (1'b0)
+  ) u_planq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (planj_vld),
+      .in_ready_o (planj_rdy),
+      .in_data_i  (planj),
+      .out_valid_o(planq_vld),
+      .out_ready_i(planq_rdy),
+      .out_data_o (planq),
+      .count_o    (planq_cnt)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Sources
+  // ---------------------------------------------------------------------------------------
+  jice_rdma_lstrd #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_sgl_rd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_valid_i  (sglq_vld),
+      .job_ready_o  (sglq_rdy),
+      .job_i        (sglq),
+      .cur_slot_o   (sglrd_slot),
+      .stop_i       (slot_err(err_vld_q, sglrd_slot)),
+      .queue_count_i(sgl_qcnt),
+      .rel_i        (sgl_rel),
+      .rel_n_i      (sgl_rel_n),
+      .cand_valid_o (cand_vld[SRC_SGL]),
+      .cand_take_i  (cand_take[SRC_SGL]),
+      .cand_o       (cand[SRC_SGL]),
+      .rec_o        (sgl_rec)
+  );
+
+  jice_rdma_lstrd #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_dst_rd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_valid_i  (dstq_vld),
+      .job_ready_o  (dstq_rdy),
+      .job_i        (dstq),
+      .cur_slot_o   (dstrd_slot),
+      .stop_i       (slot_err(err_vld_q, dstrd_slot)),
+      .queue_count_i(dst_qcnt),
+      .rel_i        (dst_rel),
+      .rel_n_i      (dst_rel_n),
+      .cand_valid_o (cand_vld[SRC_DST]),
+      .cand_take_i  (cand_take[SRC_DST]),
+      .cand_o       (cand[SRC_DST]),
+      .rec_o        (dst_rec)
+  );
+
+  jice_rdma_plan u_plan (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_valid_i(planq_vld),
+      .job_ready_o(planq_rdy),
+      .job_i      (planq),
+      .seg_valid_i(seg_vld),
+      .seg_ready_o(seg_rdy),
+      .seg_i      (seg),
+      .cur_slot_o (plan_slot),
+      .stop_i     (slot_err(err_vld_q, plan_slot)),
+      .rep_o      (rep[0]),
+      .ext_valid_o(ext_vld),
+      .ext_ready_i(ext_rdy),
+      .ext_o      (ext)
+  );
+
+  jice_rdma_burst #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_burst (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ext_valid_i (ext_vld),
+      .ext_ready_o (ext_rdy),
+      .ext_i       (ext),
+      .cur_slot_o  (burst_slot),
+      .stop_i      (slot_err(err_vld_q, burst_slot)),
+      .cand_valid_o(cand_vld[SRC_FLD]),
+      .cand_take_i (cand_take[SRC_FLD]),
+      .cand_o      (cand[SRC_FLD]),
+      .rec_o       (fld_rec)
+  );
+
+  jice_rdma_desc #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_desc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (drd_req_valid_i),
+      .req_ready_o (drd_req_ready_o),
+      .req_qid_i   (drd_req_qid_i),
+      .req_addr_i  (drd_req_addr_i),
+      .req_cnt_i   (drd_req_cnt_i),
+      .req_prot_i  (drd_req_axprot_i),
+      .req_cache_i (drd_req_axcache_i),
+      .cand_valid_o(cand_vld[SRC_DESC]),
+      .cand_take_i (cand_take[SRC_DESC]),
+      .cand_o      (cand[SRC_DESC]),
+      .rec_o       (desc_rec),
+      .space_o     (eng_space[SRC_DESC]),
+      .el_valid_i  (el_vld[SRC_DESC]),
+      .el_rec_i    (desc_rec_t'(desc_el)),
+      .rob_data_i  (rob_data_q),
+      .rob_resp_i  (rob_resp_q),
+      .drd_valid_o (drd_valid_o),
+      .drd_ready_i (drd_ready_i),
+      .drd_desc_o  (drd_desc_o),
+      .drd_err_o   (drd_err_o),
+      .drd_qid_o   (drd_qid_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // AR stage: registered round robin among the sources that can proceed
+  // ---------------------------------------------------------------------------------------
+  assign ar_free    = !arvalid_q || m_axi_arready_i;
+  assign fld_cap_ok = (fld_use_q < (RW + 1)'(NREG - 1));
+
+  for (genvar c = 0; c < NUM_SRC; c++) begin : g_elig
+    assign elig[c] = cand_vld[c] && ord_ready[c] &&
+                     (cand[c].marker || (ar_free && nxt_vld_q &&
+                                         ((c != SRC_FLD) || fld_cap_ok)));
+    assign cand_take[c] = take && (gnt_idx == SW'(c));
+  end
+
+  jice_rr_arb #(
+      .N(NUM_SRC)
+  ) u_ar_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (elig),
+      .take_i     (take),
+      .gnt_o      (gnt),
+      .gnt_idx_o  (gnt_idx),
+      .gnt_valid_o(gnt_vld)
+  );
+
+  assign take       = gnt_vld && elig[gnt_idx];
+  assign cand_sel   = cand[gnt_idx];
+  assign take_burst = take && !cand_sel.marker;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arvalid_q <= 1'b0;
+    end else if (ar_free) begin
+      arvalid_q <= take_burst;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_burst) begin
+      ar_q   <= cand_sel;
+      arid_q <= nxt_q;
+    end
+  end
+
+  assign m_axi_arvalid_o = arvalid_q;
+  if (AXI_ID_W > RW) begin : g_id_pad
+    assign m_axi_arid_o = {(AXI_ID_W - RW)'(0), arid_q};
+  end else begin : g_id_same
+    assign m_axi_arid_o = arid_q;
+  end
+  assign m_axi_araddr_o  = ar_q.addr[AXI_ADDR_W-1:0];
+  assign m_axi_arlen_o   = 8'(ar_q.arlen);
+  assign m_axi_arsize_o  = 3'($clog2(BB));
+  assign m_axi_arburst_o = 2'b01;
+  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arcache_o = ar_q.cache;
+  assign m_axi_arprot_o  = ar_q.prot;
+
+  // ---------------------------------------------------------------------------------------
+  // Region free list: the next free region is found from the updated vector and registered
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    alloc_oh = '0;
+    if (take_burst) alloc_oh[nxt_q] = 1'b1;
+    rel_oh = '0;
+    for (int unsigned c = 0; c < NUM_SRC; c++) begin
+      if (eng_free[c]) rel_oh[eng_free_r[c]] = 1'b1;
+    end
+    free_d = (free_q & ~alloc_oh) | rel_oh;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q    <= '1;
+      nxt_q     <= '0;
+      nxt_vld_q <= 1'b1;
+      fld_use_q <= '0;
+    end else begin
+      free_q    <= free_d;
+      nxt_vld_q <= (free_d != '0);
+      nxt_q     <= '0;
+      for (int i = NREG - 1; i >= 0; i--) begin
+        if (free_d[i]) nxt_q <= RW'(i);
+      end
+      fld_use_q <= fld_use_q + (RW + 1)'(take_burst && (gnt_idx == SW'(SRC_FLD))) -
+                   (RW + 1)'(eng_free[SRC_FLD]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // R channel into the reorder buffer
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q <= 1'b0;
+      r_vld_q  <= 1'b0;
+    end else begin
+      rready_q <= 1'b1;
+      r_vld_q  <= m_axi_rvalid_i && rready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i && rready_q) begin
+      r_id_q   <= m_axi_rid_i[RW-1:0];
+      r_data_q <= m_axi_rdata_i;
+      r_resp_q <= m_axi_rresp_i;
+      r_last_q <= m_axi_rlast_i;
+    end
+  end
+
+  assign m_axi_rready_o = rready_q;
+
+  // Beats arrived per region: cleared at allocation, one more per written beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NREG; r++) begin
+        if (alloc_oh[r]) begin
+          cnt_q[r] <= '0;
+        end else if (r_vld_q && (r_id_q == RW'(r))) begin
+          cnt_q[r] <= cnt_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NREG; r++) begin
+      if (alloc_oh[r]) rlen_q[r] <= cand_sel.arlen;
+    end
+  end
+
+  jice_ram_1r1w #(
+      .DEPTH(NREG * 16),
+      .WIDTH(ROBW)
+  ) u_rob (
+      .clk_i  (clk_i),
+      .we_i   (r_vld_q),
+      .waddr_i({r_id_q, cnt_q[r_id_q][3:0]}),
+      .wdata_i({r_resp_q, r_data_q}),
+      .re_i   (rob_re),
+      .raddr_i(rob_raddr),
+      .rdata_o(rob_rdata)
+  );
+
+  // Read port: fixed priority DESC, DST, SGL, FLD.
+  always_comb begin
+    eng_gnt = '0;
+    if (eng_req[SRC_DESC]) begin
+      eng_gnt[SRC_DESC] = 1'b1;
+    end else if (eng_req[SRC_DST]) begin
+      eng_gnt[SRC_DST] = 1'b1;
+    end else if (eng_req[SRC_SGL]) begin
+      eng_gnt[SRC_SGL] = 1'b1;
+    end else if (eng_req[SRC_FLD]) begin
+      eng_gnt[SRC_FLD] = 1'b1;
+    end
+    rob_raddr = '0;
+    for (int unsigned c = 0; c < NUM_SRC; c++) begin
+      if (eng_gnt[c]) rob_raddr = eng_addr[c];
+    end
+  end
+
+  assign rob_re = (eng_req != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_pend_q <= 1'b0;
+    end else begin
+      rob_pend_q <= rob_re;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rob_pend_q) begin
+      rob_data_q <= rob_rdata[AXI_DATA_W-1:0];
+      rob_resp_q <= rob_rdata[AXI_DATA_W+:2];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Read engines
+  // ---------------------------------------------------------------------------------------
+  // Recorded error of the slot of the DST and FLD elements.
+  always_comb begin
+    dst_el_st = ST_OK;
+    fld_el_st = ST_OK;
+    fld_el_ph = PH_NONE;
+    for (int unsigned i = 0; i < JOB_SLOTS; i++) begin
+      if (dst_el_r.slot == SLOT_W'(i)) dst_el_st = err_st_q[i];
+      if (fld_el_r.slot == SLOT_W'(i)) begin
+        fld_el_st = err_st_q[i];
+        fld_el_ph = err_ph_q[i];
+      end
+    end
+  end
+
+  assign sgl_cur_r = lst_rec_t'(sgl_cur);
+  assign dst_cur_r = lst_rec_t'(dst_cur);
+  assign fld_cur_r = fld_rec_t'(fld_cur);
+  assign dst_el_r = lst_rec_t'(dst_el);
+  assign fld_el_r = fld_rec_t'(fld_el);
+
+  assign eng_stop[SRC_DESC] = 1'b0;
+  assign eng_stop[SRC_SGL] = slot_err(err_vld_q, sgl_cur_r.slot);
+  assign eng_stop[SRC_DST] = slot_err(err_vld_q, dst_cur_r.slot);
+  assign eng_stop[SRC_FLD] = slot_err(err_vld_q, fld_cur_r.slot);
+  assign eng_space[SRC_SGL] = 1'b1;
+  assign eng_space[SRC_DST] = 1'b1;
+
+  jice_rdma_rdeng #(
+      .NREG (NREG),
+      .PW   (DPW),
+      .DEPTH(ODEPTH)
+  ) u_eng_desc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (take && (gnt_idx == SW'(SRC_DESC))),
+      .push_ready_o  (ord_ready[SRC_DESC]),
+      .push_marker_i (cand_sel.marker),
+      .push_region_i (nxt_q),
+      .push_arlen_i  (cand_sel.arlen),
+      .push_payload_i(desc_rec),
+      .cur_valid_o   (eng_cur_vld[SRC_DESC]),
+      .cur_payload_o (desc_cur),
+      .stop_i        (eng_stop[SRC_DESC]),
+      .space_i       (eng_space[SRC_DESC]),
+      .arrived_i     (cnt_q),
+      .rd_req_o      (eng_req[SRC_DESC]),
+      .rd_addr_o     (eng_addr[SRC_DESC]),
+      .rd_gnt_i      (eng_gnt[SRC_DESC]),
+      .free_o        (eng_free[SRC_DESC]),
+      .free_region_o (eng_free_r[SRC_DESC]),
+      .el_valid_o    (el_vld[SRC_DESC]),
+      .el_kind_o     (el_kind[SRC_DESC]),
+      .el_first_o    (el_first[SRC_DESC]),
+      .el_last_o     (el_last[SRC_DESC]),
+      .el_payload_o  (desc_el),
+      .el_inflight_o (el_infl[SRC_DESC])
+  );
+
+  jice_rdma_rdeng #(
+      .NREG (NREG),
+      .PW   (LPW),
+      .DEPTH(ODEPTH)
+  ) u_eng_sgl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (take && (gnt_idx == SW'(SRC_SGL))),
+      .push_ready_o  (ord_ready[SRC_SGL]),
+      .push_marker_i (cand_sel.marker),
+      .push_region_i (nxt_q),
+      .push_arlen_i  (cand_sel.arlen),
+      .push_payload_i(sgl_rec),
+      .cur_valid_o   (eng_cur_vld[SRC_SGL]),
+      .cur_payload_o (sgl_cur),
+      .stop_i        (eng_stop[SRC_SGL]),
+      .space_i       (eng_space[SRC_SGL]),
+      .arrived_i     (cnt_q),
+      .rd_req_o      (eng_req[SRC_SGL]),
+      .rd_addr_o     (eng_addr[SRC_SGL]),
+      .rd_gnt_i      (eng_gnt[SRC_SGL]),
+      .free_o        (eng_free[SRC_SGL]),
+      .free_region_o (eng_free_r[SRC_SGL]),
+      .el_valid_o    (el_vld[SRC_SGL]),
+      .el_kind_o     (el_kind[SRC_SGL]),
+      .el_first_o    (el_first[SRC_SGL]),
+      .el_last_o     (el_last[SRC_SGL]),
+      .el_payload_o  (sgl_el),
+      .el_inflight_o (el_infl[SRC_SGL])
+  );
+
+  jice_rdma_rdeng #(
+      .NREG (NREG),
+      .PW   (LPW),
+      .DEPTH(ODEPTH)
+  ) u_eng_dst (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (take && (gnt_idx == SW'(SRC_DST))),
+      .push_ready_o  (ord_ready[SRC_DST]),
+      .push_marker_i (cand_sel.marker),
+      .push_region_i (nxt_q),
+      .push_arlen_i  (cand_sel.arlen),
+      .push_payload_i(dst_rec),
+      .cur_valid_o   (eng_cur_vld[SRC_DST]),
+      .cur_payload_o (dst_cur),
+      .stop_i        (eng_stop[SRC_DST]),
+      .space_i       (eng_space[SRC_DST]),
+      .arrived_i     (cnt_q),
+      .rd_req_o      (eng_req[SRC_DST]),
+      .rd_addr_o     (eng_addr[SRC_DST]),
+      .rd_gnt_i      (eng_gnt[SRC_DST]),
+      .free_o        (eng_free[SRC_DST]),
+      .free_region_o (eng_free_r[SRC_DST]),
+      .el_valid_o    (el_vld[SRC_DST]),
+      .el_kind_o     (el_kind[SRC_DST]),
+      .el_first_o    (el_first[SRC_DST]),
+      .el_last_o     (el_last[SRC_DST]),
+      .el_payload_o  (dst_el),
+      .el_inflight_o (el_infl[SRC_DST])
+  );
+
+  jice_rdma_rdeng #(
+      .NREG (NREG),
+      .PW   (FPW),
+      .DEPTH(ODEPTH)
+  ) u_eng_fld (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (take && (gnt_idx == SW'(SRC_FLD))),
+      .push_ready_o  (ord_ready[SRC_FLD]),
+      .push_marker_i (cand_sel.marker),
+      .push_region_i (nxt_q),
+      .push_arlen_i  (cand_sel.arlen),
+      .push_payload_i(fld_rec),
+      .cur_valid_o   (eng_cur_vld[SRC_FLD]),
+      .cur_payload_o (fld_cur),
+      .stop_i        (eng_stop[SRC_FLD]),
+      .space_i       (eng_space[SRC_FLD]),
+      .arrived_i     (cnt_q),
+      .rd_req_o      (eng_req[SRC_FLD]),
+      .rd_addr_o     (eng_addr[SRC_FLD]),
+      .rd_gnt_i      (eng_gnt[SRC_FLD]),
+      .free_o        (eng_free[SRC_FLD]),
+      .free_region_o (eng_free_r[SRC_FLD]),
+      .el_valid_o    (el_vld[SRC_FLD]),
+      .el_kind_o     (el_kind[SRC_FLD]),
+      .el_first_o    (el_first[SRC_FLD]),
+      .el_last_o     (el_last[SRC_FLD]),
+      .el_payload_o  (fld_el),
+      .el_inflight_o (el_infl[SRC_FLD])
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Consumers
+  // ---------------------------------------------------------------------------------------
+  jice_rdma_sgl #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_sgl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .el_valid_i   (el_vld[SRC_SGL]),
+      .el_kind_i    (el_kind[SRC_SGL]),
+      .el_last_i    (el_last[SRC_SGL]),
+      .el_rec_i     (lst_rec_t'(sgl_el)),
+      .rob_data_i   (rob_data_q),
+      .rob_resp_i   (rob_resp_q),
+      .rel_o        (sgl_rel),
+      .rel_n_o      (sgl_rel_n),
+      .queue_count_o(sgl_qcnt),
+      .rep_o        (rep[1]),
+      .seg_valid_o  (seg_vld),
+      .seg_ready_i  (seg_rdy),
+      .seg_o        (seg)
+  );
+
+  jice_rdma_dst #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_dst (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .el_valid_i   (el_vld[SRC_DST]),
+      .el_kind_i    (el_kind[SRC_DST]),
+      .el_first_i   (el_first[SRC_DST]),
+      .el_last_i    (el_last[SRC_DST]),
+      .el_rec_i     (dst_el_r),
+      .el_stop_i    (slot_err(err_vld_q, dst_el_r.slot)),
+      .el_status_i  (dst_el_st),
+      .rob_data_i   (rob_data_q),
+      .rob_resp_i   (rob_resp_q),
+      .rel_o        (dst_rel),
+      .rel_n_o      (dst_rel_n),
+      .queue_count_o(dst_qcnt),
+      .rep_o        (rep[2]),
+      .dst_valid_o  (dst_valid_o),
+      .dst_ready_i  (dst_ready_i),
+      .dst_o        (dst_o)
+  );
+
+  jice_rdma_fld #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_fld (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .space_o      (eng_space[SRC_FLD]),
+      .el_inflight_i(el_infl[SRC_FLD]),
+      .el_valid_i   (el_vld[SRC_FLD]),
+      .el_kind_i    (el_kind[SRC_FLD]),
+      .el_first_i   (el_first[SRC_FLD]),
+      .el_last_i    (el_last[SRC_FLD]),
+      .el_rec_i     (fld_el_r),
+      .el_status_i  (fld_el_st),
+      .el_phase_i   (fld_el_ph),
+      .rob_data_i   (rob_data_q),
+      .rob_resp_i   (rob_resp_q),
+      .rep_o        (rep[3]),
+      .fld_valid_o  (fld_valid_o),
+      .fld_ready_i  (fld_ready_i),
+      .fld_o        (fld_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Error table: first error per slot, cleared when a job of the slot is taken
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_vld_q <= '0;
+      for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+        err_st_q[s] <= ST_OK;
+        err_ph_q[s] <= PH_NONE;
+      end
+    end else begin
+      for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+        if (clr && (clr_slot == SLOT_W'(s))) begin
+          err_vld_q[s] <= abort_slot_i[s];
+          err_st_q[s]  <= ST_ABORTED;
+          err_ph_q[s]  <= PH_NONE;
+        end else if (!err_vld_q[s]) begin
+          if (abort_slot_i[s]) begin
+            err_vld_q[s] <= 1'b1;
+            err_st_q[s]  <= ST_ABORTED;
+            err_ph_q[s]  <= PH_NONE;
+          end
+          for (int unsigned k = 0; k < 4; k++) begin
+            if (rep[k].vld && (rep[k].slot == SLOT_W'(s))) begin
+              err_vld_q[s] <= 1'b1;
+              err_st_q[s]  <= rep[k].status;
+              err_ph_q[s]  <= rep[k].phase;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  logic unused_chk;
+  assign unused_chk = ^{
+    gnt, rlen_q, r_last_q, m_axi_rid_i, sglq_cnt, dstq_cnt, planq_cnt, ar_q.marker, eng_cur_vld,
+    desc_cur, sgl_cur_r, dst_cur_r, fld_cur_r, el_kind[SRC_DESC], el_first[SRC_DESC],
+    el_last[SRC_DESC], el_first[SRC_SGL], el_infl[SRC_DESC], el_infl[SRC_SGL], el_infl[SRC_DST]
+  };
+
+  // A burst from this page offset with this length stays inside its 4 KB page.
+  function automatic logic in_page(logic [11:0] ofs, logic [7:0] len);
+    return (13'(ofs) + 13'((32'(len) + 1) * BB)) <= 13'd4096;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  `JICE_ASSERT_HS(drd_req_hs_a, drd_req_valid_i, drd_req_ready_o, {drd_req_qid_i, drd_req_addr_i,
+                                                                   drd_req_cnt_i, drd_req_axprot_i,
+                                                                   drd_req_axcache_i})
+  `JICE_ASSERT_HS(job_hs_a, job_valid_i, job_ready_o, job_i)
+  `JICE_ASSERT_HS(fld_hs_a, fld_valid_o, fld_ready_i, fld_o)
+  `JICE_ASSERT_HS(dst_hs_a, dst_valid_o, dst_ready_i, dst_o)
+  `JICE_ASSERT_HS(drd_hs_a, drd_valid_o, drd_ready_i, {drd_desc_o, drd_err_o, drd_qid_o})
+  `JICE_ASSERT_HS(ar_hs_a, m_axi_arvalid_o, m_axi_arready_i, {
+                  m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arcache_o, m_axi_arprot_o})
+  // AXI rules: at most 16 beats, beat-aligned start, never across 4 KB.
+  `JICE_ASSERT(ar_len_a, m_axi_arvalid_o |-> m_axi_arlen_o <= 8'd15)
+  `JICE_ASSERT(ar_align_a, m_axi_arvalid_o |-> m_axi_araddr_o[$clog2(BB)-1:0] == '0)
+  `JICE_ASSERT(ar_4k_a, m_axi_arvalid_o |-> in_page(m_axi_araddr_o[11:0], m_axi_arlen_o))
+  // R only for held regions, never more beats than ARLEN + 1, RLAST on the last beat.
+  `JICE_ASSERT(r_id_a, m_axi_rvalid_i |-> (int'(m_axi_rid_i) < NREG))
+  `JICE_ASSERT(r_held_a, r_vld_q |-> !free_q[r_id_q])
+  `JICE_ASSERT(r_count_a, r_vld_q |-> cnt_q[r_id_q] <= 5'(rlen_q[r_id_q]))
+  `JICE_ASSERT(r_last_a, r_vld_q |-> r_last_q == (cnt_q[r_id_q] == 5'(rlen_q[r_id_q])))
+  // Free list: no allocation of a held region, no release of a free one, field cap kept.
+  `JICE_ASSERT(alloc_free_a, take_burst |-> free_q[nxt_q] && nxt_vld_q)
+  `JICE_ASSERT(release_held_a, (rel_oh & free_q) == '0)
+  `JICE_ASSERT(release_once_a, $countones(rel_oh) == $countones(eng_free))
+  `JICE_ASSERT(fld_cap_a, int'(fld_use_q) <= NREG - 1)
+  `JICE_ASSERT(take_elig_a, take |-> gnt[gnt_idx])
+  `JICE_ASSERT(ord_push_a, take |-> ord_ready[gnt_idx])
+  `JICE_ASSERT_ONEHOT0(rob_gnt_onehot_a, eng_gnt)
+  `JICE_ASSERT(job_slot_a, job_valid_i |-> int'(job_i.slot) < JOB_SLOTS)
+  `JICE_ASSERT_KNOWN(rready_known_a, m_axi_rready_o)
+
+endmodule : jice_rdma
