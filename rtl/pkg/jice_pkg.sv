@@ -14,44 +14,44 @@ package jice_pkg;
   // ---------------------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned BLK_W        = 128;  // one AES/GHASH block
-  localparam int unsigned BLK_BYTES    = 16;
-  localparam int unsigned KEY_W        = 256;  // largest AES key
-  localparam int unsigned NBYTES_W     = 5;    // byte count of a block, 0..16
-  localparam int unsigned MAX_CTX      = 256;
-  localparam int unsigned CTX_W        = 8;    // context index
-  localparam int unsigned MAX_QUEUES   = 8;
-  localparam int unsigned QUEUE_W      = 3;    // queue index
-  localparam int unsigned SLOT_W       = 5;    // job slot: look-aside slots, then inline frames
-  localparam int unsigned MAX_SLOTS    = 32;
-  localparam int unsigned MAX_LANES    = 4;    // largest GHASH_LANES
-  localparam int unsigned HPOW_W       = MAX_LANES * BLK_W;  // H^1 at [127:0], H^k at k-th
-  localparam int unsigned PTR_W        = 64;   // pointer fields of memory records
-  localparam int unsigned LEN_W        = 24;   // byte length of AAD or payload (< 16 MiB)
-  localparam int unsigned TAGLEN_W     = 5;    // tag length in bytes, 4..16
-  localparam int unsigned IVLEN_W      = 7;    // IV length in bytes, 1..64
-  localparam int unsigned SGCNT_W      = 10;   // SG entries per list, 0..1023
-  localparam int unsigned SGLEN_W      = 32;   // SG entry length field
-  localparam int unsigned RING_IDX_W   = 16;   // ring index registers
-  localparam int unsigned RING_LOG2_W  = 4;    // ring size as log2(entries), 1..15
-  localparam int unsigned POLICY_W     = 16;
-  localparam int unsigned SCI_W        = 64;
-  localparam int unsigned PN_W         = 32;
-  localparam int unsigned WINDOW_W     = 32;
-  localparam int unsigned TUSER_W      = 64;   // AXI4-Stream ingress and egress tuser
-  localparam int unsigned WEIGHT_W     = 4;    // WRR weight per queue
-  localparam int unsigned DESC_BYTES   = 64;
-  localparam int unsigned DESC_W       = DESC_BYTES * 8;
-  localparam int unsigned SG_BYTES     = 16;
-  localparam int unsigned CPL_BYTES    = 16;
-  localparam int unsigned BURST_MAX    = 16;   // beats per AXI burst
-  localparam int unsigned PAGE_BYTES   = 4096; // AXI bursts never cross this boundary
+  localparam int unsigned BLK_W = 128;  // one AES/GHASH block
+  localparam int unsigned BLK_BYTES = 16;
+  localparam int unsigned KEY_W = 256;  // largest AES key
+  localparam int unsigned NBYTES_W = 5;  // byte count of a block, 0..16
+  localparam int unsigned MAX_CTX = 256;
+  localparam int unsigned CTX_W = 8;  // context index
+  localparam int unsigned MAX_QUEUES = 8;
+  localparam int unsigned QUEUE_W = 3;  // queue index
+  localparam int unsigned SLOT_W = 5;  // job slot: look-aside slots, then inline frames
+  localparam int unsigned MAX_SLOTS = 32;
+  localparam int unsigned MAX_LANES = 4;  // largest GHASH_LANES
+  localparam int unsigned HPOW_W = MAX_LANES * BLK_W;  // H^1 at [127:0], H^k at k-th
+  localparam int unsigned PTR_W = 64;  // pointer fields of memory records
+  localparam int unsigned LEN_W = 24;  // byte length of AAD or payload (< 16 MiB)
+  localparam int unsigned TAGLEN_W = 5;  // tag length in bytes, 4..16
+  localparam int unsigned IVLEN_W = 7;  // IV length in bytes, 1..64
+  localparam int unsigned SGCNT_W = 10;  // SG entries per list, 0..1023
+  localparam int unsigned SGLEN_W = 32;  // SG entry length field
+  localparam int unsigned RING_IDX_W = 16;  // ring index registers
+  localparam int unsigned RING_LOG2_W = 4;  // ring size as log2(entries), 1..15
+  localparam int unsigned POLICY_W = 16;
+  localparam int unsigned SCI_W = 64;
+  localparam int unsigned PN_W = 32;
+  localparam int unsigned WINDOW_W = 32;
+  localparam int unsigned TUSER_W = 64;  // AXI4-Stream ingress and egress tuser
+  localparam int unsigned WEIGHT_W = 4;  // WRR weight per queue
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned DESC_W = DESC_BYTES * 8;
+  localparam int unsigned SG_BYTES = 16;
+  localparam int unsigned CPL_BYTES = 16;
+  localparam int unsigned BURST_MAX = 16;  // beats per AXI burst
+  localparam int unsigned PAGE_BYTES = 4096;  // AXI bursts never cross this boundary
 
   // AES pipeline latency in cycles from an accepted input to its output, unrolled
   // architecture: initial AddRoundKey stage plus 14 round units of four stages.
-  localparam int unsigned AES_ROUND_STAGES   = 4;
-  localparam int unsigned AES_MAX_ROUNDS     = 14;
-  localparam int unsigned AES_UNROLLED_LAT   = 1 + AES_MAX_ROUNDS * AES_ROUND_STAGES;
+  localparam int unsigned AES_ROUND_STAGES = 4;
+  localparam int unsigned AES_MAX_ROUNDS = 14;
+  localparam int unsigned AES_UNROLLED_LAT = 1 + AES_MAX_ROUNDS * AES_ROUND_STAGES;
 
   // GHASH slot spacing rule kept by the formatter: per channel, at least GH_JOB_GAP tokens of
   // the stream (any kind, either channel, TOK_FILL included) lie between the last token of
@@ -144,10 +144,10 @@ package jice_pkg;
 
   // Key-load port commands and response codes.
   typedef enum logic [1:0] {
-    KCMD_INSTALL      = 2'd0,
-    KCMD_ZEROIZE      = 2'd1,
-    KCMD_ZEROIZE_ALL  = 2'd2,
-    KCMD_RSVD         = 2'd3
+    KCMD_INSTALL     = 2'd0,
+    KCMD_ZEROIZE     = 2'd1,
+    KCMD_ZEROIZE_ALL = 2'd2,
+    KCMD_RSVD        = 2'd3
   } kcmd_e;
 
   typedef enum logic [1:0] {
@@ -227,14 +227,14 @@ package jice_pkg;
 
   // Completion record, 16 bytes.
   typedef struct packed {
-    logic [31:0]  bytes_written;  // bytes 12..15: output payload plus tag bytes written
-    logic         phase;          // byte 11 bit 7: flips on each completion ring wrap
-    logic [6:0]   rsvd;           // byte 11 bits 6..0
-    logic [7:0]   ctx;            // byte 10
-    logic [3:0]   qid;          // byte 9 bits 7..4
-    phase_e       err_phase;      // byte 9 bits 3..0
-    status_e      status;         // byte 8
-    logic [63:0]  cookie;         // bytes 0..7
+    logic [31:0] bytes_written;  // bytes 12..15: output payload plus tag bytes written
+    logic        phase;          // byte 11 bit 7: flips on each completion ring wrap
+    logic [6:0]  rsvd;           // byte 11 bits 6..0
+    logic [7:0]  ctx;            // byte 10
+    logic [3:0]  qid;            // byte 9 bits 7..4
+    phase_e      err_phase;      // byte 9 bits 3..0
+    status_e     status;         // byte 8
+    logic [63:0] cookie;         // bytes 0..7
   } cpl_t;
 
   // ---------------------------------------------------------------------------------------
@@ -257,14 +257,14 @@ package jice_pkg;
     logic [SGCNT_W-1:0]  dst_cnt;
     logic [LEN_W-1:0]    aad_len;
     logic [LEN_W-1:0]    pld_len;
-    logic [BLK_W-1:0]    iv;        // inline IV, internal block order, zero padded
+    logic [BLK_W-1:0]    iv;         // inline IV, internal block order, zero padded
     logic [PTR_W-1:0]    iv_ptr;
     logic [PTR_W-1:0]    aad_ptr;
     logic [PTR_W-1:0]    src_ptr;
     logic [PTR_W-1:0]    dst_ptr;
-    logic [2:0]          axprot;    // the queue's AXI attributes
+    logic [2:0]          axprot;     // the queue's AXI attributes
     logic [3:0]          axcache;
-    status_e             status;    // ST_OK, or the status found at dispatch
+    status_e             status;     // ST_OK, or the status found at dispatch
   } job_t;
 
   // One item of a job's field stream, read DMA to formatter. Items of one job come in the
@@ -273,12 +273,12 @@ package jice_pkg;
   typedef struct packed {
     logic [SLOT_W-1:0]   slot;
     fld_e                fld;
-    logic [BLK_W-1:0]    data;     // internal block order, zero beyond nbytes
-    logic [NBYTES_W-1:0] nbytes;   // 1..16 (0 on an error item)
-    logic                fld_last; // last item of this field
-    logic                job_last; // last item of the job
-    status_e             err;      // ST_OK, ST_RD_SLVERR, ST_RD_DECERR, ST_SG_MISMATCH,
-                                   // ST_ABORTED
+    logic [BLK_W-1:0]    data;       // internal block order, zero beyond nbytes
+    logic [NBYTES_W-1:0] nbytes;     // 1..16 (0 on an error item)
+    logic                fld_last;   // last item of this field
+    logic                job_last;   // last item of the job
+    status_e             err;        // ST_OK, ST_RD_SLVERR, ST_RD_DECERR, ST_SG_MISMATCH,
+                                     // ST_ABORTED
     phase_e              err_phase;
   } fld_item_t;
 
@@ -287,8 +287,8 @@ package jice_pkg;
     logic [SLOT_W-1:0]  slot;
     logic [PTR_W-1:0]   addr;
     logic [SGLEN_W-1:0] len;
-    logic               last;     // last segment of the job
-    status_e            err;      // read error of the destination SG list
+    logic               last;  // last segment of the job
+    status_e            err;   // read error of the destination SG list
   } dst_seg_t;
 
   // ---------------------------------------------------------------------------------------
@@ -341,13 +341,13 @@ package jice_pkg;
     logic [SLOT_W-1:0]   slot;
     dir_e                dir;
     logic [TAGLEN_W-1:0] tag_len;
-    logic [BLK_W-1:0]    ekj0;    // E(K, J0)
+    logic [BLK_W-1:0]    ekj0;     // E(K, J0)
   } tag_ekj0_t;
 
   typedef struct packed {
     chan_e             chan;
     logic [SLOT_W-1:0] slot;
-    logic [BLK_W-1:0]  tag;       // expected tag, zero beyond the tag length
+    logic [BLK_W-1:0]  tag;   // expected tag, zero beyond the tag length
   } tag_exp_t;
 
   // Tag unit result, one per job, per channel in job order.
@@ -382,16 +382,16 @@ package jice_pkg;
   // ---------------------------------------------------------------------------------------
   // Non-key state word of a context (one 256-bit RAM word).
   typedef struct packed {
-    logic [43:0]       rsvd;
-    logic              replay_en;
-    logic              has_key;      // a key has been installed since the last zeroize
-    key_size_e         key_size;
-    policy_t           policy;
+    logic [43:0]         rsvd;
+    logic                replay_en;
+    logic                has_key;     // a key has been installed since the last zeroize
+    key_size_e           key_size;
+    policy_t             policy;
     logic [WINDOW_W-1:0] replay_win;
-    logic [PN_W-1:0]   rx_next_pn;
-    logic [PN_W-1:0]   pn_thresh;
-    logic [PN_W-1:0]   tx_pn;        // last transmitted PN
-    logic [SCI_W-1:0]  sci;
+    logic [PN_W-1:0]     rx_next_pn;
+    logic [PN_W-1:0]     pn_thresh;
+    logic [PN_W-1:0]     tx_pn;       // last transmitted PN
+    logic [SCI_W-1:0]    sci;
   } ctx_state_t;
 
   // Context read response to the formatter (the three arrays read in one cycle).
@@ -420,19 +420,19 @@ package jice_pkg;
   // Inline stream sideband (tuser of the first ingress beat) and egress status
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [4:0]       rsvd;        // [63:59]
-    dir_e             dir;         // [58] 0 transmit (encrypt), 1 receive (decrypt)
-    ms_mode_e         mode;        // [57:56]
-    logic [7:0]       conf_ofs;    // [55:48] confidentiality offset in bytes
-    logic [7:0]       aad_len;     // [47:40] header bytes: DA, SA, SecTAG
-    logic [PN_W-1:0]  pn;          // [39:8]
-    logic [CTX_W-1:0] ctx;         // [7:0]
+    logic [4:0]       rsvd;      // [63:59]
+    dir_e             dir;       // [58] 0 transmit (encrypt), 1 receive (decrypt)
+    ms_mode_e         mode;      // [57:56]
+    logic [7:0]       conf_ofs;  // [55:48] confidentiality offset in bytes
+    logic [7:0]       aad_len;   // [47:40] header bytes: DA, SA, SecTAG
+    logic [PN_W-1:0]  pn;        // [39:8]
+    logic [CTX_W-1:0] ctx;       // [7:0]
   } il_sideband_t;
 
   typedef struct packed {
-    logic [TUSER_W-17:0] rsvd;     // [63:16]
-    logic [CTX_W-1:0]    ctx;      // [15:8]
-    status_e             status;   // [7:0] on the last egress beat
+    logic [TUSER_W-17:0] rsvd;    // [63:16]
+    logic [CTX_W-1:0]    ctx;     // [15:8]
+    status_e             status;  // [7:0] on the last egress beat
   } il_egress_t;
 
   // ---------------------------------------------------------------------------------------
@@ -441,25 +441,25 @@ package jice_pkg;
   typedef struct packed {
     logic                   enable;
     logic                   stop;
-    logic [WEIGHT_W-1:0]    weight;    // 0 is taken as 1
+    logic [WEIGHT_W-1:0]    weight;   // 0 is taken as 1
     logic [2:0]             axprot;
     logic [3:0]             axcache;
-    logic [PTR_W-1:0]       dr_base;   // descriptor ring base, 64-byte aligned
-    logic [RING_LOG2_W-1:0] dr_log2;   // descriptor ring entries = 2^dr_log2
-    logic [RING_IDX_W-1:0]  dr_prod;   // software producer index (doorbell)
-    logic [PTR_W-1:0]       cr_base;   // completion ring base, 16-byte aligned
+    logic [PTR_W-1:0]       dr_base;  // descriptor ring base, 64-byte aligned
+    logic [RING_LOG2_W-1:0] dr_log2;  // descriptor ring entries = 2^dr_log2
+    logic [RING_IDX_W-1:0]  dr_prod;  // software producer index (doorbell)
+    logic [PTR_W-1:0]       cr_base;  // completion ring base, 16-byte aligned
     logic [RING_LOG2_W-1:0] cr_log2;
-    logic [RING_IDX_W-1:0]  cr_cons;   // software consumer index
+    logic [RING_IDX_W-1:0]  cr_cons;  // software consumer index
   } q_cfg_t;
 
   typedef struct packed {
-    logic [RING_IDX_W-1:0] dr_cons;    // descriptors taken by the engine
-    logic [RING_IDX_W-1:0] cr_prod;    // completions written (after their B response)
-    logic                  halted;     // descriptor read or completion write error
+    logic [RING_IDX_W-1:0] dr_cons;      // descriptors taken by the engine
+    logic [RING_IDX_W-1:0] cr_prod;      // completions written (after their B response)
+    logic                  halted;       // descriptor read or completion write error
     status_e               halt_status;
     phase_e                halt_phase;
-    logic                  idle;       // no job of the queue in flight, no prefetch pending
-    logic [5:0]            in_flight;  // dispatched jobs not yet completed
+    logic                  idle;         // no job of the queue in flight, no prefetch pending
+    logic [5:0]            in_flight;    // dispatched jobs not yet completed
   } q_stat_t;
 
   // ---------------------------------------------------------------------------------------

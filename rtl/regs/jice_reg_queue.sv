@@ -68,11 +68,11 @@ module jice_reg_queue (
           cfg_q.axprot  <= wdata_i[QCTRL_AXPROT_LSB+:3];
           cfg_q.axcache <= wdata_i[QCTRL_AXCACHE_LSB+:4];
         end
-        Q_DR_BASE_LO: cfg_q.dr_base[31:DR_ALIGN] <= wdata_i[31:DR_ALIGN];
+        Q_DR_BASE_LO: cfg_q.dr_base[31:0] <= {wdata_i[31:DR_ALIGN], {DR_ALIGN{1'b0}}};
         Q_DR_BASE_HI: cfg_q.dr_base[63:32] <= wdata_i;
         Q_DR_SIZE:    cfg_q.dr_log2 <= wdata_i[RING_LOG2_W-1:0];
         Q_DR_PROD:    cfg_q.dr_prod <= wdata_i[RING_IDX_W-1:0];
-        Q_CR_BASE_LO: cfg_q.cr_base[31:CR_ALIGN] <= wdata_i[31:CR_ALIGN];
+        Q_CR_BASE_LO: cfg_q.cr_base[31:0] <= {wdata_i[31:CR_ALIGN], {CR_ALIGN{1'b0}}};
         Q_CR_BASE_HI: cfg_q.cr_base[63:32] <= wdata_i;
         Q_CR_SIZE:    cfg_q.cr_log2 <= wdata_i[RING_LOG2_W-1:0];
         Q_CR_CONS:    cfg_q.cr_cons <= wdata_i[RING_IDX_W-1:0];

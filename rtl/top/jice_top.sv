@@ -12,105 +12,105 @@
 module jice_top
   import jice_pkg::*;
 #(
-  parameter int unsigned AXI_DATA_W         = 128,   // 64 or 128
-  parameter int unsigned AXI_ADDR_W         = 40,    // 32..64
-  parameter int unsigned AXI_ID_W           = 4,
-  parameter int unsigned STRM_DATA_W        = 128,   // 64 or 128
-  parameter int unsigned AES_UNROLLED       = 1,     // 1 unrolled, 0 iterative round unit
-  parameter int unsigned AES_KS_MASK        = 7,     // bit 0 AES-128, 1 AES-192, 2 AES-256
-  parameter int unsigned GHASH_LANES        = 4,     // q
-  parameter int unsigned GF_MUL_STAGES      = 2,
-  parameter int unsigned NUM_CTX            = 256,
-  parameter int unsigned NUM_QUEUES         = 8,
-  parameter int unsigned RD_MAX_OUTSTANDING = 16,
-  parameter int unsigned JOB_SLOTS          = 16,
-  parameter int unsigned INLINE_FRAMES      = 8
+    parameter int unsigned AXI_DATA_W         = 128,  // 64 or 128
+    parameter int unsigned AXI_ADDR_W         = 40,   // 32..64
+    parameter int unsigned AXI_ID_W           = 4,
+    parameter int unsigned STRM_DATA_W        = 128,  // 64 or 128
+    parameter int unsigned AES_UNROLLED       = 1,    // 1 unrolled, 0 iterative round unit
+    parameter int unsigned AES_KS_MASK        = 7,    // bit 0 AES-128, 1 AES-192, 2 AES-256
+    parameter int unsigned GHASH_LANES        = 4,    // q
+    parameter int unsigned GF_MUL_STAGES      = 2,
+    parameter int unsigned NUM_CTX            = 256,
+    parameter int unsigned NUM_QUEUES         = 8,
+    parameter int unsigned RD_MAX_OUTSTANDING = 16,
+    parameter int unsigned JOB_SLOTS          = 16,
+    parameter int unsigned INLINE_FRAMES      = 8
 ) (
-  // core clock domain
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     test_en_i,
-  // APB4 slave (pclk_i domain)
-  input  logic                     pclk_i,
-  input  logic                     presetn_i,
-  input  logic                     psel_i,
-  input  logic                     penable_i,
-  input  logic                     pwrite_i,
-  input  logic [11:0]              paddr_i,
-  input  logic [31:0]              pwdata_i,
-  input  logic [3:0]               pstrb_i,
-  input  logic [2:0]               pprot_i,
-  output logic [31:0]              prdata_o,
-  output logic                     pready_o,
-  output logic                     pslverr_o,
-  // AXI4 master: write address
-  output logic [AXI_ID_W-1:0]      m_axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]    m_axi_awaddr_o,
-  output logic [7:0]               m_axi_awlen_o,
-  output logic [2:0]               m_axi_awsize_o,
-  output logic [1:0]               m_axi_awburst_o,
-  output logic                     m_axi_awlock_o,
-  output logic [3:0]               m_axi_awcache_o,
-  output logic [2:0]               m_axi_awprot_o,
-  output logic                     m_axi_awvalid_o,
-  input  logic                     m_axi_awready_i,
-  // AXI4 master: write data
-  output logic [AXI_DATA_W-1:0]    m_axi_wdata_o,
-  output logic [AXI_DATA_W/8-1:0]  m_axi_wstrb_o,
-  output logic                     m_axi_wlast_o,
-  output logic                     m_axi_wvalid_o,
-  input  logic                     m_axi_wready_i,
-  // AXI4 master: write response
-  input  logic [AXI_ID_W-1:0]      m_axi_bid_i,
-  input  logic [1:0]               m_axi_bresp_i,
-  input  logic                     m_axi_bvalid_i,
-  output logic                     m_axi_bready_o,
-  // AXI4 master: read address
-  output logic [AXI_ID_W-1:0]      m_axi_arid_o,
-  output logic [AXI_ADDR_W-1:0]    m_axi_araddr_o,
-  output logic [7:0]               m_axi_arlen_o,
-  output logic [2:0]               m_axi_arsize_o,
-  output logic [1:0]               m_axi_arburst_o,
-  output logic                     m_axi_arlock_o,
-  output logic [3:0]               m_axi_arcache_o,
-  output logic [2:0]               m_axi_arprot_o,
-  output logic                     m_axi_arvalid_o,
-  input  logic                     m_axi_arready_i,
-  // AXI4 master: read data
-  input  logic [AXI_ID_W-1:0]      m_axi_rid_i,
-  input  logic [AXI_DATA_W-1:0]    m_axi_rdata_i,
-  input  logic [1:0]               m_axi_rresp_i,
-  input  logic                     m_axi_rlast_i,
-  input  logic                     m_axi_rvalid_i,
-  output logic                     m_axi_rready_o,
-  // AXI4-Stream ingress (slave): frames, sideband on tuser of the first beat
-  input  logic                     s_axis_tvalid_i,
-  output logic                     s_axis_tready_o,
-  input  logic [STRM_DATA_W-1:0]   s_axis_tdata_i,
-  input  logic [STRM_DATA_W/8-1:0] s_axis_tkeep_i,
-  input  logic                     s_axis_tlast_i,
-  input  logic [TUSER_W-1:0]       s_axis_tuser_i,
-  // AXI4-Stream egress (master): status on tuser of the last beat
-  output logic                     m_axis_tvalid_o,
-  input  logic                     m_axis_tready_i,
-  output logic [STRM_DATA_W-1:0]   m_axis_tdata_o,
-  output logic [STRM_DATA_W/8-1:0] m_axis_tkeep_o,
-  output logic                     m_axis_tlast_o,
-  output logic [TUSER_W-1:0]       m_axis_tuser_o,
-  // key-load port (from the HSM)
-  input  logic                     key_req_valid_i,
-  output logic                     key_req_ready_o,
-  input  logic [1:0]               key_req_cmd_i,       // kcmd_e
-  input  logic [CTX_W-1:0]         key_req_ctx_i,
-  input  logic [1:0]               key_req_size_i,      // key_size_e
-  input  logic [KEY_W-1:0]         key_req_key_i,
-  input  logic [15:0]              key_req_policy_i,    // policy_t
-  output logic                     key_rsp_valid_o,
-  input  logic                     key_rsp_ready_i,
-  output logic [1:0]               key_rsp_status_o,    // krsp_e
-  output logic [CTX_W-1:0]         key_rsp_ctx_o,
-  // interrupt (core clock domain level)
-  output logic                     irq_o
+    // core clock domain
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     test_en_i,
+    // APB4 slave (pclk_i domain)
+    input  logic                     pclk_i,
+    input  logic                     presetn_i,
+    input  logic                     psel_i,
+    input  logic                     penable_i,
+    input  logic                     pwrite_i,
+    input  logic [             11:0] paddr_i,
+    input  logic [             31:0] pwdata_i,
+    input  logic [              3:0] pstrb_i,
+    input  logic [              2:0] pprot_i,
+    output logic [             31:0] prdata_o,
+    output logic                     pready_o,
+    output logic                     pslverr_o,
+    // AXI4 master: write address
+    output logic [     AXI_ID_W-1:0] m_axi_awid_o,
+    output logic [   AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [              7:0] m_axi_awlen_o,
+    output logic [              2:0] m_axi_awsize_o,
+    output logic [              1:0] m_axi_awburst_o,
+    output logic                     m_axi_awlock_o,
+    output logic [              3:0] m_axi_awcache_o,
+    output logic [              2:0] m_axi_awprot_o,
+    output logic                     m_axi_awvalid_o,
+    input  logic                     m_axi_awready_i,
+    // AXI4 master: write data
+    output logic [   AXI_DATA_W-1:0] m_axi_wdata_o,
+    output logic [ AXI_DATA_W/8-1:0] m_axi_wstrb_o,
+    output logic                     m_axi_wlast_o,
+    output logic                     m_axi_wvalid_o,
+    input  logic                     m_axi_wready_i,
+    // AXI4 master: write response
+    input  logic [     AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic [              1:0] m_axi_bresp_i,
+    input  logic                     m_axi_bvalid_i,
+    output logic                     m_axi_bready_o,
+    // AXI4 master: read address
+    output logic [     AXI_ID_W-1:0] m_axi_arid_o,
+    output logic [   AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [              7:0] m_axi_arlen_o,
+    output logic [              2:0] m_axi_arsize_o,
+    output logic [              1:0] m_axi_arburst_o,
+    output logic                     m_axi_arlock_o,
+    output logic [              3:0] m_axi_arcache_o,
+    output logic [              2:0] m_axi_arprot_o,
+    output logic                     m_axi_arvalid_o,
+    input  logic                     m_axi_arready_i,
+    // AXI4 master: read data
+    input  logic [     AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic [   AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [              1:0] m_axi_rresp_i,
+    input  logic                     m_axi_rlast_i,
+    input  logic                     m_axi_rvalid_i,
+    output logic                     m_axi_rready_o,
+    // AXI4-Stream ingress (slave): frames, sideband on tuser of the first beat
+    input  logic                     s_axis_tvalid_i,
+    output logic                     s_axis_tready_o,
+    input  logic [  STRM_DATA_W-1:0] s_axis_tdata_i,
+    input  logic [STRM_DATA_W/8-1:0] s_axis_tkeep_i,
+    input  logic                     s_axis_tlast_i,
+    input  logic [      TUSER_W-1:0] s_axis_tuser_i,
+    // AXI4-Stream egress (master): status on tuser of the last beat
+    output logic                     m_axis_tvalid_o,
+    input  logic                     m_axis_tready_i,
+    output logic [  STRM_DATA_W-1:0] m_axis_tdata_o,
+    output logic [STRM_DATA_W/8-1:0] m_axis_tkeep_o,
+    output logic                     m_axis_tlast_o,
+    output logic [      TUSER_W-1:0] m_axis_tuser_o,
+    // key-load port (from the HSM)
+    input  logic                     key_req_valid_i,
+    output logic                     key_req_ready_o,
+    input  logic [              1:0] key_req_cmd_i,     // kcmd_e
+    input  logic [        CTX_W-1:0] key_req_ctx_i,
+    input  logic [              1:0] key_req_size_i,    // key_size_e
+    input  logic [        KEY_W-1:0] key_req_key_i,
+    input  logic [             15:0] key_req_policy_i,  // policy_t
+    output logic                     key_rsp_valid_o,
+    input  logic                     key_rsp_ready_i,
+    output logic [              1:0] key_rsp_status_o,  // krsp_e
+    output logic [        CTX_W-1:0] key_rsp_ctx_o,
+    // interrupt (core clock domain level)
+    output logic                     irq_o
 );
 
   `include "jice_assert.svh"
@@ -118,9 +118,9 @@ module jice_top
   // ---------------------------------------------------------------------------------------
   // Configuration checks
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned NUM_SLOTS     = JOB_SLOTS + INLINE_FRAMES;
-  localparam bit          UNROLLED      = (AES_UNROLLED != 0);
-  localparam logic [2:0]  KS_MASK       = AES_KS_MASK[2:0];
+  localparam int unsigned NUM_SLOTS = JOB_SLOTS + INLINE_FRAMES;
+  localparam bit UNROLLED = (AES_UNROLLED != 0);
+  localparam logic [2:0] KS_MASK = AES_KS_MASK[2:0];
   localparam int unsigned LA_OBUF_DEPTH = UNROLLED ? 64 : 16;
   localparam int unsigned IL_OBUF_DEPTH = UNROLLED ? 64 : 16;
 
@@ -138,8 +138,7 @@ module jice_top
                       "GHASH_LANES must be 1..4")
   `JICE_STATIC_ASSERT(g_chk_mul, (GF_MUL_STAGES >= 1) && (GF_MUL_STAGES <= GHASH_LANES),
                       "GF_MUL_STAGES must be 1..GHASH_LANES (multiplier latency within q)")
-  `JICE_STATIC_ASSERT(g_chk_ctx, (NUM_CTX >= 1) && (NUM_CTX <= MAX_CTX),
-                      "NUM_CTX must be 1..256")
+  `JICE_STATIC_ASSERT(g_chk_ctx, (NUM_CTX >= 1) && (NUM_CTX <= MAX_CTX), "NUM_CTX must be 1..256")
   `JICE_STATIC_ASSERT(g_chk_queues, (NUM_QUEUES >= 1) && (NUM_QUEUES <= MAX_QUEUES),
                       "NUM_QUEUES must be 1..8")
   `JICE_STATIC_ASSERT(g_chk_slots, (JOB_SLOTS >= 2) && (NUM_SLOTS <= MAX_SLOTS),
@@ -149,11 +148,16 @@ module jice_top
   `JICE_STATIC_ASSERT(g_chk_unrolled, AES_UNROLLED < 2, "AES_UNROLLED must be 0 or 1")
 
   // Configuration readback (CFG0..CFG2)
-  localparam logic [31:0] CFG0_VALUE = {AXI_ADDR_W[7:0], KS_MASK, UNROLLED,
-                                        NUM_QUEUES[3:0], GF_MUL_STAGES[3:0],
-                                        GHASH_LANES[3:0], AXI_DATA_W[10:3]};
-  localparam logic [31:0] CFG1_VALUE = {RD_MAX_OUTSTANDING[7:0], JOB_SLOTS[7:0],
-                                        NUM_CTX[15:0]};
+  localparam logic [31:0] CFG0_VALUE = {
+    AXI_ADDR_W[7:0],
+    KS_MASK,
+    UNROLLED,
+    NUM_QUEUES[3:0],
+    GF_MUL_STAGES[3:0],
+    GHASH_LANES[3:0],
+    AXI_DATA_W[10:3]
+  };
+  localparam logic [31:0] CFG1_VALUE = {RD_MAX_OUTSTANDING[7:0], JOB_SLOTS[7:0], NUM_CTX[15:0]};
   localparam logic [31:0] CFG2_VALUE = {16'd0, STRM_DATA_W[10:3], INLINE_FRAMES[7:0]};
 
   // ---------------------------------------------------------------------------------------
@@ -162,219 +166,219 @@ module jice_top
   logic rst_core_n;
 
   jice_rst_sync u_rst_sync (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .test_en_i(test_en_i),
-    .rst_no   (rst_core_n)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .rst_no   (rst_core_n)
   );
 
   // ---------------------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------------------
   // register file <-> scheduler
-  logic                  eng_enable;
-  logic                  il_enable;
-  q_cfg_t                q_cfg        [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] q_flush;
-  q_stat_t               q_stat       [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] q_cpl_evt;
-  logic [NUM_QUEUES-1:0] q_flush_done;
-  logic                  engine_idle;
+  logic                        eng_enable;
+  logic                        il_enable;
+  q_cfg_t                      q_cfg              [NUM_QUEUES];
+  logic       [NUM_QUEUES-1:0] q_flush;
+  q_stat_t                     q_stat             [NUM_QUEUES];
+  logic       [NUM_QUEUES-1:0] q_cpl_evt;
+  logic       [NUM_QUEUES-1:0] q_flush_done;
+  logic                        engine_idle;
 
   // register file <-> context store, key status
-  logic                  key_busy;
-  logic                  key_done_evt;
-  logic                  attr_valid;
-  logic                  attr_ready;
-  logic                  attr_write;
-  logic [CTX_W-1:0]      attr_idx;
-  logic [5:0]            attr_wmask;
-  ctx_state_t            attr_wdata;
-  logic                  attr_rsp_valid;
-  ctx_state_t            attr_rsp;
-  logic                  attr_rsp_ctx_valid;
-  logic                  attr_rsp_pending;
+  logic                        key_busy;
+  logic                        key_done_evt;
+  logic                        attr_valid;
+  logic                        attr_ready;
+  logic                        attr_write;
+  logic       [     CTX_W-1:0] attr_idx;
+  logic       [           5:0] attr_wmask;
+  ctx_state_t                  attr_wdata;
+  logic                        attr_rsp_valid;
+  ctx_state_t                  attr_rsp;
+  logic                        attr_rsp_ctx_valid;
+  logic                        attr_rsp_pending;
 
   // descriptor prefetch
-  logic                  drd_req_valid;
-  logic                  drd_req_ready;
-  logic [QUEUE_W-1:0]    drd_req_qid;
-  logic [PTR_W-1:0]      drd_req_addr;
-  logic [2:0]            drd_req_cnt;
-  logic [2:0]            drd_req_axprot;
-  logic [3:0]            drd_req_axcache;
-  logic                  drd_valid;
-  logic                  drd_ready;
-  desc_t                 drd_desc;
-  status_e               drd_err;
-  logic [QUEUE_W-1:0]    drd_qid;
+  logic                        drd_req_valid;
+  logic                        drd_req_ready;
+  logic       [   QUEUE_W-1:0] drd_req_qid;
+  logic       [     PTR_W-1:0] drd_req_addr;
+  logic       [           2:0] drd_req_cnt;
+  logic       [           2:0] drd_req_axprot;
+  logic       [           3:0] drd_req_axcache;
+  logic                        drd_valid;
+  logic                        drd_ready;
+  desc_t                       drd_desc;
+  status_e                     drd_err;
+  logic       [   QUEUE_W-1:0] drd_qid;
 
   // context interlock
-  logic [NUM_CTX-1:0]    ctx_valid;
-  logic [NUM_CTX-1:0]    ctx_hold;
-  logic [CTX_W-1:0]      drain_ctx;
-  logic                  drain_busy;
+  logic       [   NUM_CTX-1:0] ctx_valid;
+  logic       [   NUM_CTX-1:0] ctx_hold;
+  logic       [     CTX_W-1:0] drain_ctx;
+  logic                        drain_busy;
 
   // dispatch
-  logic                  rd_job_valid;
-  logic                  rd_job_ready;
-  job_t                  rd_job;
-  logic                  fmt_job_valid;
-  logic                  fmt_job_ready;
-  job_t                  fmt_job;
-  logic                  wr_job_valid;
-  logic                  wr_job_ready;
-  job_t                  wr_job;
-  logic [MAX_SLOTS-1:0]  abort_slot;
+  logic                        rd_job_valid;
+  logic                        rd_job_ready;
+  job_t                        rd_job;
+  logic                        fmt_job_valid;
+  logic                        fmt_job_ready;
+  job_t                        fmt_job;
+  logic                        wr_job_valid;
+  logic                        wr_job_ready;
+  job_t                        wr_job;
+  logic       [ MAX_SLOTS-1:0] abort_slot;
 
   // job done and completions
-  logic                  done_valid;
-  logic                  done_ready;
-  logic [SLOT_W-1:0]     done_slot;
-  status_e               done_status;
-  phase_e                done_phase;
-  logic [31:0]           done_bytes;
-  logic                  cpl_valid;
-  logic                  cpl_ready;
-  logic [PTR_W-1:0]      cpl_addr;
-  cpl_t                  cpl_rec;
-  logic [QUEUE_W-1:0]    cpl_qid;
-  logic [2:0]            cpl_axprot;
-  logic [3:0]            cpl_axcache;
-  logic                  cpl_rsp_valid;
-  logic [QUEUE_W-1:0]    cpl_rsp_qid;
-  status_e               cpl_rsp_err;
+  logic                        done_valid;
+  logic                        done_ready;
+  logic       [    SLOT_W-1:0] done_slot;
+  status_e                     done_status;
+  phase_e                      done_phase;
+  logic       [          31:0] done_bytes;
+  logic                        cpl_valid;
+  logic                        cpl_ready;
+  logic       [     PTR_W-1:0] cpl_addr;
+  cpl_t                        cpl_rec;
+  logic       [   QUEUE_W-1:0] cpl_qid;
+  logic       [           2:0] cpl_axprot;
+  logic       [           3:0] cpl_axcache;
+  logic                        cpl_rsp_valid;
+  logic       [   QUEUE_W-1:0] cpl_rsp_qid;
+  status_e                     cpl_rsp_err;
 
   // read DMA -> formatter, write DMA
-  logic                  fld_valid;
-  logic                  fld_ready;
-  fld_item_t             fld_item;
-  logic                  dst_valid;
-  logic                  dst_ready;
-  dst_seg_t              dst_seg;
+  logic                        fld_valid;
+  logic                        fld_ready;
+  fld_item_t                   fld_item;
+  logic                        dst_valid;
+  logic                        dst_ready;
+  dst_seg_t                    dst_seg;
 
   // formatter <-> context store
-  logic                  ctx_rd_valid;
-  logic                  ctx_rd_ready;
-  logic [CTX_W-1:0]      ctx_rd_idx;
-  logic                  ctx_rsp_valid;
-  ctx_rsp_t              ctx_rsp;
+  logic                        ctx_rd_valid;
+  logic                        ctx_rd_ready;
+  logic       [     CTX_W-1:0] ctx_rd_idx;
+  logic                        ctx_rsp_valid;
+  ctx_rsp_t                    ctx_rsp;
 
   // formatter -> GHASH (H powers, IV hash)
-  logic                  hp_we;
-  logic [SLOT_W-1:0]     hp_slot;
-  logic [HPOW_W-1:0]     hp_data;
-  logic                  ivh_valid;
-  logic                  ivh_ready;
-  logic [SLOT_W-1:0]     ivh_slot;
-  logic [BLK_W-1:0]      ivh_data;
-  logic                  ivh_last;
-  logic                  ivh_done;
-  logic [BLK_W-1:0]      ivh_j0;
+  logic                        hp_we;
+  logic       [    SLOT_W-1:0] hp_slot;
+  logic       [    HPOW_W-1:0] hp_data;
+  logic                        ivh_valid;
+  logic                        ivh_ready;
+  logic       [    SLOT_W-1:0] ivh_slot;
+  logic       [     BLK_W-1:0] ivh_data;
+  logic                        ivh_last;
+  logic                        ivh_done;
+  logic       [     BLK_W-1:0] ivh_j0;
 
   // H-power unit
-  logic                  hkey_valid;
-  logic                  hkey_ready;
-  logic [KEY_W-1:0]      hkey_key;
-  key_size_e             hkey_key_size;
-  logic                  hkey_flush;
-  logic                  h_valid;
-  logic [BLK_W-1:0]      h_value;
-  logic                  mul_valid;
-  logic                  mul_ready;
-  logic [BLK_W-1:0]      mul_a;
-  logic [BLK_W-1:0]      mul_b;
-  logic                  mul_rsp_valid;
-  logic [BLK_W-1:0]      mul_rsp;
+  logic                        hkey_valid;
+  logic                        hkey_ready;
+  logic       [     KEY_W-1:0] hkey_key;
+  key_size_e                   hkey_key_size;
+  logic                        hkey_flush;
+  logic                        h_valid;
+  logic       [     BLK_W-1:0] h_value;
+  logic                        mul_valid;
+  logic                        mul_ready;
+  logic       [     BLK_W-1:0] mul_a;
+  logic       [     BLK_W-1:0] mul_b;
+  logic                        mul_rsp_valid;
+  logic       [     BLK_W-1:0] mul_rsp;
 
   // inline channel tokens (no inline unit yet: idle)
-  logic                  il_tok_valid;
-  logic                  il_tok_ready;
-  tok_t                  il_tok;
+  logic                        il_tok_valid;
+  logic                        il_tok_ready;
+  tok_t                        il_tok;
 
   // token stream
-  logic                  tok_valid;
-  logic                  tok_ready;
-  tok_t                  tok;
-  logic                  tok_cipher;
-  logic                  aes_valid;
-  logic [BLK_W-1:0]      aes_block;
-  logic [COMP_W-1:0]     aes_comp_bits;
-  comp_t                 aes_comp;
+  logic                        tok_valid;
+  logic                        tok_ready;
+  tok_t                        tok;
+  logic                        tok_cipher;
+  logic                        aes_valid;
+  logic       [     BLK_W-1:0] aes_block;
+  logic       [    COMP_W-1:0] aes_comp_bits;
+  comp_t                       aes_comp;
 
   // route stage outputs
-  logic                  gh_valid;
-  gh_in_t                gh_in;
-  logic                  ekj0_valid;
-  tag_ekj0_t             ekj0;
-  logic                  exp_valid;
-  tag_exp_t              exp_tag;
-  logic [1:0]            obuf_we;
-  obuf_t                 obuf_wr;
+  logic                        gh_valid;
+  gh_in_t                      gh_in;
+  logic                        ekj0_valid;
+  tag_ekj0_t                   ekj0;
+  logic                        exp_valid;
+  tag_exp_t                    exp_tag;
+  logic       [           1:0] obuf_we;
+  obuf_t                       obuf_wr;
 
   // GHASH -> tag -> sequencers
-  logic                  sum_valid;
-  gh_sum_t               gh_sum;
-  logic [1:0]            res_valid;
-  logic [1:0]            res_ready;
-  tag_res_t              res          [2];
-  logic                  la_credit;
-  logic                  il_credit;
-  logic                  la_out_valid;
-  logic                  la_out_ready;
-  out_item_t             la_out;
-  logic                  il_out_valid;
-  logic                  il_out_ready;
-  out_item_t             il_out;
+  logic                        sum_valid;
+  gh_sum_t                     gh_sum;
+  logic       [           1:0] res_valid;
+  logic       [           1:0] res_ready;
+  tag_res_t                    res                [         2];
+  logic                        la_credit;
+  logic                        il_credit;
+  logic                        la_out_valid;
+  logic                        la_out_ready;
+  out_item_t                   la_out;
+  logic                        il_out_valid;
+  logic                        il_out_ready;
+  out_item_t                   il_out;
 
   // ---------------------------------------------------------------------------------------
   // Register file (APB4, CDC, registers, interrupts)
   // ---------------------------------------------------------------------------------------
   jice_regs #(
-    .NUM_QUEUES(NUM_QUEUES),
-    .CFG0_VALUE(CFG0_VALUE),
-    .CFG1_VALUE(CFG1_VALUE),
-    .CFG2_VALUE(CFG2_VALUE)
+      .NUM_QUEUES(NUM_QUEUES),
+      .CFG0_VALUE(CFG0_VALUE),
+      .CFG1_VALUE(CFG1_VALUE),
+      .CFG2_VALUE(CFG2_VALUE)
   ) u_regs (
-    .test_en_i           (test_en_i),
-    .pclk_i              (pclk_i),
-    .presetn_i           (presetn_i),
-    .psel_i              (psel_i),
-    .penable_i           (penable_i),
-    .pwrite_i            (pwrite_i),
-    .paddr_i             (paddr_i),
-    .pwdata_i            (pwdata_i),
-    .pstrb_i             (pstrb_i),
-    .pprot_i             (pprot_i),
-    .prdata_o            (prdata_o),
-    .pready_o            (pready_o),
-    .pslverr_o           (pslverr_o),
-    .clk_i               (clk_i),
-    .rst_ni              (rst_core_n),
-    .eng_enable_o        (eng_enable),
-    .il_enable_o         (il_enable),
-    .q_cfg_o             (q_cfg),
-    .q_flush_o           (q_flush),
-    .q_stat_i            (q_stat),
-    .q_cpl_evt_i         (q_cpl_evt),
-    .q_flush_done_i      (q_flush_done),
-    .idle_i              (engine_idle),
-    .key_busy_i          (key_busy),
-    .key_done_evt_i      (key_done_evt),
-    .attr_valid_o        (attr_valid),
-    .attr_ready_i        (attr_ready),
-    .attr_write_o        (attr_write),
-    .attr_idx_o          (attr_idx),
-    .attr_wmask_o        (attr_wmask),
-    .attr_wdata_o        (attr_wdata),
-    .attr_rsp_valid_i    (attr_rsp_valid),
-    .attr_rsp_i          (attr_rsp),
-    .attr_rsp_ctx_valid_i(attr_rsp_ctx_valid),
-    .attr_rsp_pending_i  (attr_rsp_pending),
-    .pn_evt_valid_i      (1'b0),
-    .pn_evt_ctx_i        ('0),
-    .il_stat_inc_i       ('0),
-    .irq_o               (irq_o)
+      .test_en_i           (test_en_i),
+      .pclk_i              (pclk_i),
+      .presetn_i           (presetn_i),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_core_n),
+      .eng_enable_o        (eng_enable),
+      .il_enable_o         (il_enable),
+      .q_cfg_o             (q_cfg),
+      .q_flush_o           (q_flush),
+      .q_stat_i            (q_stat),
+      .q_cpl_evt_i         (q_cpl_evt),
+      .q_flush_done_i      (q_flush_done),
+      .idle_i              (engine_idle),
+      .key_busy_i          (key_busy),
+      .key_done_evt_i      (key_done_evt),
+      .attr_valid_o        (attr_valid),
+      .attr_ready_i        (attr_ready),
+      .attr_write_o        (attr_write),
+      .attr_idx_o          (attr_idx),
+      .attr_wmask_o        (attr_wmask),
+      .attr_wdata_o        (attr_wdata),
+      .attr_rsp_valid_i    (attr_rsp_valid),
+      .attr_rsp_i          (attr_rsp),
+      .attr_rsp_ctx_valid_i(attr_rsp_ctx_valid),
+      .attr_rsp_pending_i  (attr_rsp_pending),
+      .pn_evt_valid_i      (1'b0),
+      .pn_evt_ctx_i        ('0),
+      .il_stat_inc_i       ('0),
+      .irq_o               (irq_o)
   );
 
   // The engine is idle when no queue has work in flight and no key command runs.
@@ -389,177 +393,177 @@ module jice_top
   // Queue scheduler and job table
   // ---------------------------------------------------------------------------------------
   jice_sched #(
-    .NUM_QUEUES(NUM_QUEUES),
-    .JOB_SLOTS (JOB_SLOTS),
-    .NUM_CTX   (NUM_CTX),
-    .AXI_ADDR_W(AXI_ADDR_W)
+      .NUM_QUEUES(NUM_QUEUES),
+      .JOB_SLOTS (JOB_SLOTS),
+      .NUM_CTX   (NUM_CTX),
+      .AXI_ADDR_W(AXI_ADDR_W)
   ) u_sched (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_core_n),
-    .eng_enable_i     (eng_enable),
-    .q_cfg_i          (q_cfg),
-    .q_flush_i        (q_flush),
-    .q_stat_o         (q_stat),
-    .q_cpl_evt_o      (q_cpl_evt),
-    .q_flush_done_o   (q_flush_done),
-    .drd_req_valid_o  (drd_req_valid),
-    .drd_req_ready_i  (drd_req_ready),
-    .drd_req_qid_o    (drd_req_qid),
-    .drd_req_addr_o   (drd_req_addr),
-    .drd_req_cnt_o    (drd_req_cnt),
-    .drd_req_axprot_o (drd_req_axprot),
-    .drd_req_axcache_o(drd_req_axcache),
-    .drd_valid_i      (drd_valid),
-    .drd_ready_o      (drd_ready),
-    .drd_desc_i       (drd_desc),
-    .drd_err_i        (drd_err),
-    .drd_qid_i        (drd_qid),
-    .ctx_valid_i      (ctx_valid),
-    .ctx_hold_i       (ctx_hold),
-    .drain_ctx_i      (drain_ctx),
-    .drain_busy_o     (drain_busy),
-    .rd_job_valid_o   (rd_job_valid),
-    .rd_job_ready_i   (rd_job_ready),
-    .rd_job_o         (rd_job),
-    .fmt_job_valid_o  (fmt_job_valid),
-    .fmt_job_ready_i  (fmt_job_ready),
-    .fmt_job_o        (fmt_job),
-    .wr_job_valid_o   (wr_job_valid),
-    .wr_job_ready_i   (wr_job_ready),
-    .wr_job_o         (wr_job),
-    .abort_slot_o     (abort_slot),
-    .done_valid_i     (done_valid),
-    .done_ready_o     (done_ready),
-    .done_slot_i      (done_slot),
-    .done_status_i    (done_status),
-    .done_phase_i     (done_phase),
-    .done_bytes_i     (done_bytes),
-    .cpl_valid_o      (cpl_valid),
-    .cpl_ready_i      (cpl_ready),
-    .cpl_addr_o       (cpl_addr),
-    .cpl_o            (cpl_rec),
-    .cpl_qid_o        (cpl_qid),
-    .cpl_axprot_o     (cpl_axprot),
-    .cpl_axcache_o    (cpl_axcache),
-    .cpl_rsp_valid_i  (cpl_rsp_valid),
-    .cpl_rsp_qid_i    (cpl_rsp_qid),
-    .cpl_rsp_err_i    (cpl_rsp_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .eng_enable_i     (eng_enable),
+      .q_cfg_i          (q_cfg),
+      .q_flush_i        (q_flush),
+      .q_stat_o         (q_stat),
+      .q_cpl_evt_o      (q_cpl_evt),
+      .q_flush_done_o   (q_flush_done),
+      .drd_req_valid_o  (drd_req_valid),
+      .drd_req_ready_i  (drd_req_ready),
+      .drd_req_qid_o    (drd_req_qid),
+      .drd_req_addr_o   (drd_req_addr),
+      .drd_req_cnt_o    (drd_req_cnt),
+      .drd_req_axprot_o (drd_req_axprot),
+      .drd_req_axcache_o(drd_req_axcache),
+      .drd_valid_i      (drd_valid),
+      .drd_ready_o      (drd_ready),
+      .drd_desc_i       (drd_desc),
+      .drd_err_i        (drd_err),
+      .drd_qid_i        (drd_qid),
+      .ctx_valid_i      (ctx_valid),
+      .ctx_hold_i       (ctx_hold),
+      .drain_ctx_i      (drain_ctx),
+      .drain_busy_o     (drain_busy),
+      .rd_job_valid_o   (rd_job_valid),
+      .rd_job_ready_i   (rd_job_ready),
+      .rd_job_o         (rd_job),
+      .fmt_job_valid_o  (fmt_job_valid),
+      .fmt_job_ready_i  (fmt_job_ready),
+      .fmt_job_o        (fmt_job),
+      .wr_job_valid_o   (wr_job_valid),
+      .wr_job_ready_i   (wr_job_ready),
+      .wr_job_o         (wr_job),
+      .abort_slot_o     (abort_slot),
+      .done_valid_i     (done_valid),
+      .done_ready_o     (done_ready),
+      .done_slot_i      (done_slot),
+      .done_status_i    (done_status),
+      .done_phase_i     (done_phase),
+      .done_bytes_i     (done_bytes),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_ready_i      (cpl_ready),
+      .cpl_addr_o       (cpl_addr),
+      .cpl_o            (cpl_rec),
+      .cpl_qid_o        (cpl_qid),
+      .cpl_axprot_o     (cpl_axprot),
+      .cpl_axcache_o    (cpl_axcache),
+      .cpl_rsp_valid_i  (cpl_rsp_valid),
+      .cpl_rsp_qid_i    (cpl_rsp_qid),
+      .cpl_rsp_err_i    (cpl_rsp_err)
   );
 
   // ---------------------------------------------------------------------------------------
   // Read DMA
   // ---------------------------------------------------------------------------------------
   jice_rdma #(
-    .AXI_DATA_W        (AXI_DATA_W),
-    .AXI_ADDR_W        (AXI_ADDR_W),
-    .AXI_ID_W          (AXI_ID_W),
-    .RD_MAX_OUTSTANDING(RD_MAX_OUTSTANDING),
-    .JOB_SLOTS         (JOB_SLOTS)
+      .AXI_DATA_W        (AXI_DATA_W),
+      .AXI_ADDR_W        (AXI_ADDR_W),
+      .AXI_ID_W          (AXI_ID_W),
+      .RD_MAX_OUTSTANDING(RD_MAX_OUTSTANDING),
+      .JOB_SLOTS         (JOB_SLOTS)
   ) u_rdma (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_core_n),
-    .m_axi_arid_o     (m_axi_arid_o),
-    .m_axi_araddr_o   (m_axi_araddr_o),
-    .m_axi_arlen_o    (m_axi_arlen_o),
-    .m_axi_arsize_o   (m_axi_arsize_o),
-    .m_axi_arburst_o  (m_axi_arburst_o),
-    .m_axi_arlock_o   (m_axi_arlock_o),
-    .m_axi_arcache_o  (m_axi_arcache_o),
-    .m_axi_arprot_o   (m_axi_arprot_o),
-    .m_axi_arvalid_o  (m_axi_arvalid_o),
-    .m_axi_arready_i  (m_axi_arready_i),
-    .m_axi_rid_i      (m_axi_rid_i),
-    .m_axi_rdata_i    (m_axi_rdata_i),
-    .m_axi_rresp_i    (m_axi_rresp_i),
-    .m_axi_rlast_i    (m_axi_rlast_i),
-    .m_axi_rvalid_i   (m_axi_rvalid_i),
-    .m_axi_rready_o   (m_axi_rready_o),
-    .drd_req_valid_i  (drd_req_valid),
-    .drd_req_ready_o  (drd_req_ready),
-    .drd_req_qid_i    (drd_req_qid),
-    .drd_req_addr_i   (drd_req_addr),
-    .drd_req_cnt_i    (drd_req_cnt),
-    .drd_req_axprot_i (drd_req_axprot),
-    .drd_req_axcache_i(drd_req_axcache),
-    .drd_valid_o      (drd_valid),
-    .drd_ready_i      (drd_ready),
-    .drd_desc_o       (drd_desc),
-    .drd_err_o        (drd_err),
-    .drd_qid_o        (drd_qid),
-    .job_valid_i      (rd_job_valid),
-    .job_ready_o      (rd_job_ready),
-    .job_i            (rd_job),
-    .abort_slot_i     (abort_slot),
-    .fld_valid_o      (fld_valid),
-    .fld_ready_i      (fld_ready),
-    .fld_o            (fld_item),
-    .dst_valid_o      (dst_valid),
-    .dst_ready_i      (dst_ready),
-    .dst_o            (dst_seg)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .m_axi_arid_o     (m_axi_arid_o),
+      .m_axi_araddr_o   (m_axi_araddr_o),
+      .m_axi_arlen_o    (m_axi_arlen_o),
+      .m_axi_arsize_o   (m_axi_arsize_o),
+      .m_axi_arburst_o  (m_axi_arburst_o),
+      .m_axi_arlock_o   (m_axi_arlock_o),
+      .m_axi_arcache_o  (m_axi_arcache_o),
+      .m_axi_arprot_o   (m_axi_arprot_o),
+      .m_axi_arvalid_o  (m_axi_arvalid_o),
+      .m_axi_arready_i  (m_axi_arready_i),
+      .m_axi_rid_i      (m_axi_rid_i),
+      .m_axi_rdata_i    (m_axi_rdata_i),
+      .m_axi_rresp_i    (m_axi_rresp_i),
+      .m_axi_rlast_i    (m_axi_rlast_i),
+      .m_axi_rvalid_i   (m_axi_rvalid_i),
+      .m_axi_rready_o   (m_axi_rready_o),
+      .drd_req_valid_i  (drd_req_valid),
+      .drd_req_ready_o  (drd_req_ready),
+      .drd_req_qid_i    (drd_req_qid),
+      .drd_req_addr_i   (drd_req_addr),
+      .drd_req_cnt_i    (drd_req_cnt),
+      .drd_req_axprot_i (drd_req_axprot),
+      .drd_req_axcache_i(drd_req_axcache),
+      .drd_valid_o      (drd_valid),
+      .drd_ready_i      (drd_ready),
+      .drd_desc_o       (drd_desc),
+      .drd_err_o        (drd_err),
+      .drd_qid_o        (drd_qid),
+      .job_valid_i      (rd_job_valid),
+      .job_ready_o      (rd_job_ready),
+      .job_i            (rd_job),
+      .abort_slot_i     (abort_slot),
+      .fld_valid_o      (fld_valid),
+      .fld_ready_i      (fld_ready),
+      .fld_o            (fld_item),
+      .dst_valid_o      (dst_valid),
+      .dst_ready_i      (dst_ready),
+      .dst_o            (dst_seg)
   );
 
   // ---------------------------------------------------------------------------------------
   // Write DMA
   // ---------------------------------------------------------------------------------------
   jice_wdma #(
-    .AXI_DATA_W(AXI_DATA_W),
-    .AXI_ADDR_W(AXI_ADDR_W),
-    .AXI_ID_W  (AXI_ID_W),
-    .JOB_SLOTS (JOB_SLOTS)
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ADDR_W(AXI_ADDR_W),
+      .AXI_ID_W  (AXI_ID_W),
+      .JOB_SLOTS (JOB_SLOTS)
   ) u_wdma (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_core_n),
-    .m_axi_awid_o   (m_axi_awid_o),
-    .m_axi_awaddr_o (m_axi_awaddr_o),
-    .m_axi_awlen_o  (m_axi_awlen_o),
-    .m_axi_awsize_o (m_axi_awsize_o),
-    .m_axi_awburst_o(m_axi_awburst_o),
-    .m_axi_awlock_o (m_axi_awlock_o),
-    .m_axi_awcache_o(m_axi_awcache_o),
-    .m_axi_awprot_o (m_axi_awprot_o),
-    .m_axi_awvalid_o(m_axi_awvalid_o),
-    .m_axi_awready_i(m_axi_awready_i),
-    .m_axi_wdata_o  (m_axi_wdata_o),
-    .m_axi_wstrb_o  (m_axi_wstrb_o),
-    .m_axi_wlast_o  (m_axi_wlast_o),
-    .m_axi_wvalid_o (m_axi_wvalid_o),
-    .m_axi_wready_i (m_axi_wready_i),
-    .m_axi_bid_i    (m_axi_bid_i),
-    .m_axi_bresp_i  (m_axi_bresp_i),
-    .m_axi_bvalid_i (m_axi_bvalid_i),
-    .m_axi_bready_o (m_axi_bready_o),
-    .job_valid_i    (wr_job_valid),
-    .job_ready_o    (wr_job_ready),
-    .job_i          (wr_job),
-    .dst_valid_i    (dst_valid),
-    .dst_ready_o    (dst_ready),
-    .dst_i          (dst_seg),
-    .out_valid_i    (la_out_valid),
-    .out_ready_o    (la_out_ready),
-    .out_i          (la_out),
-    .done_valid_o   (done_valid),
-    .done_ready_i   (done_ready),
-    .done_slot_o    (done_slot),
-    .done_status_o  (done_status),
-    .done_phase_o   (done_phase),
-    .done_bytes_o   (done_bytes),
-    .cpl_valid_i    (cpl_valid),
-    .cpl_ready_o    (cpl_ready),
-    .cpl_addr_i     (cpl_addr),
-    .cpl_i          (cpl_rec),
-    .cpl_qid_i      (cpl_qid),
-    .cpl_axprot_i   (cpl_axprot),
-    .cpl_axcache_i  (cpl_axcache),
-    .cpl_rsp_valid_o(cpl_rsp_valid),
-    .cpl_rsp_qid_o  (cpl_rsp_qid),
-    .cpl_rsp_err_o  (cpl_rsp_err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awlock_o (m_axi_awlock_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .job_valid_i    (wr_job_valid),
+      .job_ready_o    (wr_job_ready),
+      .job_i          (wr_job),
+      .dst_valid_i    (dst_valid),
+      .dst_ready_o    (dst_ready),
+      .dst_i          (dst_seg),
+      .out_valid_i    (la_out_valid),
+      .out_ready_o    (la_out_ready),
+      .out_i          (la_out),
+      .done_valid_o   (done_valid),
+      .done_ready_i   (done_ready),
+      .done_slot_o    (done_slot),
+      .done_status_o  (done_status),
+      .done_phase_o   (done_phase),
+      .done_bytes_o   (done_bytes),
+      .cpl_valid_i    (cpl_valid),
+      .cpl_ready_o    (cpl_ready),
+      .cpl_addr_i     (cpl_addr),
+      .cpl_i          (cpl_rec),
+      .cpl_qid_i      (cpl_qid),
+      .cpl_axprot_i   (cpl_axprot),
+      .cpl_axcache_i  (cpl_axcache),
+      .cpl_rsp_valid_o(cpl_rsp_valid),
+      .cpl_rsp_qid_o  (cpl_rsp_qid),
+      .cpl_rsp_err_o  (cpl_rsp_err)
   );
 
   // ---------------------------------------------------------------------------------------
   // Context store, key-load port, H-power unit
   // ---------------------------------------------------------------------------------------
-  kreq_t                 kreq;
-  krsp_t                 krsp;
+  kreq_t kreq;
+  krsp_t krsp;
 
   always_comb begin
     kreq.cmd      = kcmd_e'(key_req_cmd_i);
@@ -573,52 +577,52 @@ module jice_top
   assign key_rsp_ctx_o    = krsp.ctx;
 
   jice_ctx #(
-    .NUM_CTX(NUM_CTX),
-    .LANES  (GHASH_LANES),
-    .KS_MASK(KS_MASK)
+      .NUM_CTX(NUM_CTX),
+      .LANES  (GHASH_LANES),
+      .KS_MASK(KS_MASK)
   ) u_ctx (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_core_n),
-    .kreq_valid_i        (key_req_valid_i),
-    .kreq_ready_o        (key_req_ready_o),
-    .kreq_i              (kreq),
-    .krsp_valid_o        (key_rsp_valid_o),
-    .krsp_ready_i        (key_rsp_ready_i),
-    .krsp_o              (krsp),
-    .rd_valid_i          (ctx_rd_valid),
-    .rd_ready_o          (ctx_rd_ready),
-    .rd_idx_i            (ctx_rd_idx),
-    .rd_rsp_valid_o      (ctx_rsp_valid),
-    .rd_rsp_o            (ctx_rsp),
-    .attr_valid_i        (attr_valid),
-    .attr_ready_o        (attr_ready),
-    .attr_write_i        (attr_write),
-    .attr_idx_i          (attr_idx),
-    .attr_wmask_i        (attr_wmask),
-    .attr_wdata_i        (attr_wdata),
-    .attr_rsp_valid_o    (attr_rsp_valid),
-    .attr_rsp_o          (attr_rsp),
-    .attr_rsp_ctx_valid_o(attr_rsp_ctx_valid),
-    .attr_rsp_pending_o  (attr_rsp_pending),
-    .ctx_valid_o         (ctx_valid),
-    .ctx_hold_o          (ctx_hold),
-    .drain_ctx_o         (drain_ctx),
-    .drain_busy_i        (drain_busy),
-    .hkey_valid_o        (hkey_valid),
-    .hkey_ready_i        (hkey_ready),
-    .hkey_key_o          (hkey_key),
-    .hkey_key_size_o     (hkey_key_size),
-    .hkey_flush_o        (hkey_flush),
-    .h_valid_i           (h_valid),
-    .h_i                 (h_value),
-    .mul_valid_o         (mul_valid),
-    .mul_ready_i         (mul_ready),
-    .mul_a_o             (mul_a),
-    .mul_b_o             (mul_b),
-    .mul_rsp_valid_i     (mul_rsp_valid),
-    .mul_rsp_i           (mul_rsp),
-    .key_busy_o          (key_busy),
-    .key_done_evt_o      (key_done_evt)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_core_n),
+      .kreq_valid_i        (key_req_valid_i),
+      .kreq_ready_o        (key_req_ready_o),
+      .kreq_i              (kreq),
+      .krsp_valid_o        (key_rsp_valid_o),
+      .krsp_ready_i        (key_rsp_ready_i),
+      .krsp_o              (krsp),
+      .rd_valid_i          (ctx_rd_valid),
+      .rd_ready_o          (ctx_rd_ready),
+      .rd_idx_i            (ctx_rd_idx),
+      .rd_rsp_valid_o      (ctx_rsp_valid),
+      .rd_rsp_o            (ctx_rsp),
+      .attr_valid_i        (attr_valid),
+      .attr_ready_o        (attr_ready),
+      .attr_write_i        (attr_write),
+      .attr_idx_i          (attr_idx),
+      .attr_wmask_i        (attr_wmask),
+      .attr_wdata_i        (attr_wdata),
+      .attr_rsp_valid_o    (attr_rsp_valid),
+      .attr_rsp_o          (attr_rsp),
+      .attr_rsp_ctx_valid_o(attr_rsp_ctx_valid),
+      .attr_rsp_pending_o  (attr_rsp_pending),
+      .ctx_valid_o         (ctx_valid),
+      .ctx_hold_o          (ctx_hold),
+      .drain_ctx_o         (drain_ctx),
+      .drain_busy_i        (drain_busy),
+      .hkey_valid_o        (hkey_valid),
+      .hkey_ready_i        (hkey_ready),
+      .hkey_key_o          (hkey_key),
+      .hkey_key_size_o     (hkey_key_size),
+      .hkey_flush_o        (hkey_flush),
+      .h_valid_i           (h_valid),
+      .h_i                 (h_value),
+      .mul_valid_o         (mul_valid),
+      .mul_ready_i         (mul_ready),
+      .mul_a_o             (mul_a),
+      .mul_b_o             (mul_b),
+      .mul_rsp_valid_i     (mul_rsp_valid),
+      .mul_rsp_i           (mul_rsp),
+      .key_busy_o          (key_busy),
+      .key_done_evt_o      (key_done_evt)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -629,51 +633,51 @@ module jice_top
   assign il_tok       = '0;
 
   jice_fmt #(
-    .NUM_CTX      (NUM_CTX),
-    .NUM_QUEUES   (NUM_QUEUES),
-    .LANES        (GHASH_LANES),
-    .JOB_SLOTS    (JOB_SLOTS),
-    .KS_MASK      (KS_MASK),
-    .LA_OBUF_DEPTH(LA_OBUF_DEPTH),
-    .IL_OBUF_DEPTH(IL_OBUF_DEPTH)
+      .NUM_CTX      (NUM_CTX),
+      .NUM_QUEUES   (NUM_QUEUES),
+      .LANES        (GHASH_LANES),
+      .JOB_SLOTS    (JOB_SLOTS),
+      .KS_MASK      (KS_MASK),
+      .LA_OBUF_DEPTH(LA_OBUF_DEPTH),
+      .IL_OBUF_DEPTH(IL_OBUF_DEPTH)
   ) u_fmt (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_core_n),
-    .job_valid_i    (fmt_job_valid),
-    .job_ready_o    (fmt_job_ready),
-    .job_i          (fmt_job),
-    .fld_valid_i    (fld_valid),
-    .fld_ready_o    (fld_ready),
-    .fld_i          (fld_item),
-    .abort_slot_i   (abort_slot),
-    .ctx_req_valid_o(ctx_rd_valid),
-    .ctx_req_ready_i(ctx_rd_ready),
-    .ctx_req_idx_o  (ctx_rd_idx),
-    .ctx_rsp_valid_i(ctx_rsp_valid),
-    .ctx_rsp_i      (ctx_rsp),
-    .hp_we_o        (hp_we),
-    .hp_slot_o      (hp_slot),
-    .hp_data_o      (hp_data),
-    .ivh_valid_o    (ivh_valid),
-    .ivh_ready_i    (ivh_ready),
-    .ivh_slot_o     (ivh_slot),
-    .ivh_data_o     (ivh_data),
-    .ivh_last_o     (ivh_last),
-    .ivh_done_i     (ivh_done),
-    .ivh_j0_i       (ivh_j0),
-    .hkey_valid_i   (hkey_valid),
-    .hkey_ready_o   (hkey_ready),
-    .hkey_key_i     (hkey_key),
-    .hkey_key_size_i(hkey_key_size),
-    .hkey_flush_i   (hkey_flush),
-    .il_tok_valid_i (il_tok_valid),
-    .il_tok_ready_o (il_tok_ready),
-    .il_tok_i       (il_tok),
-    .la_credit_i    (la_credit),
-    .il_credit_i    (il_credit),
-    .tok_valid_o    (tok_valid),
-    .tok_ready_i    (tok_ready),
-    .tok_o          (tok)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .job_valid_i    (fmt_job_valid),
+      .job_ready_o    (fmt_job_ready),
+      .job_i          (fmt_job),
+      .fld_valid_i    (fld_valid),
+      .fld_ready_o    (fld_ready),
+      .fld_i          (fld_item),
+      .abort_slot_i   (abort_slot),
+      .ctx_req_valid_o(ctx_rd_valid),
+      .ctx_req_ready_i(ctx_rd_ready),
+      .ctx_req_idx_o  (ctx_rd_idx),
+      .ctx_rsp_valid_i(ctx_rsp_valid),
+      .ctx_rsp_i      (ctx_rsp),
+      .hp_we_o        (hp_we),
+      .hp_slot_o      (hp_slot),
+      .hp_data_o      (hp_data),
+      .ivh_valid_o    (ivh_valid),
+      .ivh_ready_i    (ivh_ready),
+      .ivh_slot_o     (ivh_slot),
+      .ivh_data_o     (ivh_data),
+      .ivh_last_o     (ivh_last),
+      .ivh_done_i     (ivh_done),
+      .ivh_j0_i       (ivh_j0),
+      .hkey_valid_i   (hkey_valid),
+      .hkey_ready_o   (hkey_ready),
+      .hkey_key_i     (hkey_key),
+      .hkey_key_size_i(hkey_key_size),
+      .hkey_flush_i   (hkey_flush),
+      .il_tok_valid_i (il_tok_valid),
+      .il_tok_ready_o (il_tok_ready),
+      .il_tok_i       (il_tok),
+      .la_credit_i    (la_credit),
+      .il_credit_i    (il_credit),
+      .tok_valid_o    (tok_valid),
+      .tok_ready_i    (tok_ready),
+      .tok_o          (tok)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -683,22 +687,22 @@ module jice_top
                       (tok.comp.kind == TOK_HKEY);
 
   jice_aes #(
-    .UNROLLED(UNROLLED),
-    .KS_MASK (KS_MASK),
-    .COMP_W  (COMP_W)
+      .UNROLLED(UNROLLED),
+      .KS_MASK (KS_MASK),
+      .COMP_W  (COMP_W)
   ) u_aes (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_core_n),
-    .in_valid_i   (tok_valid),
-    .in_ready_o   (tok_ready),
-    .in_cipher_i  (tok_cipher),
-    .in_block_i   (tok.block),
-    .in_key_i     (tok.key),
-    .in_key_size_i(tok.key_size),
-    .in_comp_i    (tok.comp),
-    .out_valid_o  (aes_valid),
-    .out_block_o  (aes_block),
-    .out_comp_o   (aes_comp_bits)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .in_valid_i   (tok_valid),
+      .in_ready_o   (tok_ready),
+      .in_cipher_i  (tok_cipher),
+      .in_block_i   (tok.block),
+      .in_key_i     (tok.key),
+      .in_key_size_i(tok.key_size),
+      .in_comp_i    (tok.comp),
+      .out_valid_o  (aes_valid),
+      .out_block_o  (aes_block),
+      .out_comp_o   (aes_comp_bits)
   );
 
   assign aes_comp = comp_t'(aes_comp_bits);
@@ -707,106 +711,106 @@ module jice_top
   // Route stage
   // ---------------------------------------------------------------------------------------
   jice_route u_route (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_core_n),
-    .aes_valid_i (aes_valid),
-    .aes_block_i (aes_block),
-    .aes_comp_i  (aes_comp),
-    .gh_valid_o  (gh_valid),
-    .gh_o        (gh_in),
-    .ekj0_valid_o(ekj0_valid),
-    .ekj0_o      (ekj0),
-    .exp_valid_o (exp_valid),
-    .exp_o       (exp_tag),
-    .h_valid_o   (h_valid),
-    .h_o         (h_value),
-    .obuf_we_o   (obuf_we),
-    .obuf_o      (obuf_wr)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .aes_valid_i (aes_valid),
+      .aes_block_i (aes_block),
+      .aes_comp_i  (aes_comp),
+      .gh_valid_o  (gh_valid),
+      .gh_o        (gh_in),
+      .ekj0_valid_o(ekj0_valid),
+      .ekj0_o      (ekj0),
+      .exp_valid_o (exp_valid),
+      .exp_o       (exp_tag),
+      .h_valid_o   (h_valid),
+      .h_o         (h_value),
+      .obuf_we_o   (obuf_we),
+      .obuf_o      (obuf_wr)
   );
 
   // ---------------------------------------------------------------------------------------
   // GHASH and tag unit
   // ---------------------------------------------------------------------------------------
   jice_ghash #(
-    .LANES     (GHASH_LANES),
-    .MUL_STAGES(GF_MUL_STAGES),
-    .NUM_SLOTS (NUM_SLOTS)
+      .LANES     (GHASH_LANES),
+      .MUL_STAGES(GF_MUL_STAGES),
+      .NUM_SLOTS (NUM_SLOTS)
   ) u_ghash (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_core_n),
-    .in_valid_i     (gh_valid),
-    .in_i           (gh_in),
-    .hp_we_i        (hp_we),
-    .hp_slot_i      (hp_slot),
-    .hp_data_i      (hp_data),
-    .ivh_valid_i    (ivh_valid),
-    .ivh_ready_o    (ivh_ready),
-    .ivh_slot_i     (ivh_slot),
-    .ivh_data_i     (ivh_data),
-    .ivh_last_i     (ivh_last),
-    .ivh_done_o     (ivh_done),
-    .ivh_j0_o       (ivh_j0),
-    .mul_valid_i    (mul_valid),
-    .mul_ready_o    (mul_ready),
-    .mul_a_i        (mul_a),
-    .mul_b_i        (mul_b),
-    .mul_rsp_valid_o(mul_rsp_valid),
-    .mul_rsp_o      (mul_rsp),
-    .sum_valid_o    (sum_valid),
-    .sum_o          (gh_sum)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .in_valid_i     (gh_valid),
+      .in_i           (gh_in),
+      .hp_we_i        (hp_we),
+      .hp_slot_i      (hp_slot),
+      .hp_data_i      (hp_data),
+      .ivh_valid_i    (ivh_valid),
+      .ivh_ready_o    (ivh_ready),
+      .ivh_slot_i     (ivh_slot),
+      .ivh_data_i     (ivh_data),
+      .ivh_last_i     (ivh_last),
+      .ivh_done_o     (ivh_done),
+      .ivh_j0_o       (ivh_j0),
+      .mul_valid_i    (mul_valid),
+      .mul_ready_o    (mul_ready),
+      .mul_a_i        (mul_a),
+      .mul_b_i        (mul_b),
+      .mul_rsp_valid_o(mul_rsp_valid),
+      .mul_rsp_o      (mul_rsp),
+      .sum_valid_o    (sum_valid),
+      .sum_o          (gh_sum)
   );
 
   jice_tag #(
-    .NUM_SLOTS(NUM_SLOTS),
-    .LA_DEPTH (JOB_SLOTS),
-    .IL_DEPTH (INLINE_FRAMES)
+      .NUM_SLOTS(NUM_SLOTS),
+      .LA_DEPTH (JOB_SLOTS),
+      .IL_DEPTH (INLINE_FRAMES)
   ) u_tag (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_core_n),
-    .ekj0_valid_i(ekj0_valid),
-    .ekj0_i      (ekj0),
-    .exp_valid_i (exp_valid),
-    .exp_i       (exp_tag),
-    .sum_valid_i (sum_valid),
-    .sum_i       (gh_sum),
-    .res_valid_o (res_valid),
-    .res_ready_i (res_ready),
-    .res_o       (res)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .ekj0_valid_i(ekj0_valid),
+      .ekj0_i      (ekj0),
+      .exp_valid_i (exp_valid),
+      .exp_i       (exp_tag),
+      .sum_valid_i (sum_valid),
+      .sum_i       (gh_sum),
+      .res_valid_o (res_valid),
+      .res_ready_i (res_ready),
+      .res_o       (res)
   );
 
   // ---------------------------------------------------------------------------------------
   // Output sequencers: look-aside to the write DMA, inline to the stream egress
   // ---------------------------------------------------------------------------------------
   jice_outseq #(
-    .DEPTH(LA_OBUF_DEPTH)
+      .DEPTH(LA_OBUF_DEPTH)
   ) u_outseq_la (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_core_n),
-    .wr_valid_i (obuf_we[CH_LA]),
-    .wr_i       (obuf_wr),
-    .credit_o   (la_credit),
-    .res_valid_i(res_valid[CH_LA]),
-    .res_ready_o(res_ready[CH_LA]),
-    .res_i      (res[CH_LA]),
-    .out_valid_o(la_out_valid),
-    .out_ready_i(la_out_ready),
-    .out_o      (la_out)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .wr_valid_i (obuf_we[CH_LA]),
+      .wr_i       (obuf_wr),
+      .credit_o   (la_credit),
+      .res_valid_i(res_valid[CH_LA]),
+      .res_ready_o(res_ready[CH_LA]),
+      .res_i      (res[CH_LA]),
+      .out_valid_o(la_out_valid),
+      .out_ready_i(la_out_ready),
+      .out_o      (la_out)
   );
 
   jice_outseq #(
-    .DEPTH(IL_OBUF_DEPTH)
+      .DEPTH(IL_OBUF_DEPTH)
   ) u_outseq_il (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_core_n),
-    .wr_valid_i (obuf_we[CH_IL]),
-    .wr_i       (obuf_wr),
-    .credit_o   (il_credit),
-    .res_valid_i(res_valid[CH_IL]),
-    .res_ready_o(res_ready[CH_IL]),
-    .res_i      (res[CH_IL]),
-    .out_valid_o(il_out_valid),
-    .out_ready_i(il_out_ready),
-    .out_o      (il_out)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .wr_valid_i (obuf_we[CH_IL]),
+      .wr_i       (obuf_wr),
+      .credit_o   (il_credit),
+      .res_valid_i(res_valid[CH_IL]),
+      .res_ready_o(res_ready[CH_IL]),
+      .res_i      (res[CH_IL]),
+      .out_valid_o(il_out_valid),
+      .out_ready_i(il_out_ready),
+      .out_o      (il_out)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -832,10 +836,10 @@ module jice_top
   `JICE_ASSERT(a_rready_high, m_axi_rready_o, clk_i, rst_core_n)
   `JICE_ASSERT(a_bready_high, m_axi_bready_o, clk_i, rst_core_n)
   `JICE_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_core_n)
-  `JICE_ASSERT_HS(a_key_req_hs, key_req_valid_i, key_req_ready_o,
-                  {key_req_cmd_i, key_req_ctx_i, key_req_size_i, key_req_policy_i},
-                  clk_i, rst_core_n)
-  `JICE_ASSERT_HS(a_key_rsp_hs, key_rsp_valid_o, key_rsp_ready_i,
-                  {key_rsp_status_o, key_rsp_ctx_o}, clk_i, rst_core_n)
+  `JICE_ASSERT_HS(a_key_req_hs, key_req_valid_i, key_req_ready_o, {key_req_cmd_i, key_req_ctx_i,
+                                                                   key_req_size_i, key_req_policy_i
+                  }, clk_i, rst_core_n)
+  `JICE_ASSERT_HS(a_key_rsp_hs, key_rsp_valid_o, key_rsp_ready_i, {key_rsp_status_o, key_rsp_ctx_o
+                  }, clk_i, rst_core_n)
 
 endmodule : jice_top
