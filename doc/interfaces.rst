@@ -187,13 +187,18 @@ only when its SG flag is set), then the IV (when not inline), AAD, payload and, 
 the expected tag (``tag_len`` bytes of the source after the payload). Field items: dense
 128-bit blocks in internal block order (first byte in bits [127:120]), each field zero-padded
 at its end, ``nbytes`` 1..16, ``fld_last`` on the field's last block, ``job_last`` on the job's
-last item. A job with no bytes to read has no field items. Destination segments: for every
-``ST_OK`` job, its segments in order ending with ``last`` (a non-SG destination is one segment
-``{dst_ptr, total}``; total = ``pld_len`` plus ``tag_len`` on encryption; a total of zero is one
-segment of length 0), or one segment with ``err`` set when the destination SG list read failed
-or its lengths do not add up. A read error (SLVERR, DECERR) or ``SG_MISMATCH`` on a field or SG
-list, the destination SG list included: one field item with ``err`` set and the phase ends that
-job's field stream; no further read of the job is issued; its remaining beats are discarded.
+last item. A job with no bytes to read has no field items. Destination segments: for every ``ST_OK`` job, its segments in order ending with ``last`` (a
+non-SG destination is one segment ``{dst_ptr, total}``; total = ``pld_len`` plus ``tag_len``
+on encryption; a total of zero is one segment of length 0). When the job stops early (a read
+error of its destination SG list or of any other read, an SG mismatch, an abort), the segments
+already delivered stay delivered and one segment with ``err`` set and ``last`` set ends the
+job's list. A read error (SLVERR, DECERR) or ``SG_MISMATCH`` on a field or SG list, the
+destination SG list included: one field item with ``err`` set and the phase ends that job's
+field stream (``nbytes`` 0, ``fld_last`` and ``job_last`` set, ``fld`` the field being read;
+an ``ST_ABORTED`` item has phase ``PH_NONE``); no further read of the job is issued; its
+remaining beats are discarded. Every data item of a field is 16 bytes except the field's
+last. The read DMA supports ``AXI_ADDR_W`` up to 40 at 128 bits and 39 at 64 bits (checked at
+elaboration).
 
 Write DMA: ``jice_wdma``
 ------------------------
@@ -261,12 +266,14 @@ The output items of a job are its data blocks (internal block order, ``nbytes`` 
 then one end record (``job_end``; ``data`` holds the tag, ``nbytes`` the tag length,
 ``status``/``phase`` the job's status so far). The write DMA scatters the data to the job's
 destination segments with WSTRB, then on encryption with ``ST_OK`` writes the tag after the
-payload, counts the job's B responses, and reports done. Status: the end record's status,
-except that the first write error of the job (``ST_WR_SLVERR`` or ``ST_WR_DECERR`` with phase
-``PH_DATA_WR`` or ``PH_TAG_WR``) replaces ``ST_OK`` and ``ST_AUTH_FAIL``. A read error of the
-destination SG list also ends the job's field stream (so the end record carries it); the write
-DMA then writes nothing for the job. Bytes written counts the bytes of every write beat whose
-B response was OKAY.
+payload, counts the job's B responses, and reports done. Status, in order of precedence: the
+end record's error (any status but ``ST_OK`` and ``ST_AUTH_FAIL``); then the error of a
+destination segment (a destination-list error found after the job's field stream had ended
+cannot reach the end record; phase ``PH_SG``, or ``PH_NONE`` for ``ST_ABORTED``); then the
+first write error of the job (``ST_WR_SLVERR`` or ``ST_WR_DECERR`` with ``PH_DATA_WR``, or
+``PH_TAG_WR`` for a burst that holds a tag byte); then the end record's status. Bytes written
+counts the bytes of every write beat whose B response was OKAY. Every data item of a job is
+16 bytes except its last (asserted).
 
 Formatter: ``jice_fmt``
 -----------------------
