@@ -200,8 +200,8 @@ context H powers            1-port  256 x 512           16 x 256
 context state               1-port  256 x 256           16 x 256
 read reorder buffer         1r1w    256 x 128 (+flags)  64 x 64 (+flags)
 descriptor prefetch buffer  1r1w    32 x 512            8 x 512
-AES companion FIFO          1r1w    64 x 153            64 x 153
-output buffers (per chan.)  1r1w    64 x 151            16 x 151
+AES companion FIFO          1r1w    64 x 145            64 x 145
+output buffers (per chan.)  1r1w    64 x 139            16 x 139
 job-slot H powers           1r1w    24 x 512            8 x 256
 ==========================  ======  ==================  ==================
 
