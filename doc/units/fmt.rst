@@ -1,0 +1,294 @@
+Job formatter: ``jice_fmt``
+===========================
+
+The job formatter turns look-aside jobs (from ``sched``) and their field items (from
+``rdma``) into the crypto token stream, merges the inline channel's tokens and the H-power
+unit's HKEY requests into it, and keeps the two rules that the stream needs downstream: a
+credit for every output-buffer entry a token will write, and the GHASH slot spacing rule.
+Its ports are those of :doc:`../interfaces` (section "Formatter"). GCM terms (J0, inc32, the
+length block, GHASH of a non-96-bit IV) are those of NIST SP 800-38D, sections 6 and 7.1.
+
+.. contents::
+   :local:
+
+Structure
+---------
+
+.. code-block:: text
+
+   job_i --> jice_fmt_ctxq -------------------> jice_fmt_iv -------------> jice_fmt_la
+             | job FIFO (2)                     | J0 stage (1 job)          | current job
+             | request-tag FIFO (2)  ctx_req -> | ivh_* (IV hash port)      | token candidate
+             | response FIFO (2)     <- ctx_rsp |                           |
+             | policy check, hp_we_o           ^ IV items                  ^ other items
+                                                \                          /
+   fld_i --> jice_skid ------------------------- field item head (one owner per cycle)
+
+   il_tok_i ---------------------------\
+   hkey_*   ----------------------------> token arbiter --> output register --> tok_o
+   jice_fmt_la candidate ---------------/      ^                ^
+   jice_credit (LA, IL), jice_fmt_gap (LA, IL) +----------------+ (issue events)
+
+========================  ===============================================================
+File                      Function
+========================  ===============================================================
+``jice_fmt_pkg.sv``       unit-internal records: the kept job fields, the context answer,
+                          the prepared job
+``jice_fmt.sv``           unit top: field-item skid, credits, spacing trackers, token
+                          arbiter, output register, abort register
+``jice_fmt_ctxq.sv``      job intake, one context read per job, policy check, H-power write
+``jice_fmt_iv.sv``        J0 stage: 96-bit IV, or GHASH of the IV through the IV-hash port
+``jice_fmt_la.sv``        look-aside token generator of the current job
+``jice_fmt_gap.sv``       GHASH spacing tracker of one channel
+========================  ===============================================================
+
+A job passes four places in order: the job FIFO (context read in flight or answered), the
+J0 stage, the current-job registers of the token generator, and (only when it ends early
+with field items still due) the drop state of the token generator. Up to two jobs wait in
+the FIFOs, one is in the J0 stage and one is current: the context read of a job is issued
+up to three jobs ahead of the job being tokenized.
+
+Job intake and context read (``jice_fmt_ctxq``)
+-----------------------------------------------
+
+* A job is accepted (``job_ready_o``) when the job FIFO and the request-tag FIFO have room
+  and the context request register is free or is being taken (``ctx_req_ready_i``). The
+  accept loads the request register (``ctx_req_valid_o``, ``ctx_req_idx_o`` from flops) and
+  pushes the kept job fields into the job FIFO and ``{slot, qid, dir, status, index}`` into
+  the request-tag FIFO.
+* Every job makes exactly one context read, so that answers pair with jobs by order alone.
+  A job whose ``status`` is not ``ST_OK`` reads index 0 (its own index may be out of range)
+  and ignores the answer.
+* The answer (``ctx_rsp_valid_i``, no backpressure) pops the request-tag FIFO and pushes
+  ``{key, key size, policy result}`` into the response FIFO. The response FIFO has the
+  depth of the job FIFO and holds only answers of jobs still in the job FIFO, so it cannot
+  overflow.
+* The same cycle writes the job's H powers into the GHASH job-slot RAM: ``hp_we_o`` =
+  answer valid and the job's status ``ST_OK``; ``hp_slot_o`` = the job's slot;
+  ``hp_data_o`` = ``ctx_rsp_i.hpow``. A slot is reused only after its previous job's
+  completion, so the write never overtakes a reader of the previous job. The write lands at
+  least two cycles before the job's first IV-hash block and at least the AES latency
+  (57 cycles or more) before its first GHASH token.
+* Policy check on the answer: ``allow_la``, ``allow_enc`` (encryption) or ``allow_dec``
+  (decryption), ``allow_queue[qid]``, and the key size supported by ``KS_MASK``. A failure
+  ends the job with ``ST_POLICY_DENIED``, phase ``PH_DISPATCH``. The formatter does not
+  check ``has_key``: an invalid context is the scheduler's ``ST_CTX_INVALID``.
+
+J0 stage (``jice_fmt_iv``)
+--------------------------
+
+The J0 stage takes the head job with its answer and prepares it for the token generator:
+
+=========================  ============================================================
+Job                        J0 stage
+=========================  ============================================================
+status not ``ST_OK``       ready at once; the job is a NULL job (status, ``PH_DISPATCH``)
+policy denied              ready at once; NULL job (``ST_POLICY_DENIED``, ``PH_DISPATCH``)
+inline IV, 12 bytes        ready at once; J0 = IV || 0^31 || 1
+IV item, 12 bytes          ready at once; the token generator takes J0 from the IV item
+                           when it issues the J0 token (the IV item is then the head)
+inline IV, not 12 bytes    IV hash at once: the IV block, then the length block
+IV items, not 12 bytes     IV hash: each IV item as it becomes the head, then the length
+                           block; the items may be taken only when the current job has
+                           no field item left
+=========================  ============================================================
+
+IV hash: the blocks go out through a valid/ready register (``ivh_valid_o``, ``ivh_data_o``,
+``ivh_last_o``) with ``ivh_slot_o`` = the job's slot held for the whole hash; the last block
+is the length block 0^64 || [len(IV) in bits]_64 with ``ivh_last_o``. At most one hash is in
+flight: the stage waits for ``ivh_done_i`` and takes J0 from ``ivh_j0_i``, with the first
+counter block's low word inc32 computed in the same cycle (a 32-bit increment). An error
+item among the IV items makes the job a NULL job with the item's status and phase; if IV
+blocks were already sent, the length block is still sent and the returned value dropped, so
+the IV-hash port always sees whole sequences.
+
+The prepared record carries the slot, direction, tag length, AAD and payload lengths, key
+and key size, J0 (high 96 bits and low word), the low word of inc32(J0), flags (J0 from the
+IV item, any AAD or payload, payload empty, NULL job) and whether field items of the job are
+still due.
+
+Token generator (``jice_fmt_la``)
+---------------------------------
+
+Token sequence of a job (look-aside channel, in order, nothing of another look-aside job
+between):
+
+=======  ==========================  =============================================  ======
+Token    AES block                   Companion field                                Credit
+=======  ==========================  =============================================  ======
+J0       J0                          ``nbytes`` = tag length                        no
+AAD      (unused)                    ``data`` = AAD block, ``nbytes`` 1..16         no
+TEXT     counter block               ``data`` = input text, ``nbytes`` 1..16        yes
+LEN      (unused)                    ``data`` = [len(A)]_64 || [len(C)]_64 in bits  last
+TAG      (unused)                    ``data`` = expected tag, ``nbytes`` = tag len  yes
+NULL     (unused)                    ``data[7:0]`` status, ``data[11:8]`` phase     yes
+FILL     (unused)                    channel and slot only; spacing                 no
+=======  ==========================  =============================================  ======
+
+* TEXT counter blocks: the first is inc32(J0), each next one inc32 of the previous; inc32
+  adds one to the low 32 bits modulo 2^32 and keeps the high 96 bits.
+* ``comp.first`` is set on the job's first GHASH-bound token: the first AAD, else the first
+  TEXT, else LEN, or the NULL when no GHASH-bound token of the job was issued.
+* ``comp.last`` is set on the job's last token: LEN on encryption, TAG on decryption, NULL
+  on a failed job. The last token writes the job-end marker, so it takes a credit.
+* Every token carries the job's key, key size, slot, direction and ``chan`` = ``CH_LA``.
+* A failed job issues no token after its NULL; a job never issues both LEN and NULL.
+
+States of the current job:
+
+=========  ===============================================================================
+State      Action per issued token
+=========  ===============================================================================
+J0         J0 token; with the J0 from an IV item, the head item is taken with it (an error
+           item instead gives the NULL). Next: DATA when the job has AAD or payload, else
+           LEN.
+DATA       one token per head item: AAD item to AAD token, payload item to TEXT token (the
+           counter advances). After the AAD's last item with an empty payload, or the
+           payload's last item: LEN.
+LEN        encryption: LEN, the job ends. Decryption: LEN only once the head item is the
+           expected-tag item (an error item instead gives the NULL); next TAG.
+TAG        TAG token from the head item (which is already there); the job ends.
+NULL       NULL token of a NULL job; then DROP if field items are still due, else the job
+           ends.
+DROP       no token; the head items are taken and discarded up to the job's item with
+           ``job_last`` or an error item; then the job ends.
+=========  ===============================================================================
+
+When the job ends (its last token issued, or its last dropped item taken) the prepared job
+of the J0 stage becomes current in the same cycle, so the next job's J0 token issues in the
+next cycle.
+
+Field items: ownership and what overlaps
+----------------------------------------
+
+``fld_i`` enters a ``jice_skid`` (registered ``fld_ready_o``). The head item belongs to the
+current job while that job still has field items due (J0 from an IV item, DATA, LEN and TAG
+on decryption, DROP); otherwise to the J0 stage when it is taking IV items; otherwise it
+waits. One item is taken per cycle. The read DMA delivers a job's items in the order IV,
+AAD, payload, expected tag, and all items of a job before those of the next, so:
+
+* the context read, the policy check, the H-power write and a hash of an inline IV of the
+  next job (and the context reads of the two after it) overlap the current job's tokens;
+* a 96-bit IV read from memory costs nothing: its item is the J0 token's input;
+* a non-96-bit IV read from memory can be hashed only after the current job's last item has
+  been taken (for an encryption that is the last TEXT token; only the LEN token follows):
+  the next job then starts after its IV items, the length block and the IV-hash latency.
+
+Errors and abort
+----------------
+
+* A job with ``status`` not ``ST_OK`` at dispatch, or denied by the policy, issues one NULL
+  token (``first`` and ``last`` set) and no other token; a policy-denied job then drops its
+  field items (the read DMA still delivers them).
+* An error item (``err`` not ``ST_OK``) ends the job at once with a NULL carrying the item's
+  status and phase; it is the job's last item, so nothing is dropped.
+* ``abort_slot_i`` (registered once in ``jice_fmt``) set for the current job's slot in state
+  J0, DATA or LEN ends the job with a NULL carrying ``ST_ABORTED`` and phase ``PH_NONE``; the
+  job's remaining items are dropped up to its ``job_last`` or error item (the read DMA's own
+  ``ST_ABORTED`` item included). In state TAG the LEN token has been issued and the TAG item
+  is at the head: the job completes normally in the next token, so that a job's GHASH
+  stream never carries both LEN and NULL. A NULL job ends with its own NULL (dispatch or
+  policy status) and a job in state DROP has issued its NULL already: both ignore the
+  abort.
+* The NULL token's ``comp.first`` is set when no GHASH-bound token of the job was issued.
+
+Credits
+-------
+
+One ``jice_credit`` per channel, ``LA_OBUF_DEPTH`` and ``IL_OBUF_DEPTH`` credits, returned by
+``la_credit_i`` and ``il_credit_i``. A token is issued only with a credit when it will write
+an output-buffer entry: look-aside TEXT and the last token; inline AAD, TEXT and the last
+token. The route stage writes at most one entry per token, so a token takes at most one
+credit.
+
+GHASH spacing rule
+------------------
+
+Rule (``jice_pkg::GH_JOB_GAP``): per channel, at least ``GH_JOB_GAP`` tokens of the stream
+(any kind, either channel, ``TOK_FILL`` included) are issued strictly between the last token
+of job *k* and the first GHASH-bound token of job *k+2*. ``jice_fmt_gap`` keeps, per
+channel, two saturating counts of issued tokens: since the last token of the channel's
+previous job (*a*), and since the last token of the job before it (*b*). On the channel's
+last token *b* takes *a* + 1 and *a* restarts at 0; every other issued token increments
+both. While *b* is below ``GH_JOB_GAP``, a token with ``comp.first`` of that channel is held
+and a ``TOK_FILL`` of the channel is issued in its place (no credit, no item taken). HKEY and
+FILL tokens count as tokens but end no job. Out of reset both counts are saturated.
+
+Only short jobs meet the rule: back-to-back empty jobs (J0, LEN) need one FILL per job,
+back-to-back NULL jobs three; jobs of two or more GHASH-bound tokens never do.
+
+Token arbiter and output register
+---------------------------------
+
+Per cycle, when the output register is empty or taken (``tok_ready_i``), the arbiter loads
+it with the first of:
+
+1. the inline token ``il_tok_i`` when it has its credit (or is replaced by an inline FILL
+   by the spacing rule); ``il_tok_ready_o`` is set when the token itself is taken;
+2. an HKEY request: kind ``TOK_HKEY``, block 0^128, the request's key and key size,
+   ``comp.data[0]`` = ``hkey_flush_i``, channel ``CH_LA``, slot 0, ``first``/``last`` clear;
+3. the look-aside candidate of ``jice_fmt_la``.
+
+``tok_valid_o`` and ``tok_o`` are flops; the data register loads only with a token (valid
+driven). The inline channel keeps strict priority at block granularity; HKEY requests wait
+only for inline tokens. ``il_tok_ready_o``, ``hkey_ready_o`` and the field-item take depend
+combinationally on ``tok_ready_i``; ``job_ready_o`` on ``ctx_req_ready_i``.
+
+Inline channel
+--------------
+
+Until the inline job state joins this unit, the inline channel is the pass-through above:
+the stream unit forms complete tokens (``chan`` = ``CH_IL``), the formatter adds only the
+credit check and the spacing rule.
+
+Throughput and per-job overhead
+-------------------------------
+
+* One look-aside token per cycle while the output register is free, a credit is available
+  for TEXT and last tokens, and the head item is there for AAD, TEXT and TAG tokens.
+* No cycle between jobs when the next job is prepared: a 96-bit IV (inline or item), or a
+  non-96-bit inline IV whose hash finished during the previous job. A 64-byte job with
+  16-byte AAD and a 96-bit IV is 7 tokens in 7 cycles; a 4 KiB job with 32-byte AAD is 260
+  tokens in 260 cycles.
+* A non-96-bit inline IV is hashed from the cycle its job enters the J0 stage, which is the
+  cycle the previous job becomes current: the hash (two blocks, the IV-hash latency, and one
+  cycle into the prepared record) overlaps that previous job's tokens, and only a shorter
+  previous job leaves the difference as a gap.
+* A non-96-bit IV read from memory adds its IV items, one length block and the IV-hash
+  latency (minus the one LEN cycle of an encryption) before the job's J0 token.
+* FILL tokens: only under the spacing rule (short jobs).
+* Context read: one per job, issued when the job is accepted, up to three jobs ahead.
+
+Timing
+------
+
+Every output port is a flop except ``job_ready_o``, ``il_tok_ready_o``, ``hkey_ready_o`` and
+``hp_*`` (a pass-through of the registered context answer). The token path per cycle:
+current-job registers and the skid's head item, a kind decision, a 3:1 arbiter multiplexer,
+the output register. The counter advance is a 32-bit increment beside it; the length block
+is the byte lengths shifted by three; the spacing and credit tests compare registers with
+constants. No add wider than 32 bits and no add followed by a compare.
+
+Assertions
+----------
+
+Handshakes of ``job_i``, ``fld_i`` (skid), ``ctx_req``, ``ivh``, ``hkey``, ``il_tok`` and
+``tok_o``; no context answer without a request; the answer's index is the one requested;
+credit bounds (in ``jice_credit``) and no credit-consuming token without a credit; one token
+per cycle; token order per job (J0 before AAD before TEXT before LEN before TAG; nothing
+after the last token); a look-aside slot below ``JOB_SLOTS``; a taken head item belongs to
+its owner's slot and has the expected field; the spacing rule checked on the output;
+``ivh_done_i`` only while a hash waits.
+
+Expectations on the neighbours
+------------------------------
+
+* ``rdma`` delivers no field item for a job that has none by its descriptor: status not
+  ``ST_OK``, or an encryption with an inline IV and empty AAD and payload. In particular
+  neither a destination SG list error nor an abort adds an item to such a job (the write DMA
+  sees the destination error in ``dst_seg_t.err``).
+* ``ghash`` takes one IV hash at a time on the IV-hash port, reads H from the job-slot RAM
+  entry ``ivh_slot_o``, and answers each sequence ending with ``ivh_last_o`` with one
+  ``ivh_done_i`` pulse.
+* ``ABORTED`` found by the formatter carries phase ``PH_NONE``; an ``ST_ABORTED`` error item
+  of the read DMA that arrives first carries its own phase.

@@ -1,0 +1,8 @@
+// file list of rtl/fmt: job formatter (paths relative to the repository root; the packages of
+// rtl/pkg and the common cells of rtl/common/common.f come first)
+rtl/fmt/jice_fmt_pkg.sv
+rtl/fmt/jice_fmt_gap.sv
+rtl/fmt/jice_fmt_ctxq.sv
+rtl/fmt/jice_fmt_iv.sv
+rtl/fmt/jice_fmt_la.sv
+rtl/fmt/jice_fmt.sv

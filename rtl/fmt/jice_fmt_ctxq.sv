@@ -1,0 +1,267 @@
+// jice_fmt_ctxq: job intake of the formatter: one context read per job, policy check, H
+//           powers into the GHASH job-slot RAM.
+// Function: an accepted job enters the job FIFO and the request-tag FIFO and loads the
+//           context request register. Every job reads one context (index 0 when its
+//           dispatch status is not ST_OK), so answers pair with jobs by order. An answer pops
+//           the request tag, writes the H powers of an ST_OK job into the job-slot RAM
+//           (hp_*, pass-through of the registered answer) and pushes key, key size and the
+//           policy result into the response FIFO. The head job leaves with its answer.
+// Latency:  job to context request 1 cycle; answer to head 1 cycle (FIFO write).
+// Handshakes: job_i, ctx_req and head are valid/ready; ctx_rsp and hp_* have no ready.
+//           job_ready_o depends on ctx_req_ready_i. The response FIFO is as deep as the job
+//           FIFO and holds only answers of jobs in it, so it never overflows.
+`include "jice_assert.svh"
+
+module jice_fmt_ctxq
+  import jice_pkg::*;
+  import jice_fmt_pkg::*;
+#(
+    parameter int unsigned       NUM_CTX    = 256,
+    parameter int unsigned       NUM_QUEUES = 8,
+    parameter int unsigned       JOB_SLOTS  = 16,
+    parameter logic        [2:0] KS_MASK    = 3'b111,
+    parameter int unsigned       DEPTH      = 2
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // look-aside jobs from the scheduler
+    input  logic                  job_valid_i,
+    output logic                  job_ready_o,
+    input  job_t                  job_i,
+    // context read
+    output logic                  ctx_req_valid_o,
+    input  logic                  ctx_req_ready_i,
+    output logic     [ CTX_W-1:0] ctx_req_idx_o,
+    input  logic                  ctx_rsp_valid_i,
+    input  ctx_rsp_t              ctx_rsp_i,
+    // H powers into the GHASH job-slot RAM
+    output logic                  hp_we_o,
+    output logic     [SLOT_W-1:0] hp_slot_o,
+    output logic     [HPOW_W-1:0] hp_data_o,
+    // head job with its context answer, to the J0 stage
+    output logic                  head_valid_o,
+    input  logic                  head_ready_i,
+    output fmt_job_t              head_job_o,
+    output fmt_ctx_t              head_ctx_o
+);
+
+  `JICE_STATIC_ASSERT(g_ctx_chk, (NUM_CTX >= 1) && (NUM_CTX <= MAX_CTX),
+                      "jice_fmt_ctxq: NUM_CTX must be 1..MAX_CTX")
+  `JICE_STATIC_ASSERT(g_queue_chk, (NUM_QUEUES >= 1) && (NUM_QUEUES <= MAX_QUEUES),
+                      "jice_fmt_ctxq: NUM_QUEUES must be 1..MAX_QUEUES")
+  `JICE_STATIC_ASSERT(g_slot_chk, (JOB_SLOTS >= 1) && (JOB_SLOTS <= MAX_SLOTS),
+                      "jice_fmt_ctxq: JOB_SLOTS must be 1..MAX_SLOTS")
+  `JICE_STATIC_ASSERT(g_ks_chk,
+                      KS_MASK[KS_MASK_128] || KS_MASK[KS_MASK_256] || KS_MASK[KS_MASK_192],
+                      "jice_fmt_ctxq: KS_MASK selects no key size")
+  `JICE_STATIC_ASSERT(g_depth_chk, DEPTH >= 1, "jice_fmt_ctxq: DEPTH must be at least 1")
+
+  localparam int unsigned JOB_W = $bits(fmt_job_t);
+  localparam int unsigned RTAG_W = $bits(fmt_rtag_t);
+  localparam int unsigned CTXK_W = $bits(fmt_ctx_t);
+
+  // Key size supported by the configuration.
+  function automatic logic ks_supported(key_size_e ks);
+    case (ks)
+      KS_128:  return KS_MASK[KS_MASK_128];
+      KS_192:  return KS_MASK[KS_MASK_192];
+      KS_256:  return KS_MASK[KS_MASK_256];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  logic                   jobq_in_ready;
+  logic                   jobq_out_valid;
+  logic      [ JOB_W-1:0] jobq_out_data;
+  logic                   rtag_in_ready;
+  logic                   rtag_out_valid;
+  logic      [RTAG_W-1:0] rtag_out_data;
+  logic                   rspq_in_ready;
+  logic                   rspq_out_valid;
+  logic      [CTXK_W-1:0] rspq_out_data;
+  logic                   req_free;
+  logic                   job_accept;
+  logic                   head_pop;
+  logic                   req_valid_q;
+  logic      [ CTX_W-1:0] req_idx_q;
+  fmt_job_t               job_keep;
+  fmt_rtag_t              rtag_in;
+  fmt_rtag_t              rtag_head;
+  fmt_ctx_t               rsp_keep;
+  logic                   job_ok;
+  logic                   pol_ok;
+
+  // ---------------------------------------------------------------------------------------
+  // Job accept and context request register
+  // ---------------------------------------------------------------------------------------
+  assign job_ok      = (job_i.status == ST_OK);
+  assign req_free    = !req_valid_q || ctx_req_ready_i;
+  assign job_ready_o = jobq_in_ready && rtag_in_ready && req_free;
+  assign job_accept  = job_valid_i && job_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (job_accept) begin
+      req_valid_q <= 1'b1;
+    end else if (ctx_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  // A job that failed at dispatch may name a context out of range: it reads index 0.
+  always_ff @(posedge clk_i) begin
+    if (job_accept) begin
+      req_idx_q <= job_ok ? job_i.ctx : '0;
+    end
+  end
+
+  assign ctx_req_valid_o = req_valid_q;
+  assign ctx_req_idx_o   = req_idx_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Job FIFO and request-tag FIFO
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    job_keep.slot      = job_i.slot;
+    job_keep.qid       = job_i.qid;
+    job_keep.dir       = job_i.dir;
+    job_keep.iv_inline = job_i.iv_inline;
+    job_keep.tag_len   = job_i.tag_len;
+    job_keep.iv_len    = job_i.iv_len;
+    job_keep.aad_len   = job_i.aad_len;
+    job_keep.pld_len   = job_i.pld_len;
+    job_keep.iv        = job_i.iv;
+    job_keep.status    = job_i.status;
+  end
+
+  always_comb begin
+    rtag_in.slot = job_i.slot;
+    rtag_in.qid  = job_i.qid;
+    rtag_in.dir  = job_i.dir;
+    rtag_in.ok   = job_ok;
+    rtag_in.idx  = job_ok ? job_i.ctx : '0;
+  end
+
+  jice_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(DEPTH),
+      .RAM  (1'b0)
+  ) u_jobq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_accept),
+      .in_ready_o (jobq_in_ready),
+      .in_data_i  (job_keep),
+      .out_valid_o(jobq_out_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (jobq_out_data),
+      .count_o    ()
+  );
+
+  jice_fifo #(
+      .WIDTH(RTAG_W),
+      .DEPTH(DEPTH),
+      .RAM  (1'b0)
+  ) u_rtagq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_accept),
+      .in_ready_o (rtag_in_ready),
+      .in_data_i  (rtag_in),
+      .out_valid_o(rtag_out_valid),
+      .out_ready_i(ctx_rsp_valid_i),
+      .out_data_o (rtag_out_data),
+      .count_o    ()
+  );
+
+  assign rtag_head = fmt_rtag_t'(rtag_out_data);
+
+  // ---------------------------------------------------------------------------------------
+  // Context answer: policy check, H powers, response FIFO
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    pol_ok = ctx_rsp_i.state.policy.allow_la &&
+             ((rtag_head.dir == DIR_DEC) ? ctx_rsp_i.state.policy.allow_dec
+                                         : ctx_rsp_i.state.policy.allow_enc) &&
+             ctx_rsp_i.state.policy.allow_queue[rtag_head.qid] &&
+             ks_supported(ctx_rsp_i.state.key_size);
+  end
+
+  always_comb begin
+    rsp_keep.key      = ctx_rsp_i.key;
+    rsp_keep.key_size = ctx_rsp_i.state.key_size;
+    rsp_keep.pol_ok   = pol_ok;
+  end
+
+  assign hp_we_o   = ctx_rsp_valid_i && rtag_head.ok;
+  assign hp_slot_o = rtag_head.slot;
+  assign hp_data_o = ctx_rsp_i.hpow;
+
+  jice_fifo #(
+      .WIDTH(CTXK_W),
+      .DEPTH(DEPTH),
+      .RAM  (1'b0)
+  ) u_rspq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ctx_rsp_valid_i),
+      .in_ready_o (rspq_in_ready),
+      .in_data_i  (rsp_keep),
+      .out_valid_o(rspq_out_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (rspq_out_data),
+      .count_o    ()
+  );
+
+  // Fields of the answer that the look-aside channel does not use (MACsec state, has_key:
+  // the scheduler's context-valid check covers an empty context).
+  logic unused_rsp;
+  assign unused_rsp = ^{ctx_rsp_i.state.rsvd, ctx_rsp_i.state.replay_en, ctx_rsp_i.state.has_key,
+                        ctx_rsp_i.state.policy.rsvd, ctx_rsp_i.state.policy.allow_il,
+                        ctx_rsp_i.state.replay_win, ctx_rsp_i.state.rx_next_pn,
+                        ctx_rsp_i.state.pn_thresh, ctx_rsp_i.state.tx_pn, ctx_rsp_i.state.sci};
+
+  // Job fields of the read and write DMA, not of the formatter.
+  logic unused_job;
+  assign unused_job = ^{job_i.aad_sg, job_i.src_sg, job_i.dst_sg, job_i.irq, job_i.aad_cnt,
+                        job_i.src_cnt, job_i.dst_cnt, job_i.iv_ptr, job_i.aad_ptr,
+                        job_i.src_ptr, job_i.dst_ptr, job_i.axprot, job_i.axcache};
+
+  // Signals that only the assertions read.
+  logic unused_chk;
+  assign unused_chk = ^{ctx_rsp_i.ctx, rtag_head.idx, jobq_out_valid, rtag_out_valid,
+                        rspq_in_ready};
+
+  // ---------------------------------------------------------------------------------------
+  // Head: the oldest job once its answer is there
+  // ---------------------------------------------------------------------------------------
+  assign head_valid_o = rspq_out_valid;
+  assign head_pop = head_valid_o && head_ready_i;
+  assign head_job_o = fmt_job_t'(jobq_out_data);
+  assign head_ctx_o = fmt_ctx_t'(rspq_out_data);
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  `JICE_ASSERT_KNOWN(job_valid_known_a, job_valid_i)
+  `JICE_ASSERT_KNOWN(rsp_valid_known_a, ctx_rsp_valid_i)
+  `JICE_ASSERT_HS(job_hs, job_valid_i, job_ready_o, job_i)
+  `JICE_ASSERT_HS(ctx_req_hs, ctx_req_valid_o, ctx_req_ready_i, ctx_req_idx_o)
+  `JICE_ASSERT_HS(head_hs, head_valid_o, head_ready_i, {head_job_o, head_ctx_o})
+  // A look-aside job uses a look-aside slot; an ST_OK job names a context in range and a
+  // queue of the configuration.
+  `JICE_ASSERT(job_slot_a, job_valid_i |-> (32'(job_i.slot) < JOB_SLOTS))
+  `JICE_ASSERT(job_ctx_a, job_valid_i && job_ok |-> (32'(job_i.ctx) < NUM_CTX))
+  `JICE_ASSERT(job_qid_a, job_valid_i && job_ok |-> (32'(job_i.qid) < NUM_QUEUES))
+  // Every answer belongs to an outstanding request and is the context requested.
+  `JICE_ASSERT(rsp_req_a, ctx_rsp_valid_i |-> rtag_out_valid)
+  `JICE_ASSERT(rsp_idx_a, ctx_rsp_valid_i |-> (ctx_rsp_i.ctx == rtag_head.idx))
+  `JICE_ASSERT(rsp_room_a, ctx_rsp_valid_i |-> rspq_in_ready)
+  // An answer never waits without its job.
+  `JICE_ASSERT(rsp_job_a, rspq_out_valid |-> jobq_out_valid)
+
+endmodule : jice_fmt_ctxq

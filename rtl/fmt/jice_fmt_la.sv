@@ -1,0 +1,394 @@
+// jice_fmt_la: look-aside token generator of the formatter (the current job).
+// Function: issues the current job's tokens in order: J0, AAD per AAD item, TEXT per payload
+//           item (counter blocks from inc32(J0) by inc32), LEN, TAG on decryption; or one
+//           NULL for a NULL job, an error item or an abort, after which the job's remaining
+//           field items are dropped up to its job_last or error item. Sets comp.first on the
+//           first GHASH-bound token and comp.last on the last token. A first token that the
+//           spacing rule holds back is replaced by a FILL. The next prepared job becomes
+//           current in the cycle the job ends.
+// Latency:  one token per cycle; the next job's J0 in the cycle after the last token.
+// Handshakes: cand_valid_o/take_i: the candidate is issued in a cycle with take_i (the
+//           arbiter may take it only while cand_valid_o is high); prep is valid/ready; the
+//           field item head is taken with fld_take_o while items are due.
+`include "jice_assert.svh"
+
+module jice_fmt_la
+  import jice_pkg::*;
+  import jice_fmt_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // prepared job from the J0 stage
+    input  logic                      prep_valid_i,
+    output logic                      prep_ready_o,
+    input  fmt_prep_t                 prep_i,
+    // field item head (shared with the J0 stage)
+    input  logic                      fld_valid_i,
+    input  fld_item_t                 fld_i,
+    output logic                      fld_take_o,
+    output logic                      items_due_o,     // the head item belongs to this stage
+    // abort vector (registered)
+    input  logic      [MAX_SLOTS-1:0] abort_i,
+    // issue conditions
+    input  logic                      credit_avail_i,  // look-aside output buffer credit
+    input  logic                      gap_ok_i,        // spacing rule met for a first token
+    // token candidate
+    output logic                      cand_valid_o,
+    output tok_t                      cand_o,
+    output logic                      cand_credit_o,   // the candidate takes a credit
+    input  logic                      take_i
+);
+
+  typedef enum logic [2:0] {
+    LA_IDLE = 3'd0,  // no current job
+    LA_J0   = 3'd1,  // J0 token
+    LA_DATA = 3'd2,  // AAD and TEXT tokens, one per item
+    LA_LEN  = 3'd3,  // LEN token (decryption: once the tag item is at the head)
+    LA_TAG  = 3'd4,  // TAG token
+    LA_NULL = 3'd5,  // NULL token of a NULL job
+    LA_DROP = 3'd6   // drop the remaining field items of an ended job
+  } la_state_e;
+
+  // What the current cycle does.
+  typedef enum logic [3:0] {
+    ACT_NONE   = 4'd0,
+    ACT_J0     = 4'd1,
+    ACT_AAD    = 4'd2,
+    ACT_TEXT   = 4'd3,
+    ACT_LEN    = 4'd4,
+    ACT_TAG    = 4'd5,
+    ACT_NULL_A = 4'd6,  // NULL: abort
+    ACT_NULL_E = 4'd7,  // NULL: error item
+    ACT_NULL_J = 4'd8,  // NULL: NULL job
+    ACT_DROP   = 4'd9   // take and discard an item, no token
+  } la_act_e;
+
+  localparam logic [NBYTES_W-1:0] NBYTES_BLK = NBYTES_W'(BLK_BYTES);
+
+  la_state_e        state_q;
+  la_state_e        state_d;
+  logic             items_due_q;
+  logic             items_due_d;
+  logic             first_q;  // no GHASH-bound token of the job issued yet
+  logic             first_d;
+  fmt_prep_t        job_q;
+  logic      [31:0] ctr_lo_q;
+  la_act_e          act;
+  logic             item_v;
+  logic             item_err;
+  logic             abort;
+  logic             gh_bound;
+  logic             is_first;
+  logic             fill;
+  logic             needs_credit;
+  logic             is_token;
+  logic             tok_fire;  // a token (not a FILL) is issued
+  logic             drop_fire;
+  logic             item_take;
+  logic             job_end;
+  logic             job_load;
+  logic             text_fire;
+  logic             j0_fire_item;  // J0 issued with its IV item
+  status_e          null_status;
+  phase_e           null_phase;
+  tok_kind_e        kind;
+  logic             last;
+
+  assign item_v   = fld_valid_i && items_due_q;
+  assign item_err = (fld_i.err != ST_OK);
+  assign abort    = abort_i[job_q.slot];
+
+  // ---------------------------------------------------------------------------------------
+  // Action of the cycle
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    act = ACT_NONE;
+    case (state_q)
+      LA_J0: begin
+        if (abort) begin
+          act = ACT_NULL_A;
+        end else if (!job_q.j0_item) begin
+          act = ACT_J0;
+        end else if (item_v) begin
+          act = item_err ? ACT_NULL_E : ACT_J0;
+        end
+      end
+      LA_DATA: begin
+        if (abort) begin
+          act = ACT_NULL_A;
+        end else if (item_v) begin
+          if (item_err) begin
+            act = ACT_NULL_E;
+          end else begin
+            act = (fld_i.fld == FLD_AAD) ? ACT_AAD : ACT_TEXT;
+          end
+        end
+      end
+      LA_LEN: begin
+        if (abort) begin
+          act = ACT_NULL_A;
+        end else if (job_q.dir == DIR_ENC) begin
+          act = ACT_LEN;
+        end else if (item_v) begin
+          // Decryption: LEN waits for the tag item so that a job never has both LEN and NULL.
+          act = item_err ? ACT_NULL_E : ACT_LEN;
+        end
+      end
+      LA_TAG: begin
+        if (item_v) begin
+          act = ACT_TAG;
+        end
+      end
+      LA_NULL: begin
+        act = ACT_NULL_J;
+      end
+      LA_DROP: begin
+        if (item_v) begin
+          act = ACT_DROP;
+        end
+      end
+      default: begin
+        act = ACT_NONE;
+      end
+    endcase
+  end
+
+  always_comb begin
+    null_status = job_q.null_status;
+    null_phase  = job_q.null_phase;
+    if (act == ACT_NULL_A) begin
+      null_status = ST_ABORTED;
+      null_phase  = PH_NONE;
+    end else if (act == ACT_NULL_E) begin
+      null_status = fld_i.err;
+      null_phase  = fld_i.err_phase;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Candidate token
+  // ---------------------------------------------------------------------------------------
+  assign gh_bound = (act inside {ACT_AAD, ACT_TEXT, ACT_LEN, ACT_NULL_A, ACT_NULL_E, ACT_NULL_J});
+  assign is_first = gh_bound && first_q;
+  assign fill = is_first && !gap_ok_i;
+  assign is_token = (act != ACT_NONE) && (act != ACT_DROP);
+  assign last     = (act inside {ACT_TAG, ACT_NULL_A, ACT_NULL_E, ACT_NULL_J}) ||
+                    ((act == ACT_LEN) && (job_q.dir == DIR_ENC));
+  assign needs_credit = !fill && (last || (act == ACT_TEXT));
+
+  assign cand_valid_o = is_token && (fill || !needs_credit || credit_avail_i);
+  assign cand_credit_o = needs_credit;
+
+  always_comb begin
+    case (act)
+      ACT_J0:                             kind = TOK_J0;
+      ACT_AAD:                            kind = TOK_AAD;
+      ACT_TEXT:                           kind = TOK_TEXT;
+      ACT_LEN:                            kind = TOK_LEN;
+      ACT_TAG:                            kind = TOK_TAG;
+      ACT_NULL_A, ACT_NULL_E, ACT_NULL_J: kind = TOK_NULL;
+      default:                            kind = TOK_FILL;
+    endcase
+    if (fill) begin
+      kind = TOK_FILL;
+    end
+  end
+
+  // AES input block: J0 (from the IV item when it carries J0), else the counter block.
+  always_comb begin
+    cand_o.block = {job_q.j0_hi, ctr_lo_q};
+    if (act == ACT_J0) begin
+      cand_o.block = job_q.j0_item ? {fld_i.data[BLK_W-1:32], 32'd1} : {job_q.j0_hi, job_q.j0_lo};
+    end
+  end
+
+  assign cand_o.key      = job_q.key;
+  assign cand_o.key_size = job_q.key_size;
+
+  always_comb begin
+    cand_o.comp       = '0;
+    cand_o.comp.kind  = kind;
+    cand_o.comp.chan  = CH_LA;
+    cand_o.comp.slot  = job_q.slot;
+    cand_o.comp.dir   = job_q.dir;
+    cand_o.comp.first = is_first && !fill;
+    cand_o.comp.last  = last && !fill;
+    if (!fill) begin
+      case (act)
+        ACT_J0: begin
+          cand_o.comp.nbytes = job_q.tag_len;
+        end
+        ACT_AAD, ACT_TEXT: begin
+          cand_o.comp.nbytes = fld_i.nbytes;
+          cand_o.comp.data   = fld_i.data;
+        end
+        ACT_LEN: begin
+          cand_o.comp.nbytes = NBYTES_BLK;
+          cand_o.comp.data   = len_block(job_q.aad_len, job_q.pld_len);
+        end
+        ACT_TAG: begin
+          cand_o.comp.nbytes = job_q.tag_len;
+          cand_o.comp.data   = fld_i.data;
+        end
+        ACT_NULL_A, ACT_NULL_E, ACT_NULL_J: begin
+          cand_o.comp.data[7:0]  = null_status;
+          cand_o.comp.data[11:8] = null_phase;
+        end
+        default: begin
+          cand_o.comp.nbytes = '0;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Progress: item take, job end, next state
+  // ---------------------------------------------------------------------------------------
+  assign tok_fire = take_i && !fill;
+  assign drop_fire = (act == ACT_DROP);
+  assign text_fire = tok_fire && (act == ACT_TEXT);
+  assign j0_fire_item = tok_fire && (act == ACT_J0) && job_q.j0_item;
+  assign item_take    = drop_fire ||
+                        (tok_fire && ((act inside {ACT_AAD, ACT_TEXT, ACT_TAG, ACT_NULL_E}) ||
+                                      j0_fire_item));
+  assign fld_take_o = item_take;
+  assign items_due_o = items_due_q;
+
+  always_comb begin
+    state_d     = state_q;
+    items_due_d = items_due_q;
+    first_d     = first_q;
+    job_end     = 1'b0;
+    if (tok_fire) begin
+      if (gh_bound) begin
+        first_d = 1'b0;
+      end
+      case (act)
+        ACT_J0: begin
+          state_d = job_q.has_data ? LA_DATA : LA_LEN;
+          if (job_q.j0_item) begin
+            items_due_d = !fld_i.job_last;
+          end
+        end
+        ACT_AAD, ACT_TEXT: begin
+          items_due_d = !fld_i.job_last;
+          if (fld_i.fld_last && ((act == ACT_TEXT) || job_q.pld_zero)) begin
+            state_d = LA_LEN;
+          end
+        end
+        ACT_LEN: begin
+          if (job_q.dir == DIR_ENC) begin
+            job_end = 1'b1;
+          end else begin
+            state_d = LA_TAG;
+          end
+        end
+        ACT_TAG, ACT_NULL_E: begin
+          items_due_d = 1'b0;
+          job_end     = 1'b1;
+        end
+        ACT_NULL_A, ACT_NULL_J: begin
+          if (items_due_q) begin
+            state_d = LA_DROP;
+          end else begin
+            job_end = 1'b1;
+          end
+        end
+        default: begin
+          state_d = state_q;
+        end
+      endcase
+    end else if (drop_fire && (item_err || fld_i.job_last)) begin
+      items_due_d = 1'b0;
+      job_end     = 1'b1;
+    end
+    // The next prepared job becomes current in the cycle this one ends.
+    if (job_end || (state_q == LA_IDLE)) begin
+      if (prep_valid_i) begin
+        state_d     = prep_i.null_job ? LA_NULL : LA_J0;
+        items_due_d = prep_i.items_due;
+        first_d     = 1'b1;
+      end else begin
+        state_d     = LA_IDLE;
+        items_due_d = 1'b0;
+      end
+    end
+  end
+
+  assign job_load     = (job_end || (state_q == LA_IDLE)) && prep_valid_i;
+  assign prep_ready_o = job_end || (state_q == LA_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= LA_IDLE;
+      items_due_q <= 1'b0;
+      first_q     <= 1'b0;
+    end else begin
+      state_q     <= state_d;
+      items_due_q <= items_due_d;
+      first_q     <= first_d;
+    end
+  end
+
+  // Job registers: loaded with the job; J0 from the IV item when it carries J0.
+  always_ff @(posedge clk_i) begin
+    if (job_load) begin
+      job_q <= prep_i;
+    end else if (j0_fire_item) begin
+      job_q.j0_hi <= fld_i.data[BLK_W-1:32];
+    end
+  end
+
+  // Counter block low word: inc32 per TEXT token.
+  always_ff @(posedge clk_i) begin
+    if (job_load) begin
+      ctr_lo_q <= prep_i.ctr_lo;
+    end else if (text_fire) begin
+      ctr_lo_q <= ctr_lo_q + 32'd1;
+    end
+  end
+
+  // Prepared-job fields held elsewhere: the counter word (ctr_lo_q) and the control flags
+  // (state_q, items_due_q).
+  logic unused_job;
+  assign unused_job = ^{job_q.ctr_lo, job_q.null_job, job_q.items_due};
+
+  // Signals that only the assertions read.
+  logic unused_chk;
+  assign unused_chk = ^{fld_i.slot};
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic j0_item_ok;  // the IV item that carries J0: one item of 12 bytes
+  logic tag_item_ok;  // the expected-tag item: the job's last, of the tag length
+  logic data_end;  // the job's last AAD or payload item is taken
+
+  assign j0_item_ok  = (fld_i.fld == FLD_IV) && fld_i.fld_last && (fld_i.nbytes == 5'd12);
+  assign tag_item_ok = (fld_i.fld == FLD_TAG) && fld_i.job_last &&
+                       (fld_i.nbytes == job_q.tag_len);
+  assign data_end    = tok_fire && (act inside {ACT_AAD, ACT_TEXT}) && (state_d == LA_LEN);
+`endif
+
+  `JICE_ASSERT_KNOWN(state_known_a, state_q)
+  `JICE_ASSERT_KNOWN(take_known_a, take_i)
+  `JICE_ASSERT_HS(prep_hs, prep_valid_i, prep_ready_o, prep_i)
+  // The arbiter takes only a valid candidate.
+  `JICE_ASSERT(take_valid_a, take_i |-> cand_valid_o)
+  // No credit-consuming token without a credit.
+  `JICE_ASSERT(credit_a, take_i && cand_credit_o |-> credit_avail_i)
+  // A first token is issued only with the spacing rule met.
+  `JICE_ASSERT(gap_a, take_i && cand_o.comp.first |-> gap_ok_i)
+  // Taken items belong to the current job and have the field the state expects.
+  `JICE_ASSERT(item_slot_a, item_take |-> (fld_i.slot == job_q.slot))
+  `JICE_ASSERT(item_j0_a, j0_fire_item |-> j0_item_ok)
+  `JICE_ASSERT(item_pld_a, tok_fire && (act == ACT_TEXT) |-> (fld_i.fld == FLD_PLD))
+  `JICE_ASSERT(item_tag_a, tok_fire && (act == ACT_TAG) |-> tag_item_ok)
+  `JICE_ASSERT(item_dec_len_a,
+               tok_fire && (act == ACT_LEN) && (job_q.dir == DIR_DEC) |-> (fld_i.fld == FLD_TAG))
+  // An encryption's last data item ends its field stream; a decryption's does not.
+  `JICE_ASSERT(item_enc_end_a, data_end |-> (fld_i.job_last == (job_q.dir == DIR_ENC)))
+  `JICE_ASSERT(idle_items_a, (state_q == LA_IDLE) |-> !items_due_q)
+
+endmodule : jice_fmt_la
