@@ -1,0 +1,150 @@
+Tag unit: ``jice_tag``
+======================
+
+The tag unit forms each job's tag T = MSB_t(GHASH_H(A, C) XOR E(K, J0)) (NIST SP 800-38D,
+sections 7.1 and 7.2), truncates it to the job's tag length, checks it against the expected
+tag of a decryption in constant time, and hands one result per job to each channel's output
+sequencer in job order.
+
+.. contents::
+   :local:
+
+Files
+-----
+
+==================  ==================================================================
+File                Content
+==================  ==================================================================
+``jice_tag.sv``     the unit: per-slot E(K,J0) and expected-tag registers, combine and
+                    truncation, two result FIFOs, compare and output registers
+``tag.f``           file list (paths from the repository root)
+==================  ==================================================================
+
+Parameters
+----------
+
+=============  =======  ==================================================================
+Parameter      Default  Meaning and elaboration checks
+=============  =======  ==================================================================
+``NUM_SLOTS``  24       job slots of both channels, 2 .. ``MAX_SLOTS`` (32); the per-slot
+                        arrays are ``NUM_SLOTS`` x 128 bits, at most 4,096, so flops
+``LA_DEPTH``   16       result FIFO depth of the look-aside channel (``JOB_SLOTS``), >= 1
+``IL_DEPTH``   8        result FIFO depth of the inline channel (``INLINE_FRAMES``), >= 1
+=============  =======  ==================================================================
+
+Interface
+---------
+
+.. code-block:: systemverilog
+
+   module jice_tag #(
+     parameter int unsigned NUM_SLOTS = 24,
+     parameter int unsigned LA_DEPTH  = 16,
+     parameter int unsigned IL_DEPTH  = 8
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // route stage: E(K,J0) with direction and tag length, at the job's J0 token
+     input  logic                  ekj0_valid_i,
+     input  jice_pkg::tag_ekj0_t   ekj0_i,
+     // route stage: expected tag of a decryption, at the job's TAG token
+     input  logic                  exp_valid_i,
+     input  jice_pkg::tag_exp_t    exp_i,
+     // GHASH: final sum of each job, or the NULL status of a failed job, in channel order
+     input  logic                  sum_valid_i,
+     input  jice_pkg::gh_sum_t     sum_i,
+     // results per channel (index jice_pkg::CH_LA = 0, CH_IL = 1), job order, valid/ready
+     output logic [1:0]            res_valid_o,
+     input  logic [1:0]            res_ready_i,
+     output jice_pkg::tag_res_t    res_o [2]
+   );
+
+Port rules:
+
+* No backpressure on ``ekj0_*``, ``exp_*`` and ``sum_*``; each may come in any cycle, all
+  three in the same cycle.
+* A job's E(K,J0) comes before its sum (the J0 token precedes the job's GHASH tokens, and
+  the sum follows its LEN by at least the GHASH latency). A NULL-ended job may have no
+  E(K,J0) (a job that failed before its J0 token).
+* A decryption that ends normally has exactly one expected tag, before or after its sum; a
+  NULL-ended job has none (a job's last token is its TAG or its NULL, never both). The
+  expected tag is zero beyond the tag length.
+* A slot is not reused before its job's result has been taken (the output sequencer takes
+  the result before the job completes), so a slot's E(K,J0) and expected tag are never
+  overwritten while in use (asserted).
+* Per channel, at most ``LA_DEPTH`` / ``IL_DEPTH`` sums are waiting or queued (the channel's
+  jobs in flight); overflow is asserted.
+* ``res_valid_o[c]``/``res_ready_i[c]`` are valid/ready: ``res_o[c]`` is held until taken.
+
+Structure
+---------
+
+.. code-block:: text
+
+   ekj0_i --> E(K,J0)[slot], dir[slot], tag_len[slot], valid[slot]   (flops)
+   exp_i  --> exp[slot], exp_valid[slot]                             (flops)
+   sum_i  --> combine: (sum XOR E(K,J0)[slot]) AND mask(tag_len) --> result FIFO[chan]
+                      (jice_fifo, flops, 152-bit entries)                |
+                                  head --> compare with exp[head.slot] --> output register
+                                                                          --> res_o[chan]
+
+Combine (cycle of ``sum_valid_i``). The entry pushed into the FIFO of ``sum_i.chan``:
+slot, direction and tag length of the slot, ``aborted``, the NULL status and phase (from
+``sum[7:0]`` and ``sum[11:8]`` when aborted), and the truncated tag (sum XOR E(K,J0)) AND
+mask, where the mask keeps bytes 0 .. tag_len-1 (byte *k* at bits [127-8k -: 8]), that is
+bits [127 : 128 - 8 tag_len], zero below. An aborted entry carries a zero tag.
+
+Head of each channel's FIFO (first word fall-through), one result per cycle:
+
+=============================  ===================================================
+Head entry                     Result (loaded into the output register)
+=============================  ===================================================
+aborted                        status and phase of the NULL, tag length 0, tag 0
+encryption                     ``ST_OK``, ``PH_NONE``, tag length, tag
+decryption, expected tag held  compare: ``ST_OK`` with the tag when equal,
+                               ``ST_AUTH_FAIL`` with tag 0 otherwise; ``PH_NONE``
+decryption, no expected tag    waits (later entries of the channel wait behind it)
+=============================  ===================================================
+
+The output register of a channel loads when it is empty or being taken; loading pops the
+FIFO head and clears the slot's E(K,J0) and expected-tag valid flags (a new E(K,J0) for the
+slot in the same cycle wins, although the port rules exclude it). Aborted jobs thus free
+their state with their result.
+
+Constant-time compare. The check is (computed XOR expected) AND mask, OR-reduced over all
+128 bits in one cycle, for every byte of the tag length at once; no early exit, and the
+cycle in which a result is produced depends only on when the sum and the expected tag
+arrived and on ``res_ready_i``, never on the tag values. The result's tag field is selected
+by the compare with an AND mask, not by a branch.
+
+Latency
+-------
+
+* ``sum_valid_i`` at cycle t: entry at the FIFO head at t+1, ``res_valid_o`` at t+2, when
+  the output register is free and, for a decryption, the expected tag arrived by t.
+* An expected tag arriving at cycle e after the sum: ``res_valid_o`` at e+2 at the earliest.
+* Throughput: one result per cycle per channel.
+
+Reset
+-----
+
+``rst_ni`` clears the valid flags (per-slot E(K,J0) and expected tag, FIFOs, output
+registers). Data registers are not reset; a slot's data is read only while its valid flag
+is set.
+
+Assertions
+----------
+
+* Inputs known with their valids; slots < ``NUM_SLOTS``; tag length of E(K,J0) one that
+  SP 800-38D allows (``tag_len_ok``).
+* E(K,J0) not written over a slot that holds one; expected tag not written over one; an
+  expected tag only for a decryption slot.
+* A non-aborted sum only for a slot that holds its E(K,J0).
+* No push into a full result FIFO (the depths bound the jobs in flight).
+* ``res_o`` handshakes (``JICE_ASSERT_HS``); ``res_o`` known while valid.
+
+Verification notes
+------------------
+
+The tag unit is covered by the top-level tests; its expected values come from the reference
+model (tags of every length, AUTH_FAIL, aborted jobs in every phase, expected tag before and
+after the sum).

@@ -1,0 +1,314 @@
+// jice_tag: tag unit: E(K,J0) combine, truncation, constant-time compare, result queues.
+// Function: holds E(K,J0), direction and tag length per job slot (from the J0 token) and the
+//           expected tag of a decryption (from the TAG token). A GHASH sum is combined with
+//           its slot's E(K,J0), truncated to the tag length (the first tag_len bytes, bits
+//           [127 : 128-8*tag_len], zero below) and queued in its channel's result FIFO. The
+//           FIFO head gives the result: encryption ST_OK with the tag; decryption, once its
+//           expected tag is held, ST_OK with the tag or ST_AUTH_FAIL with a zero tag, by a
+//           full-width XOR/OR compare in one cycle (no early exit, data-independent timing);
+//           an aborted job (NULL) its status and phase without a tag. Taking a result into
+//           the output register frees the slot's E(K,J0) and expected tag.
+// Latency:  sum_valid_i in cycle t: res_valid_o at t+2 (output register free, expected tag of
+//           a decryption held by t); an expected tag arriving at e after the sum: e+2.
+// Handshakes: ekj0_*, exp_*, sum_* without backpressure; res_valid_o/res_ready_i valid/ready
+//           per channel, res_o held until taken. The result FIFOs (LA_DEPTH, IL_DEPTH) never
+//           overflow: the jobs in flight per channel are bounded by the depths (asserted).
+`include "jice_assert.svh"
+
+module jice_tag #(
+    parameter int unsigned NUM_SLOTS = 24,
+    parameter int unsigned LA_DEPTH  = 16,
+    parameter int unsigned IL_DEPTH  = 8
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Route stage: E(K,J0) with direction and tag length, at the job's J0 token
+    input  logic                      ekj0_valid_i,
+    input  jice_pkg::tag_ekj0_t       ekj0_i,
+    // Route stage: expected tag of a decryption, at the job's TAG token
+    input  logic                      exp_valid_i,
+    input  jice_pkg::tag_exp_t        exp_i,
+    // GHASH: final sum of each job, or the NULL status of a failed job, in channel order
+    input  logic                      sum_valid_i,
+    input  jice_pkg::gh_sum_t         sum_i,
+    // Results per channel (index jice_pkg::CH_LA = 0, CH_IL = 1), job order, valid/ready
+    output logic                [1:0] res_valid_o,
+    input  logic                [1:0] res_ready_i,
+    output jice_pkg::tag_res_t        res_o       [2]
+);
+
+  import jice_pkg::*;
+
+  localparam int unsigned BLK = 128;
+  localparam int unsigned AW = $clog2(NUM_SLOTS);
+  localparam int unsigned STATUS_BITS = 8;
+  localparam int unsigned PHASE_BITS = 4;
+  // Result FIFO entry: slot, aborted, dir, tag length, status, phase, tag
+  localparam int unsigned ENT_W = SLOT_W + 2 + TAGLEN_W + STATUS_BITS + PHASE_BITS + BLK;
+
+  `JICE_STATIC_ASSERT(g_slots_chk, (NUM_SLOTS >= 2) && (NUM_SLOTS <= MAX_SLOTS),
+                      "jice_tag: NUM_SLOTS must be 2 to MAX_SLOTS")
+  `JICE_STATIC_ASSERT(g_flop_chk, NUM_SLOTS * BLK <= 4096,
+                      "jice_tag: per-slot arrays over 4,096 bits need a RAM")
+  `JICE_STATIC_ASSERT(g_depth_chk, (LA_DEPTH >= 1) && (IL_DEPTH >= 1),
+                      "jice_tag: result FIFO depths must be at least 1")
+
+  // Byte mask of a tag length: bytes 0 .. tag_len-1 (byte k at bits [127-8k -: 8]).
+  function automatic logic [BLK-1:0] tag_mask(logic [TAGLEN_W-1:0] tag_len);
+    logic [BLK-1:0] m;
+    for (int unsigned k = 0; k < BLK_BYTES; k++) begin
+      m[BLK-1-8*k-:8] = (TAGLEN_W'(k) < tag_len) ? 8'hff : 8'h00;
+    end
+    return m;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Per-slot state (flops: NUM_SLOTS x 128 bits per array)
+  // ---------------------------------------------------------------------------------------
+  logic  [NUM_SLOTS-1:0] exp_vld_q;
+  logic  [      BLK-1:0] ekj0_q                                                 [NUM_SLOTS];
+  dir_e                  dir_q                                                  [NUM_SLOTS];
+  logic  [ TAGLEN_W-1:0] tlen_q                                                 [NUM_SLOTS];
+  logic  [      BLK-1:0] exp_q                                                  [NUM_SLOTS];
+  logic  [NUM_SLOTS-1:0] free_slot;  // a result of the slot is taken this cycle
+
+  chan_e                 sum_chan;
+  logic  [   SLOT_W-1:0] sum_slot;
+  logic                  sum_aborted;
+  logic  [      BLK-1:0] sum_val;
+  logic  [       AW-1:0] ekj0_idx;
+  logic  [       AW-1:0] exp_idx;
+  logic  [       AW-1:0] sum_idx;
+
+  // gh_sum_t is {chan, slot, aborted, sum}.
+  assign {sum_chan, sum_slot, sum_aborted, sum_val} = sum_i;
+  assign ekj0_idx = ekj0_i.slot[AW-1:0];
+  assign exp_idx = exp_i.slot[AW-1:0];
+  assign sum_idx = sum_slot[AW-1:0];
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        exp_vld_q[s] <= 1'b0;
+      end else begin
+        // A new value for the slot wins over the release in the same cycle.
+        if (exp_valid_i && (exp_idx == AW'(s))) begin
+          exp_vld_q[s] <= 1'b1;
+        end else if (free_slot[s]) begin
+          exp_vld_q[s] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ekj0_valid_i && (ekj0_idx == AW'(s))) begin
+        ekj0_q[s] <= ekj0_i.ekj0;
+        dir_q[s]  <= ekj0_i.dir;
+        tlen_q[s] <= ekj0_i.tag_len;
+      end
+      if (exp_valid_i && (exp_idx == AW'(s))) begin
+        exp_q[s] <= exp_i.tag;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Combine and truncate (cycle of the sum) into the channel's result FIFO
+  // ---------------------------------------------------------------------------------------
+  logic [     BLK-1:0] sum_tag;
+  dir_e                sum_dir;
+  logic [TAGLEN_W-1:0] sum_tlen;
+  logic [   ENT_W-1:0] push_ent;
+  logic [         1:0] push;
+  logic [         1:0] fifo_in_ready;
+  logic [         1:0] hd_vld;
+  logic [   ENT_W-1:0] hd_ent        [2];
+  logic [         1:0] pop;
+
+  always_comb begin
+    if (sum_aborted) begin
+      sum_tag  = '0;
+      sum_dir  = DIR_ENC;
+      sum_tlen = '0;
+    end else begin
+      sum_tag  = (sum_val ^ ekj0_q[sum_idx]) & tag_mask(tlen_q[sum_idx]);
+      sum_dir  = dir_q[sum_idx];
+      sum_tlen = tlen_q[sum_idx];
+    end
+  end
+
+  assign push_ent = {
+    sum_slot,
+    sum_aborted,
+    sum_dir,
+    sum_tlen,
+    sum_val[STATUS_BITS-1:0],
+    sum_val[STATUS_BITS+:PHASE_BITS],
+    sum_tag
+  };
+  assign push = {sum_valid_i && (sum_chan == CH_IL), sum_valid_i && (sum_chan == CH_LA)};
+
+  jice_fifo #(
+      .WIDTH(ENT_W),
+      .DEPTH(LA_DEPTH),
+      .RAM  (1'b0)
+  ) u_fifo_la (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push[CH_LA]),
+      .in_ready_o (fifo_in_ready[CH_LA]),
+      .in_data_i  (push_ent),
+      .out_valid_o(hd_vld[CH_LA]),
+      .out_ready_i(pop[CH_LA]),
+      .out_data_o (hd_ent[CH_LA]),
+      .count_o    ()
+  );
+
+  jice_fifo #(
+      .WIDTH(ENT_W),
+      .DEPTH(IL_DEPTH),
+      .RAM  (1'b0)
+  ) u_fifo_il (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push[CH_IL]),
+      .in_ready_o (fifo_in_ready[CH_IL]),
+      .in_data_i  (push_ent),
+      .out_valid_o(hd_vld[CH_IL]),
+      .out_ready_i(pop[CH_IL]),
+      .out_data_o (hd_ent[CH_IL]),
+      .count_o    ()
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Head of each channel: compare and output register
+  // ---------------------------------------------------------------------------------------
+  logic [NUM_SLOTS-1:0] free_ch   [2];
+  logic [          1:0] out_vld_q;
+
+  for (genvar c = 0; c < 2; c++) begin : g_chan
+    logic     [  SLOT_W-1:0] hd_slot;
+    logic                    hd_aborted;
+    dir_e                    hd_dir;
+    logic     [TAGLEN_W-1:0] hd_tlen;
+    status_e                 hd_status;
+    phase_e                  hd_phase;
+    logic     [     BLK-1:0] hd_tag;
+    logic     [      AW-1:0] hd_idx;
+    logic                    hd_dec;
+    logic                    hd_ready;  // the result can be formed
+    logic                    mismatch;
+    logic                    load;
+    tag_res_t                res;
+    tag_res_t                out_q;
+
+    assign {hd_slot, hd_aborted, hd_dir, hd_tlen, hd_status, hd_phase, hd_tag} = hd_ent[c];
+    assign hd_idx = hd_slot[AW-1:0];
+    assign hd_dec = !hd_aborted && (hd_dir == DIR_DEC);
+    assign hd_ready = hd_vld[c] && (!hd_dec || exp_vld_q[hd_idx]);
+
+    // Constant-time check: every byte of the tag length compared at once, OR-reduced.
+    assign mismatch = |((hd_tag ^ exp_q[hd_idx]) & tag_mask(hd_tlen));
+
+    always_comb begin
+      res.slot = hd_slot;
+      if (hd_aborted) begin
+        res.status  = hd_status;
+        res.phase   = hd_phase;
+        res.tag_len = '0;
+        res.tag     = '0;
+      end else begin
+        res.status  = (hd_dec && mismatch) ? ST_AUTH_FAIL : ST_OK;
+        res.phase   = PH_NONE;
+        res.tag_len = hd_tlen;
+        res.tag     = hd_tag & {BLK{!(hd_dec && mismatch)}};
+      end
+    end
+
+    assign load   = hd_ready && (!out_vld_q[c] || res_ready_i[c]);
+    assign pop[c] = load;
+
+    always_comb begin
+      free_ch[c] = '0;
+      if (load) begin
+        free_ch[c][hd_idx] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_vld_q[c] <= 1'b0;
+      end else if (load) begin
+        out_vld_q[c] <= 1'b1;
+      end else if (res_ready_i[c]) begin
+        out_vld_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        out_q <= res;
+      end
+    end
+
+    assign res_valid_o[c] = out_vld_q[c];
+    assign res_o[c]       = out_q;
+
+    `JICE_ASSERT(a_res_known, out_vld_q[c] |-> !$isunknown(out_q))
+    `JICE_ASSERT(a_fifo_no_overflow, push[c] |-> fifo_in_ready[c])
+  end
+
+  assign free_slot = free_ch[CH_LA] | free_ch[CH_IL];
+
+  // Result handshakes, per channel at module level (Verilator 5.052 evaluates $stable inside
+  // a generate loop of several iterations wrongly).
+`ifndef SYNTHESIS
+  tag_res_t res_la;
+  tag_res_t res_il;
+  assign res_la = g_chan[CH_LA].out_q;
+  assign res_il = g_chan[CH_IL].out_q;
+  `JICE_ASSERT_HS(a_res_la_hs, out_vld_q[CH_LA], res_ready_i[CH_LA], res_la)
+  `JICE_ASSERT_HS(a_res_il_hs, out_vld_q[CH_IL], res_ready_i[CH_IL], res_il)
+`endif
+
+  // Fields not needed here: the channel of E(K,J0) and of the expected tag (the slot names
+  // the job); the FIFO ready flags (used by the overflow assertions).
+  logic unused_fields;
+  assign unused_fields = ^{ekj0_i.chan, exp_i.chan, fifo_in_ready};
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions on the neighbours
+  // ---------------------------------------------------------------------------------------
+  `JICE_ASSERT_KNOWN(a_valid_known, {ekj0_valid_i, exp_valid_i, sum_valid_i, res_ready_i})
+  `JICE_ASSERT(a_ekj0_known, ekj0_valid_i |-> !$isunknown(ekj0_i))
+  `JICE_ASSERT(a_exp_known, exp_valid_i |-> !$isunknown(exp_i))
+  `JICE_ASSERT(a_sum_known, sum_valid_i |-> !$isunknown(sum_i))
+  `JICE_ASSERT(a_ekj0_slot_range, ekj0_valid_i |-> (32'(ekj0_i.slot) < NUM_SLOTS))
+  `JICE_ASSERT(a_exp_slot_range, exp_valid_i |-> (32'(exp_i.slot) < NUM_SLOTS))
+  `JICE_ASSERT(a_sum_slot_range, sum_valid_i |-> (32'(sum_slot) < NUM_SLOTS))
+  `JICE_ASSERT(a_ekj0_tag_len, ekj0_valid_i |-> tag_len_ok(ekj0_i.tag_len))
+`ifndef SYNTHESIS
+  // E(K,J0) held per slot (for the checks only).
+  logic [NUM_SLOTS-1:0] ekj0_vld_q;
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_ekj0_vld
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ekj0_vld_q[s] <= 1'b0;
+      end else if (ekj0_valid_i && (ekj0_idx == AW'(s))) begin
+        ekj0_vld_q[s] <= 1'b1;
+      end else if (free_slot[s]) begin
+        ekj0_vld_q[s] <= 1'b0;
+      end
+    end
+  end
+  // A slot's E(K,J0) and expected tag are not written over while held.
+  `JICE_ASSERT(a_ekj0_free, ekj0_valid_i |-> !ekj0_vld_q[ekj0_idx])
+  `JICE_ASSERT(a_exp_free, exp_valid_i |-> !exp_vld_q[exp_idx])
+  `JICE_ASSERT(a_exp_dec, exp_valid_i |-> ekj0_vld_q[exp_idx] && (dir_q[exp_idx] == DIR_DEC))
+  // A sum that is not an abort finds its E(K,J0).
+  `JICE_ASSERT(a_sum_ekj0, sum_valid_i && !sum_aborted |-> ekj0_vld_q[sum_idx])
+`endif
+
+endmodule : jice_tag
