@@ -1,0 +1,390 @@
+Queue scheduler (``rtl/sched``)
+===============================
+
+The queue scheduler ``jice_sched`` fetches descriptors from the look-aside rings, chooses
+the next queue by weighted round robin, checks and parses each descriptor into a
+``job_t``, binds it to a job slot, hands it to the read DMA, the formatter and the write DMA
+in one order, and writes one completion record per job, in ring order, after the job's data.
+Its ports are those of :doc:`../interfaces` (``jice_sched``); the records are those of
+:doc:`../formats`; the ring registers are those of :doc:`../registers`.
+
+.. contents::
+   :local:
+
+Parameters
+----------
+
+================  ==============  ====================================================
+Parameter         Range           Meaning
+================  ==============  ====================================================
+``NUM_QUEUES``    2 .. 8          descriptor rings (zonal-gateway 8, body-controller 2)
+``JOB_SLOTS``     2 .. 32         look-aside job slots (16, 4)
+``NUM_CTX``       2 .. 256        key contexts (256, 16)
+``AXI_ADDR_W``    32 .. 64        AXI address width; pointer bits at or above it are
+                                  a descriptor error (40, 32)
+================  ==============  ====================================================
+
+Each range is checked at elaboration. ``NUM_QUEUES`` starts at 2 because the arbiter
+cells give a grant index of ``$clog2(N)`` bits.
+
+Structure
+---------
+
+.. code-block:: text
+
+   q_cfg_i ---------------------------------------------------------------+
+     |                                                                    |
+   jice_sched_pf  (per-queue ring fetch state, request arbiter, prefetch RAM)
+     | drd_req_* / drd_*        | has_desc, head ctx, head change  ^ take, qid
+     v                          v                                  |
+   rdma                      jice_sched_sel (flags, eligibility, WRR grant, take)
+                                |  take, qid, ctx, ctx valid
+                                v
+   jice_sched_jtab (free list, slot flops, abort, drain) <- alloc at take
+                                |  slot
+   prefetch RAM read ----> jice_sched_chk (register, checks, status, job_t)
+                                |  job_t
+                                v
+   jice_sched_out (job RAM, three slot FIFOs, output registers) --> rd_job / fmt_job / wr_job
+   jice_sched_cpl (order FIFO, done, completion address, cpl_*, B FIFO) <-> wdma
+   jice_sched_qctl (in-flight counts, completion indices, halts, flush, q_stat_o)
+
+=====================  ===============================================================
+Module                 Function
+=====================  ===============================================================
+``jice_sched``         instance wiring, flush gating, status assembly, top assertions
+``jice_sched_pf``      descriptor ring fetch: request selection, count and address,
+                       arrival, prefetch buffer, drop and resynchronisation
+``jice_sched_sel``     per-queue head flags (context hold, context valid), eligibility,
+                       ``jice_wrr_arb``, take decision
+``jice_sched_chk``     descriptor checks over two stages, status, parse into ``job_t``
+``jice_sched_jtab``    free list of slots, per-slot fields, abort vector, drain compare
+``jice_sched_out``     job RAM, slot FIFOs towards rdma, fmt and wdma, output registers
+``jice_sched_cpl``     dispatch-order FIFO, done intake, completion record and address,
+                       B FIFO, slot release
+``jice_sched_qctl``    per-queue job counts, completion ring indices and phase, halt,
+                       restart, flush completion, interrupt events
+=====================  ===============================================================
+
+Ring indices
+------------
+
+Every ring index is 16 bits and kept modulo the ring size: ``mask = 2^log2 - 1``,
+registered from the ring size register, and every index update is ``(x + k) & mask``. Per
+queue the scheduler keeps:
+
+=================  =============================================================
+Index              Meaning
+=================  =============================================================
+``dr_req``         next descriptor to request from memory
+``dr_cons``        descriptors fetched (``q_stat_o.dr_cons``): advances on each
+                   descriptor that arrives without error
+``cr_disp``        completion entry reserved by the most recent dispatch plus one
+``cr_wr``          next completion entry to write (request to the write DMA)
+``cr_prod``        completions written (``q_stat_o.cr_prod``): advances on each
+                   completion's own B response
+=================  =============================================================
+
+Between them: ``dr_cons <= dr_req`` (descriptors on the way or arriving),
+``cr_prod <= cr_wr <= cr_disp`` in ring order. ``cr_disp - cr_prod`` is the number of jobs
+of the queue in flight. Completion phase bits: ``wr_phase`` (the phase of the entry at
+``cr_wr``) and ``prod_phase`` (at ``cr_prod``) reset to 1 and flip when their index wraps
+from ``mask`` to 0.
+
+Descriptor prefetch
+-------------------
+
+Each queue owns four entries of the prefetch buffer, a ``jice_ram_1r1w`` of
+``NUM_QUEUES * 4`` words of ``desc_t`` (zonal-gateway 32 x 512 bits), addressed
+``4*q + entry``. Per queue: ``pf_cnt`` descriptors held, ``pf_resv`` descriptors requested
+and not yet arrived, a head and a write pointer (two bits each), and the context field of
+each held entry in flops (``NUM_QUEUES`` x 4 x 8 bits), so the head's context is known
+without reading the RAM.
+
+A queue wants a request when the engine and the queue are enabled (``eng_enable_i``,
+``enable``), it is not halted, not dropping (below), its request values are not stale, and
+the count below is not zero. Stop does not end prefetch: a stopped queue goes on filling its
+four entries, which a flush then drops.
+
+Count: ``cnt = min(avail, space, lim)``, where
+
+* ``avail`` = ``(dr_prod - dr_req) & mask``, registered, then taken as 4 when above 3;
+* ``space`` = ``4 - pf_cnt - pf_resv``: buffer space is reserved when the request is made, so
+  ``drd_ready_o`` is constant 1 out of reset;
+* ``lim`` = entries to the ring wrap and to the next 4 KB boundary of the descriptor
+  address, each taken as 4 when above 3 (registered). The ring base is 64-byte aligned, so
+  the 4 KB test needs only ``base[11:6] + idx[5:0]``.
+
+A ``jice_rr_arb`` picks among the wanting queues (grant registered); the take is validated
+against the current want. One request is in the request path at a time:
+
+============  ==================================================================
+Cycle         Action
+============  ==================================================================
+t             take: ``pf_resv += cnt``, ``dr_req += cnt``; index, count, base and
+              AXI attributes registered; the queue's request values are stale
+              for one cycle
+t+1           ``lo = base[31:0] + {idx, 6'b0}`` with carry out, registered
+t+2           ``hi = base[63:32] + carry``; ``drd_req_valid_o`` from t+3
+============  ==================================================================
+
+The path is free again after the ``drd_req`` handshake, so a request leaves at most every
+three cycles; each carries up to four descriptors, far above the dispatch rate.
+
+Arrival: descriptors arrive one per beat, in request order, tagged with their queue. Each
+releases one reservation. A descriptor with ``drd_err_i == ST_OK`` for a queue that is not
+dropping is written to the buffer at the queue's write pointer and advances ``pf_cnt`` and
+``dr_cons``. A descriptor with an error halts its queue (``halted``, ``halt_status`` =
+the error, ``halt_phase`` = ``PH_DESC``) and starts dropping. While a queue drops, every
+arriving descriptor of it is discarded without effect. When a dropping queue has no
+reservation left, ``dr_req`` is set to ``dr_cons`` (resynchronisation) and dropping ends, so
+the next fetch starts at the first descriptor not yet fetched. Descriptors fetched before
+the error stay in the buffer and are dispatched once the queue restarts.
+
+A buffer entry is written at least one cycle before it can be read; the write pointer never
+equals the head while the queue holds descriptors (asserted).
+
+Dispatch selection
+------------------
+
+Per queue, registered each cycle from the head entry's context ``c``:
+``hold_flag = ctx_hold_i[c]``, ``valid_flag = ctx_valid_i[c]`` (0 for ``c >= NUM_CTX``),
+and ``fresh`` = the head entry did not change in the previous cycle (a take, a first
+arrival into an empty buffer, a flush). The flags lag their inputs by one cycle.
+
+A queue is eligible (request to ``jice_wrr_arb``) when ``eng_enable_i``, ``enable``, not
+``stop``, not halted, it holds a descriptor, its completion ring is not full for one more
+job, and not (``fresh`` and ``hold_flag``). A take needs: a valid grant, the granted queue
+eligible and ``fresh``, and a slot available. A queue that is eligible but not ``fresh``
+keeps its request, so the arbiter keeps its grant and weight count, and takes in the next
+cycle: weights are kept, and one queue dispatches at most every other cycle.
+
+Completion ring space: a queue may dispatch one more job when
+``(cr_disp & mask) != ((cr_cons - 1) & mask)``, that is, when the written, unconsumed entries
+plus the jobs in flight plus one fit in the ``2^log2 - 1`` usable entries. ``cr_cons - 1`` is
+registered, and the comparison is registered; both lag by one cycle. The comparison is
+current for the next take of the queue because that take is at least two cycles later.
+
+At the take (cycle t): the free list gives the slot; the prefetch RAM is read at the
+queue's head; the head advances; the slot is marked busy with the queue, the context and
+``key_use = valid_flag``; ``cr_disp`` and the queue's in-flight count advance; the
+``valid_flag`` and the queue's AxPROT/AxCACHE travel with the job.
+
+Descriptor checks and parse
+---------------------------
+
+``jice_sched_chk``, fully pipelined, one job per cycle:
+
+============  ==================================================================
+Cycle         Stage
+============  ==================================================================
+t+1           prefetch RAM output registered (no logic on it)
+t+2           check flags (registered): reserved bits, tag length, IV length,
+              inline IV above 16 bytes, context at or above ``NUM_CTX``, SG flag
+              with count 0 and non-zero total, pointer bits at or above
+              ``AXI_ADDR_W``; inline IV converted; fields parsed
+t+3           status: ``ST_DESC_MALFORMED`` if any flag, else ``ST_CTX_INVALID``
+              if the ``valid_flag`` of the take was 0, else ``ST_OK``; ``job_t``
+              written to the job RAM, cookie, IRQ bit and status to the slot
+============  ==================================================================
+
+The checks are those of :doc:`../formats`, "Descriptor checks". Field totals need no
+add: the source total is non-zero when ``PLDLEN != 0`` or (decrypt and ``TAG_LEN != 0``),
+the destination total likewise with encrypt. The IV pointer is in use whenever the IV is not
+inline; AADPTR when ``AADLEN != 0``; SRCPTR and DSTPTR when their totals are non-zero.
+
+Inline IV: descriptor byte ``24+k`` (field bits ``[8k+7:8k]``) goes to job bits
+``[127-8k -: 8]``; bytes ``k >= iv_len`` are zero; ``iv_ptr`` is 0. Not inline: ``iv`` is 0,
+``iv_ptr`` is bytes 24..31. A job whose status is not ``ST_OK`` leaves with zero lengths,
+zero SG counts and SG flags cleared, so no consumer can derive a memory access from it; its
+other fields are as parsed. Such a job clears ``key_use`` of its slot.
+
+Job table
+---------
+
+``jice_sched_jtab`` holds per slot, in flops: ``busy``, ``abort``, ``key_use``, queue,
+context (written at the take), cookie, IRQ bit and status (written at t+3), and three
+``out_pend`` bits (the job has not yet been handed to the read DMA, formatter, write DMA).
+
+Free list: a ``jice_fifo`` of slot numbers, filled with ``0 .. JOB_SLOTS-1`` by a counter
+after reset (``JOB_SLOTS`` cycles, no dispatch meanwhile). A slot is allocated at the take
+from the FIFO head when the head's ``out_pend`` bits are all clear, and released on its
+completion's B response. The ``out_pend`` guard keeps a slot number unique in every unit: a
+job that fails at dispatch may complete before a lagging consumer has taken it, and its slot
+is then not reused until that consumer has. Assertions: no allocation of a busy slot, no
+release of a free slot, the FIFO never overflows.
+
+Abort: a flush of queue ``q`` sets ``abort`` of every busy slot of ``q``; ``abort`` clears when
+the slot is released. ``abort_slot_o`` is the ``abort`` vector (bits ``JOB_SLOTS`` and above 0).
+
+Drain: ``drain_busy_o`` is registered from
+``OR_s(busy[s] & key_use[s] & ctx[s] == drain_ctx_i)`` OR (a take in this cycle with
+``valid_flag`` and context ``drain_ctx_i``): ``JOB_SLOTS`` 8-bit comparators.
+
+Dispatch outputs
+----------------
+
+``jice_sched_out`` stores each ``job_t`` once, in a ``jice_ram_1r1w`` of ``JOB_SLOTS``
+words (zonal-gateway 16 x 511 bits), written at t+3. The slot is pushed into three
+``jice_fifo`` of slot numbers (towards rdma, fmt, wdma; ``JOB_SLOTS`` deep, so they never
+fill) one cycle after the RAM write, so a read of the slot always follows its write. Each
+output is a ``job_t`` register with valid.
+
+An output needs a load when its FIFO is not empty, no load is pending for it, and its
+register is empty or handed over in this cycle. One RAM read per cycle: a rotating priority
+picks one needing output; its FIFO head slot is read, and every needing output whose FIFO
+head is the same slot is loaded from the same read (the FIFOs carry the same order, so a
+read usually serves all three). The data arrives the next cycle and is loaded into the
+register(s); the output is valid the cycle after. Each output therefore passes at most one
+job every two cycles.
+
+Completions
+-----------
+
+Jobs reach the write DMA in dispatch order and the look-aside channel is in order, so
+job-done reports arrive in dispatch order. ``jice_sched_cpl`` keeps a dispatch-order FIFO of
+(slot, queue), pushed at t+3, and asserts that each done names its head.
+
+============  ==================================================================
+Cycle         Stage
+============  ==================================================================
+d             done handshake (``done_ready_o`` depends on registered state only);
+              order FIFO pop; slot, queue, status, phase, bytes registered
+d+1           slot fields (cookie, context, IRQ, dispatch status) and queue
+              values (``cr_base``, ``cr_wr``, ``wr_phase``, AxPROT, AxCACHE)
+              selected and registered; ``cr_wr`` advances
+d+2           ``lo = cr_base[31:0] + {cr_wr, 4'b0}``, carry registered
+d+3           ``hi = cr_base[63:32] + carry``; ``cpl_valid_o`` from d+4
+============  ==================================================================
+
+Record: cookie, status and phase (the dispatch status and ``PH_DISPATCH`` when the
+dispatch status is not ``ST_OK``, else ``done_status_i`` and ``done_phase_i``), queue, context,
+``wr_phase``, ``bytes_written = done_bytes_i``. Address ``cr_base + 16 * cr_wr``; the register
+file keeps base bits [3:0] zero (asserted), as it keeps descriptor ring base bits [5:0] zero.
+An aborted job that had finished before the abort reached it reports the status the write
+DMA gives.
+
+At the ``cpl`` handshake (slot, queue, IRQ bit) enters the B FIFO (``JOB_SLOTS`` deep). A
+``cpl_rsp`` pops it (its queue is asserted equal) and is registered; the cycle after, the
+slot is released, the queue's in-flight count falls, ``cr_prod`` advances and
+``q_cpl_evt_o`` pulses (when the descriptor's IRQ bit was set) in the next cycle. A
+completion with ``cpl_rsp_err_i != ST_OK`` halts its queue (``halt_phase`` = ``PH_CPL_WR``)
+and freezes ``cr_prod`` and ``prod_phase`` (no advance, no event) until the restart: the
+entries before ``cr_prod`` are the completions known written. The queue's other jobs in
+flight still complete and still request their completion writes.
+
+Stop, flush, halt, restart
+--------------------------
+
+* Stop (``q_cfg.stop``): no take from the queue from the cycle it is seen. Jobs in flight
+  run to their end. Prefetch continues.
+* Flush (``q_flush_i[q]`` while ``stop`` is set; a pulse without ``stop`` is ignored and
+  asserted against): every busy slot of ``q`` gets ``abort``; the queue's prefetched
+  descriptors are dropped (``pf_cnt = 0``, head = write pointer); ``dr_cons`` is set to
+  ``dr_prod & mask``; the queue drops arriving descriptors until its reservations are back,
+  then resynchronises ``dr_req``. The aborted jobs complete in order with their completions.
+  ``q_flush_done_o[q]`` pulses once the queue has no job in flight and is not dropping.
+* Halt (descriptor read error, completion write error): the queue takes no more jobs and
+  requests no more descriptors; its jobs in flight complete; other queues are unaffected.
+  The first error's status and phase are kept, except that a completion write error replaces
+  a descriptor read error, so ``PH_CPL_WR`` always shows that ``cr_prod`` is frozen. Status and
+  phase keep their values after the halt clears, until the next halt.
+* Restart: the halt clears when ``enable`` is low and the queue has no job in flight; then
+  ``cr_disp`` and ``cr_wr`` are set to ``cr_prod`` and ``wr_phase`` to ``prod_phase``;
+  ``dr_cons`` and ``cr_prod`` keep their values. Setting ``enable`` again resumes.
+* Software after a ``PH_CPL_WR`` halt: consume the entries before ``CR_PROD``; the jobs after
+  them have completed but their records are lost (some may sit in the ring with a current
+  phase bit, written after the failure). Before setting ``enable`` again, mark the ring entries
+  from ``CR_PROD`` on as not written (phase bit opposite to the value expected there), since
+  the next completion goes to ``CR_PROD`` and the polling must not run into a stale entry.
+* Disable (``enable`` low) stops takes and prefetch; prefetched descriptors stay.
+  ``eng_enable_i`` low does the same for every queue.
+
+Context interlock
+-----------------
+
+With ``ctx_hold_i[c]`` high from cycle t, a job of ``c`` may still be taken in cycle t
+(the hold flag lags one cycle) and no later. ``drain_busy_o`` in cycle t+1 reflects the
+slots of cycle t plus the take of cycle t, so from t+1 on it covers every job of ``c`` that
+can use the old key, and once low it stays low while the hold lasts. The context valid check
+is the flag of the take (``ctx_valid_i`` of the cycle before): a zeroize that clears
+``ctx_valid_i[c]`` in cycle t gives ``ST_CTX_INVALID`` to every take of ``c`` from t+1; jobs
+taken with ``valid_flag`` 0 never count in ``drain_busy_o``.
+
+Status
+------
+
+``q_stat_o``: ``dr_cons``, ``cr_prod``, ``halted``, ``halt_status``, ``halt_phase``,
+``in_flight`` (taken, slot not yet released), ``idle`` (no job in flight, no descriptor
+reservation, not dropping). All are registers.
+
+Latency and throughput
+----------------------
+
+========================================  ===========================================
+Path                                      Cycles
+========================================  ===========================================
+take to ``rd/fmt/wr_job_valid_o``         7 (with a ``jice_fifo`` that shows a push the
+                                          next cycle)
+``done`` handshake to ``cpl_valid_o``     4
+``cpl_rsp`` to slot free, ``cr_prod``     2
+want to ``drd_req_valid_o``               3 (one request in the path)
+========================================  ===========================================
+
+Dispatch: at most one take per queue every two cycles. ``jice_wrr_arb`` grants a holder
+with weight left again at once, and that queue is not ``fresh`` in the cycle after its take,
+so within a weight run the rate is one take every two cycles; after the run another queue
+may take in the next cycle. Each output register passes at most one job every two cycles,
+so the sustained rate is one dispatch every two cycles, against the one per 10 cycles that
+64-byte jobs need. One queue alone is bound by its four prefetch entries: at most four
+descriptors per descriptor read round trip (about one per 14 cycles with a 50-cycle memory).
+Completions: one per cycle through the pipeline, bounded by the write DMA.
+
+Memories
+--------
+
+=====================  =========  ====================  ====================
+Array                  Kind       zonal-gateway         body-controller
+=====================  =========  ====================  ====================
+prefetch buffer        1r1w       32 x 512              8 x 512
+job RAM                1r1w       16 x 511              4 x 511
+=====================  =========  ====================  ====================
+
+Everything else is in flops: per-slot fields (about 100 bits a slot, cookie included),
+per-queue indices, the head contexts, the three output registers.
+
+Timing
+------
+
+Ring-index arithmetic is 16 bits. Address adds are split in two cycles (low 32 bits with
+carry, then the high part). Subtractions feeding a comparison (``dr_prod - dr_req``,
+``cr_cons - 1``) are registered before the comparison. The 256-to-1 selections of
+``ctx_hold_i`` and ``ctx_valid_i`` (two per queue) are registered. Arbiter grants are
+registered. The prefetch RAM output is registered before the checks.
+
+Assertions
+----------
+
+Handshake stability on ``drd_req``, the three job outputs and ``cpl``; ``drd_valid_i`` only for
+a queue with a reservation; ``drd_req_cnt_o`` in 1..4 and never across a ring wrap or 4 KB;
+one-hot grants of both arbiters; ``pf_cnt + pf_resv <= 4``; no buffer write to the entry read
+in the same cycle; free-list consistency (no double allocation, no release of a free slot,
+no overflow, ``busy`` count equal to the sum of in-flight counts); done only for the head of
+the dispatch order; ``cpl_rsp`` only with an entry in the B FIFO and for its queue; a slot
+FIFO push only with space; flush only while stopped; in-flight counts at most ``JOB_SLOTS``.
+
+Verification
+------------
+
+The unit has no testbench of its own (unit benches are kept for the AES and GHASH units); it
+is verified at the top level against the reference model. Lint (Verilator ``-Wall``, slang,
+with and without ``SYNTHESIS``) and the Yosys elaboration check run on both shipped
+configurations.
+
+Known limitations
+-----------------
+
+* The ring base registers are not checked against ``AXI_ADDR_W``; the read and write DMA
+  drive the low ``AXI_ADDR_W`` bits of the address.
+* A change of a ring's base or size while the queue is enabled, or with descriptors
+  prefetched, is not detected; software flushes a queue before reprogramming its rings.

@@ -1,0 +1,255 @@
+// jice_sched_chk: descriptor checks and parse of the queue scheduler.
+// Function: registers the prefetch RAM output, evaluates the descriptor checks of the
+//           specification (reserved bits, tag length, IV length, inline IV over 16 bytes,
+//           context out of range, SG flag with count 0 and a non-zero total, pointer bits at
+//           or above AXI_ADDR_W), parses the descriptor into a job_t with the inline IV in
+//           internal block order, and sets the status: ST_DESC_MALFORMED, else
+//           ST_CTX_INVALID when the context was not valid at the take, else ST_OK. A job
+//           that fails carries zero lengths, zero SG counts and no SG flags.
+// Latency:  take in cycle t (take_i with its slot, queue and attributes), descriptor on
+//           desc_i in t+1, registered; checks registered in t+2; job_valid_o in t+3.
+//           Fully pipelined, one job per cycle.
+// Handshakes: none (no backpressure; the job table and job RAM take every job).
+module jice_sched_chk
+  import jice_pkg::*;
+#(
+    parameter  int unsigned NUM_QUEUES = 8,
+    parameter  int unsigned JOB_SLOTS  = 16,
+    parameter  int unsigned NUM_CTX    = 256,
+    parameter  int unsigned AXI_ADDR_W = 40,
+    localparam int unsigned QIDX_W     = $clog2(NUM_QUEUES),
+    localparam int unsigned SIDX_W     = $clog2(JOB_SLOTS)
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // take (cycle t)
+    input  logic               take_i,
+    input  logic  [SIDX_W-1:0] take_slot_i,
+    input  logic  [QIDX_W-1:0] take_qid_i,
+    input  logic               take_ctx_ok_i,
+    input  logic  [       2:0] take_axprot_i,
+    input  logic  [       3:0] take_axcache_i,
+    // descriptor (cycle t+1, prefetch RAM output)
+    input  desc_t              desc_i,
+    // parsed job (cycle t+3)
+    output logic               job_valid_o,
+    output job_t               job_o,
+    output logic  [      63:0] job_cookie_o
+);
+
+  `include "jice_assert.svh"
+
+  localparam int unsigned MAX_INLINE_IV = 16;  // bytes of an inline IV
+  localparam int unsigned MAX_IV_LEN = 64;  // bytes
+  localparam int unsigned RSVD_LEN_W = 8;  // reserved top byte of AADLEN and PLDLEN
+  localparam logic [PTR_W-1:0] PTR_HI_MASK = (AXI_ADDR_W >= PTR_W) ? '0
+                                             : ~((PTR_W'(1) << AXI_ADDR_W) - PTR_W'(1));
+
+  `JICE_STATIC_ASSERT(g_chk_addr, AXI_ADDR_W >= 32 && AXI_ADDR_W <= PTR_W,
+                      "jice_sched_chk: AXI_ADDR_W must be 32..64")
+  `JICE_STATIC_ASSERT(g_chk_ctx, NUM_CTX >= 2 && NUM_CTX <= MAX_CTX,
+                      "jice_sched_chk: NUM_CTX must be 2..MAX_CTX")
+  `JICE_STATIC_ASSERT(g_chk_slots, JOB_SLOTS >= 2 && JOB_SLOTS <= MAX_SLOTS,
+                      "jice_sched_chk: JOB_SLOTS must be 2..MAX_SLOTS")
+
+  // Check flags of one descriptor.
+  typedef struct packed {
+    logic rsvd;     // a reserved bit set
+    logic tag_len;  // tag length not allowed
+    logic iv_len;   // IV length 0 or above 64
+    logic iv_inl;   // inline IV above 16 bytes
+    logic ctx;      // context at or above NUM_CTX
+    logic sg;       // SG flag with count 0 and a non-zero total
+    logic ptr;      // pointer in use with bits at or above AXI_ADDR_W
+  } chk_flags_t;
+
+  // stage R: take attributes, waiting for the RAM output
+  logic                    r_valid_q;
+  logic       [SIDX_W-1:0] r_slot_q;
+  logic       [QIDX_W-1:0] r_qid_q;
+  logic                    r_ctx_ok_q;
+  logic       [       2:0] r_prot_q;
+  logic       [       3:0] r_cache_q;
+  // stage D: registered descriptor
+  logic                    d_valid_q;
+  desc_t                   d_desc_q;
+  logic       [SIDX_W-1:0] d_slot_q;
+  logic       [QIDX_W-1:0] d_qid_q;
+  logic                    d_ctx_ok_q;
+  logic       [       2:0] d_prot_q;
+  logic       [       3:0] d_cache_q;
+  // stage C: check flags and parsed job
+  logic                    c_valid_q;
+  chk_flags_t              c_flags_q;
+  chk_flags_t              c_flags_d;
+  logic                    c_ctx_ok_q;
+  job_t                    c_job_q;
+  job_t                    c_job_d;
+  logic       [      63:0] c_cookie_q;
+  // stage C decode
+  logic                    aad_nz;
+  logic                    pld_nz;
+  logic                    src_nz;
+  logic                    dst_nz;
+  logic                    malformed;
+  status_e                 status;
+
+  // ---------------------------------------------------------------------------------------
+  // Stage D logic: check flags. Field totals need no add: TAG_LEN is non-zero for every
+  // allowed length, and a disallowed one fails the tag check on its own.
+  // ---------------------------------------------------------------------------------------
+  function automatic logic ptr_hi(logic [PTR_W-1:0] p);
+    return |(p & PTR_HI_MASK);
+  endfunction
+
+  always_comb begin : p_totals
+    aad_nz = |d_desc_q.aad_len[LEN_W-1:0];
+    pld_nz = |d_desc_q.pld_len[LEN_W-1:0];
+    src_nz = pld_nz || (d_desc_q.ctrl.dir && (d_desc_q.ctrl.tag_len != '0));
+    dst_nz = pld_nz || (!d_desc_q.ctrl.dir && (d_desc_q.ctrl.tag_len != '0));
+  end
+
+  always_comb begin : p_checks
+    desc_sgcnt_t sgc;
+    sgc = d_desc_q.sgcnt;
+    c_flags_d.rsvd    = d_desc_q.ctrl.rsvd23 || (|d_desc_q.ctrl.rsvd15)
+                        || (|d_desc_q.ctrl.rsvd7) || (|sgc.rsvd)
+                        || (|d_desc_q.aad_len[31:32-RSVD_LEN_W])
+                        || (|d_desc_q.pld_len[31:32-RSVD_LEN_W])
+                        || (!d_desc_q.ctrl.iv_inline && (|d_desc_q.iv_field[BLK_W-1:PTR_W]));
+    c_flags_d.tag_len = !tag_len_ok(d_desc_q.ctrl.tag_len);
+    c_flags_d.iv_len = (d_desc_q.ctrl.iv_len == '0) || (32'(d_desc_q.ctrl.iv_len) > MAX_IV_LEN);
+    c_flags_d.iv_inl = d_desc_q.ctrl.iv_inline && (32'(d_desc_q.ctrl.iv_len) > MAX_INLINE_IV);
+    c_flags_d.ctx = 32'(d_desc_q.ctrl.ctx) >= NUM_CTX;
+    c_flags_d.sg      = (d_desc_q.ctrl.aad_sg && (sgc.aad_cnt == '0) && aad_nz)
+                        || (d_desc_q.ctrl.src_sg && (sgc.src_cnt == '0) && src_nz)
+                        || (d_desc_q.ctrl.dst_sg && (sgc.dst_cnt == '0) && dst_nz);
+    c_flags_d.ptr = (!d_desc_q.ctrl.iv_inline && ptr_hi(d_desc_q.iv_field[PTR_W-1:0])) ||
+        (aad_nz && ptr_hi(d_desc_q.aad_ptr)) || (src_nz && ptr_hi(d_desc_q.src_ptr)) ||
+        (dst_nz && ptr_hi(d_desc_q.dst_ptr));
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage D logic: parse. Inline IV byte k (field bits [8k+7:8k]) goes to job bits
+  // [127-8k -: 8]; bytes at or beyond iv_len are zero.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : p_parse
+    c_job_d           = '0;
+    c_job_d.slot      = SLOT_W'(d_slot_q);
+    c_job_d.qid       = QUEUE_W'(d_qid_q);
+    c_job_d.ctx       = d_desc_q.ctrl.ctx;
+    c_job_d.dir       = dir_e'(d_desc_q.ctrl.dir);
+    c_job_d.iv_inline = d_desc_q.ctrl.iv_inline;
+    c_job_d.aad_sg    = d_desc_q.ctrl.aad_sg;
+    c_job_d.src_sg    = d_desc_q.ctrl.src_sg;
+    c_job_d.dst_sg    = d_desc_q.ctrl.dst_sg;
+    c_job_d.irq       = d_desc_q.ctrl.irq;
+    c_job_d.tag_len   = d_desc_q.ctrl.tag_len;
+    c_job_d.iv_len    = d_desc_q.ctrl.iv_len;
+    c_job_d.aad_cnt   = d_desc_q.sgcnt.aad_cnt;
+    c_job_d.src_cnt   = d_desc_q.sgcnt.src_cnt;
+    c_job_d.dst_cnt   = d_desc_q.sgcnt.dst_cnt;
+    c_job_d.aad_len   = d_desc_q.aad_len[LEN_W-1:0];
+    c_job_d.pld_len   = d_desc_q.pld_len[LEN_W-1:0];
+    for (int unsigned k = 0; k < BLK_BYTES; k++) begin
+      if (d_desc_q.ctrl.iv_inline && (32'(d_desc_q.ctrl.iv_len) > k)) begin
+        c_job_d.iv[BLK_W-1-8*k-:8] = d_desc_q.iv_field[8*k+:8];
+      end
+    end
+    c_job_d.iv_ptr  = d_desc_q.ctrl.iv_inline ? '0 : d_desc_q.iv_field[PTR_W-1:0];
+    c_job_d.aad_ptr = d_desc_q.aad_ptr;
+    c_job_d.src_ptr = d_desc_q.src_ptr;
+    c_job_d.dst_ptr = d_desc_q.dst_ptr;
+    c_job_d.axprot  = d_prot_q;
+    c_job_d.axcache = d_cache_q;
+    c_job_d.status  = ST_OK;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage C logic: status and the cleared fields of a failed job.
+  // ---------------------------------------------------------------------------------------
+  assign malformed = |c_flags_q;
+
+  always_comb begin : p_status
+    if (malformed) begin
+      status = ST_DESC_MALFORMED;
+    end else if (!c_ctx_ok_q) begin
+      status = ST_CTX_INVALID;
+    end else begin
+      status = ST_OK;
+    end
+  end
+
+  always_comb begin : p_job_out
+    job_o        = c_job_q;
+    job_o.status = status;
+    if (status != ST_OK) begin
+      job_o.aad_sg  = 1'b0;
+      job_o.src_sg  = 1'b0;
+      job_o.dst_sg  = 1'b0;
+      job_o.aad_cnt = '0;
+      job_o.src_cnt = '0;
+      job_o.dst_cnt = '0;
+      job_o.aad_len = '0;
+      job_o.pld_len = '0;
+    end
+  end
+
+  assign job_valid_o  = c_valid_q;
+  assign job_cookie_o = c_cookie_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_valid_regs
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+      c_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= take_i;
+      d_valid_q <= r_valid_q;
+      c_valid_q <= d_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_r_regs
+    if (take_i) begin
+      r_slot_q   <= take_slot_i;
+      r_qid_q    <= take_qid_i;
+      r_ctx_ok_q <= take_ctx_ok_i;
+      r_prot_q   <= take_axprot_i;
+      r_cache_q  <= take_axcache_i;
+    end
+  end
+
+  // The RAM output is registered before any logic.
+  always_ff @(posedge clk_i) begin : p_d_regs
+    if (r_valid_q) begin
+      d_desc_q   <= desc_i;
+      d_slot_q   <= r_slot_q;
+      d_qid_q    <= r_qid_q;
+      d_ctx_ok_q <= r_ctx_ok_q;
+      d_prot_q   <= r_prot_q;
+      d_cache_q  <= r_cache_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_c_regs
+    if (d_valid_q) begin
+      c_flags_q  <= c_flags_d;
+      c_ctx_ok_q <= d_ctx_ok_q;
+      c_job_q    <= c_job_d;
+      c_cookie_q <= d_desc_q.cookie;
+    end
+  end
+
+  // Assertions
+  `JICE_ASSERT_KNOWN(a_job_known, job_valid_o ? job_o : '0)
+  `JICE_ASSERT(a_ok_is_wellformed, job_valid_o && (job_o.status == ST_OK) |-> tag_len_ok(
+                                   job_o.tag_len
+                                   ) && (job_o.iv_len != '0) && (32'(job_o.ctx) < NUM_CTX))
+  `JICE_COVER(c_malformed, job_valid_o && (job_o.status == ST_DESC_MALFORMED))
+  `JICE_COVER(c_ctx_invalid, job_valid_o && (job_o.status == ST_CTX_INVALID))
+
+endmodule : jice_sched_chk

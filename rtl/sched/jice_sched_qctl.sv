@@ -1,0 +1,275 @@
+// jice_sched_qctl: per-queue job and completion ring control of the queue scheduler.
+// Function: per queue, the jobs in flight (take to slot release), the completion ring
+//           indices (cr_disp reserved at dispatch, cr_wr at the completion request, cr_prod
+//           at the B response) and phase bits, the completion-ring-full flag for dispatch,
+//           the halt (descriptor read error, completion write error) with its first status
+//           and phase, the restart (enable low, nothing in flight: indices resynchronised to
+//           cr_prod, then the halt clears), flush completion, completion events and idle.
+// Latency:  events update the registers at the next edge; cr_full_o lags cr_disp and
+//           cr_cons by one cycle; q_cpl_evt_o and q_flush_done_o are registered pulses.
+// Handshakes: none.
+module jice_sched_qctl
+  import jice_pkg::*;
+#(
+    parameter  int unsigned NUM_QUEUES = 8,
+    parameter  int unsigned JOB_SLOTS  = 16,
+    localparam int unsigned QIDX_W     = $clog2(NUM_QUEUES)
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // configuration
+    input  logic    [NUM_QUEUES-1:0]                  enable_i,
+    input  logic    [NUM_QUEUES-1:0][RING_LOG2_W-1:0] cr_log2_i,
+    input  logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_cons_i,
+    // events
+    input  logic                                      take_i,
+    input  logic    [    QIDX_W-1:0]                  take_qid_i,
+    input  logic                                      issue_i,        // completion requested
+    input  logic    [    QIDX_W-1:0]                  issue_qid_i,
+    input  logic                                      rel_i,          // completion B returned
+    input  logic    [    QIDX_W-1:0]                  rel_qid_i,
+    input  logic                                      rel_irq_i,
+    input  status_e                                   rel_err_i,
+    input  logic                                      derr_i,         // descriptor read error
+    input  logic    [    QIDX_W-1:0]                  derr_qid_i,
+    input  status_e                                   derr_status_i,
+    input  logic    [NUM_QUEUES-1:0]                  flush_i,        // flush while stopped
+    input  logic    [NUM_QUEUES-1:0]                  pf_busy_i,      // descriptor reads out
+    // queue state
+    output logic    [NUM_QUEUES-1:0]                  cr_full_o,
+    output logic    [NUM_QUEUES-1:0]                  halted_o,
+    output logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_wr_o,
+    output logic    [NUM_QUEUES-1:0]                  wr_phase_o,
+    output logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_prod_o,
+    output status_e [NUM_QUEUES-1:0]                  halt_status_o,
+    output phase_e  [NUM_QUEUES-1:0]                  halt_phase_o,
+    output logic    [NUM_QUEUES-1:0]                  idle_o,
+    output logic    [NUM_QUEUES-1:0][            5:0] in_flight_o,
+    output logic    [NUM_QUEUES-1:0]                  q_cpl_evt_o,
+    output logic    [NUM_QUEUES-1:0]                  q_flush_done_o
+);
+
+  `include "jice_assert.svh"
+
+  localparam int unsigned FLIGHT_W = 6;  // q_stat_t.in_flight
+
+  `JICE_STATIC_ASSERT(g_chk_slots, JOB_SLOTS < (1 << FLIGHT_W),
+                      "jice_sched_qctl: JOB_SLOTS must fit the in-flight count")
+
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] mask_q;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] mask_d;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cons_m1_q;  // (cr_cons - 1) & mask
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cons_m1_d;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_disp_q;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_disp_d;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_wr_q;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_wr_d;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_prod_q;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_prod_d;
+  logic    [NUM_QUEUES-1:0]                 wr_phase_q;
+  logic    [NUM_QUEUES-1:0]                 wr_phase_d;
+  logic    [NUM_QUEUES-1:0]                 prod_phase_q;
+  logic    [NUM_QUEUES-1:0]                 prod_phase_d;
+  logic    [NUM_QUEUES-1:0]                 cr_full_q;
+  logic    [NUM_QUEUES-1:0]                 cr_full_d;
+  logic    [NUM_QUEUES-1:0][  FLIGHT_W-1:0] in_flight_q;
+  logic    [NUM_QUEUES-1:0][  FLIGHT_W-1:0] in_flight_d;
+  logic    [NUM_QUEUES-1:0]                 halted_q;
+  logic    [NUM_QUEUES-1:0]                 halted_d;
+  status_e [NUM_QUEUES-1:0]                 halt_status_q;
+  status_e [NUM_QUEUES-1:0]                 halt_status_d;
+  phase_e  [NUM_QUEUES-1:0]                 halt_phase_q;
+  phase_e  [NUM_QUEUES-1:0]                 halt_phase_d;
+  logic    [NUM_QUEUES-1:0]                 frozen_q;  // cr_prod held after a write error
+  logic    [NUM_QUEUES-1:0]                 frozen_d;
+  logic    [NUM_QUEUES-1:0]                 resync_q;  // restart: indices set last cycle
+  logic    [NUM_QUEUES-1:0]                 resync_d;
+  logic    [NUM_QUEUES-1:0]                 flushing_q;
+  logic    [NUM_QUEUES-1:0]                 flushing_d;
+  logic    [NUM_QUEUES-1:0]                 fdone_d;
+  logic    [NUM_QUEUES-1:0]                 fdone_q;
+  logic    [NUM_QUEUES-1:0]                 evt_d;
+  logic    [NUM_QUEUES-1:0]                 evt_q;
+  logic    [NUM_QUEUES-1:0]                 idle_d;
+  logic    [NUM_QUEUES-1:0]                 idle_q;
+  // decoded events
+  logic    [NUM_QUEUES-1:0]                 take_v;
+  logic    [NUM_QUEUES-1:0]                 issue_v;
+  logic    [NUM_QUEUES-1:0]                 rel_v;
+  logic    [NUM_QUEUES-1:0]                 cerr_v;  // completion write error
+  logic    [NUM_QUEUES-1:0]                 derr_v;
+  logic    [NUM_QUEUES-1:0]                 adv_v;  // cr_prod advances
+  logic    [NUM_QUEUES-1:0]                 restart_v;
+
+  always_comb begin : p_decode
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      take_v[q]    = take_i && (take_qid_i == QIDX_W'(q));
+      issue_v[q]   = issue_i && (issue_qid_i == QIDX_W'(q));
+      rel_v[q]     = rel_i && (rel_qid_i == QIDX_W'(q));
+      cerr_v[q]    = rel_v[q] && (rel_err_i != ST_OK);
+      derr_v[q]    = derr_i && (derr_qid_i == QIDX_W'(q));
+      adv_v[q]     = rel_v[q] && (rel_err_i == ST_OK) && !frozen_q[q];
+      restart_v[q] = halted_q[q] && !enable_i[q] && (in_flight_q[q] == '0) && !resync_q[q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Completion ring indices. A restart sets cr_disp and cr_wr to cr_prod; the halt clears a
+  // cycle later, so cr_full_q is current before the queue can dispatch.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : p_indices
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      mask_d[q]    = ~({RING_IDX_W{1'b1}} << cr_log2_i[q]);
+      cons_m1_d[q] = (cr_cons_i[q] - RING_IDX_W'(1)) & mask_q[q];
+      cr_full_d[q] = (cr_disp_q[q] == cons_m1_q[q]);
+      cr_disp_d[q] = cr_disp_q[q];
+      cr_wr_d[q]   = cr_wr_q[q];
+      wr_phase_d[q] = wr_phase_q[q];
+      if (restart_v[q]) begin
+        cr_disp_d[q]  = cr_prod_q[q];
+        cr_wr_d[q]    = cr_prod_q[q];
+        wr_phase_d[q] = prod_phase_q[q];
+      end else begin
+        if (take_v[q]) begin
+          cr_disp_d[q] = (cr_disp_q[q] + RING_IDX_W'(1)) & mask_q[q];
+        end
+        if (issue_v[q]) begin
+          cr_wr_d[q] = (cr_wr_q[q] + RING_IDX_W'(1)) & mask_q[q];
+          if (cr_wr_q[q] == mask_q[q]) begin
+            wr_phase_d[q] = !wr_phase_q[q];
+          end
+        end
+      end
+      cr_prod_d[q]    = cr_prod_q[q];
+      prod_phase_d[q] = prod_phase_q[q];
+      if (adv_v[q]) begin
+        cr_prod_d[q] = (cr_prod_q[q] + RING_IDX_W'(1)) & mask_q[q];
+        if (cr_prod_q[q] == mask_q[q]) begin
+          prod_phase_d[q] = !prod_phase_q[q];
+        end
+      end
+    end
+  end
+
+  always_comb begin : p_flight
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      in_flight_d[q] = in_flight_q[q] + FLIGHT_W'(take_v[q]) - FLIGHT_W'(rel_v[q]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Halt: the first error's status and phase are kept, except that a completion write error
+  // replaces a descriptor read error: cr_prod is then frozen and software must know it.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : p_halt
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      halted_d[q]      = halted_q[q];
+      halt_status_d[q] = halt_status_q[q];
+      halt_phase_d[q]  = halt_phase_q[q];
+      frozen_d[q]      = frozen_q[q] || cerr_v[q];
+      resync_d[q]      = restart_v[q];
+      if (resync_q[q]) begin
+        halted_d[q] = 1'b0;
+        frozen_d[q] = 1'b0;
+      end else if (cerr_v[q] && !frozen_q[q]) begin
+        halted_d[q]      = 1'b1;
+        halt_status_d[q] = rel_err_i;
+        halt_phase_d[q]  = PH_CPL_WR;
+      end else if (!halted_q[q] && derr_v[q]) begin
+        halted_d[q]      = 1'b1;
+        halt_status_d[q] = derr_status_i;
+        halt_phase_d[q]  = PH_DESC;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Flush completion, events, idle
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : p_flush_evt
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      fdone_d[q]    = flushing_q[q] && !flush_i[q] && (in_flight_q[q] == '0) && !pf_busy_i[q];
+      flushing_d[q] = (flushing_q[q] || flush_i[q]) && !fdone_d[q];
+      evt_d[q]      = adv_v[q] && rel_irq_i;
+      idle_d[q]     = (in_flight_d[q] == '0) && !pf_busy_i[q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
+    if (!rst_ni) begin
+      mask_q        <= '0;
+      cons_m1_q     <= '0;
+      cr_disp_q     <= '0;
+      cr_wr_q       <= '0;
+      cr_prod_q     <= '0;
+      wr_phase_q    <= '1;
+      prod_phase_q  <= '1;
+      cr_full_q     <= '1;
+      in_flight_q   <= '0;
+      halted_q      <= '0;
+      halt_status_q <= {NUM_QUEUES{ST_OK}};
+      halt_phase_q  <= {NUM_QUEUES{PH_NONE}};
+      frozen_q      <= '0;
+      resync_q      <= '0;
+      flushing_q    <= '0;
+      fdone_q       <= '0;
+      evt_q         <= '0;
+      idle_q        <= '1;
+    end else begin
+      mask_q        <= mask_d;
+      cons_m1_q     <= cons_m1_d;
+      cr_disp_q     <= cr_disp_d;
+      cr_wr_q       <= cr_wr_d;
+      cr_prod_q     <= cr_prod_d;
+      wr_phase_q    <= wr_phase_d;
+      prod_phase_q  <= prod_phase_d;
+      cr_full_q     <= cr_full_d;
+      in_flight_q   <= in_flight_d;
+      halted_q      <= halted_d;
+      halt_status_q <= halt_status_d;
+      halt_phase_q  <= halt_phase_d;
+      frozen_q      <= frozen_d;
+      resync_q      <= resync_d;
+      flushing_q    <= flushing_d;
+      fdone_q       <= fdone_d;
+      evt_q         <= evt_d;
+      idle_q        <= idle_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------
+  assign cr_full_o      = cr_full_q;
+  assign halted_o       = halted_q;
+  assign cr_wr_o        = cr_wr_q;
+  assign wr_phase_o     = wr_phase_q;
+  assign cr_prod_o      = cr_prod_q;
+  assign halt_status_o  = halt_status_q;
+  assign halt_phase_o   = halt_phase_q;
+  assign idle_o         = idle_q;
+  assign in_flight_o    = in_flight_q;
+  assign q_cpl_evt_o    = evt_q;
+  assign q_flush_done_o = fdone_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  for (genvar gq = 0; gq < NUM_QUEUES; gq++) begin : g_asserts
+    `JICE_ASSERT(a_flight_range, 32'(in_flight_q[gq]) <= JOB_SLOTS)
+    `JICE_ASSERT(a_no_rel_idle, rel_v[gq] |-> (in_flight_q[gq] != '0))
+    `JICE_ASSERT(a_take_space, take_v[gq] |-> !cr_full_q[gq] && !halted_q[gq])
+    `JICE_ASSERT(a_flight_ring,
+                 !frozen_q[gq] |-> (32'(in_flight_q[gq])
+                 == 32'(RING_IDX_W'((cr_disp_q[gq] - cr_prod_q[gq]) & mask_q[gq])))
+                 || (mask_q[gq] != $past(
+                     mask_q[gq]
+                 )))
+    `JICE_ASSERT(a_issue_before_disp, issue_v[gq] |-> (cr_wr_q[gq] != cr_disp_q[gq]))
+    `JICE_ASSERT(a_frozen_halted, frozen_q[gq] |-> halted_q[gq] && (halt_phase_q[gq] == PH_CPL_WR))
+  end
+
+endmodule : jice_sched_qctl
