@@ -80,12 +80,36 @@ Synchronizers and CDC
   * Latency: request to ``dst_req_o`` about ``SYNC_STAGES + 2`` destination cycles;
     ``dst_ack_i`` to ``src_done_o`` about ``SYNC_STAGES + 2`` source cycles; ``src_busy_o``
     falls about ``SYNC_STAGES + 1`` cycles of each clock after ``src_done_o``.
-  * Reset: both sides are reset together; a reset of one side alone during a request loses
-    that request.
+  * Phase: the source toggles a phase bit with every accepted request; it crosses with the
+    request word, the destination returns it with the response word, and the source takes
+    an acknowledge as the answer only when the phase matches its current request.
+  * Reset: either side may be reset alone, at any time.
+
+    - Source reset: the request in flight is abandoned. The destination, serving it, sees
+      the request level fall before ``dst_ack_i`` and drops the response: its acknowledge
+      level does not rise (the served access itself has taken effect). After the reset the
+      source stays busy for ``SYNC_STAGES`` cycles, until its acknowledge synchronizer holds
+      a real sample, and then until an acknowledge level left from before the reset has
+      fallen. The first request after the reset is therefore never answered by an earlier
+      one. Condition: the request level must stay low for longer than one destination clock
+      period plus the synchronizer's setup and hold window, so that the destination sees it
+      fall; in ``jice_regs`` it stays low for at least the reset synchronizer's release and
+      the ``SYNC_STAGES`` cycles of the source (at least three APB cycles, 30 ns at 100 MHz,
+      against 2 ns of the core clock).
+    - Destination reset: the request in flight is served again once the destination leaves
+      reset (its level is still high), so it is never lost; its effect may be applied twice,
+      the second time on the destination's reset state. An acknowledge of the first service
+      that the source saw is answered by the source dropping its level; an acknowledge of a
+      second service that reaches the source after it has accepted its next request carries
+      the old phase and is ignored. A request in flight during the destination reset, or
+      accepted during it, is answered only after the destination leaves reset: in
+      ``jice_regs`` the APB access waits with ``PREADY`` low until the core leaves reset.
   * Assertions: the source request handshake (``JICE_ASSERT_HS``), ``src_req_i`` and
-    ``dst_ack_i`` known, the held request bus stable while the request level is high, the
-    held response bus stable while the acknowledge level is high, and no ``dst_ack_i``
-    without a pending request.
+    ``dst_ack_i`` known, the held request bus (and phase) stable while the request level is
+    high, the held response bus (and phase) stable while the acknowledge level is high, no
+    ``dst_ack_i`` without a request being served, ``dst_req_o`` only at the start of a
+    service, no new request before the acknowledge level is seen low; a cover point for a
+    response dropped after a source reset.
 
 Clock gate
 ----------
@@ -250,13 +274,18 @@ Arbiters
 
   **When take_i may be asserted**: only in a cycle where ``gnt_valid_o`` is high and the
   granted requester still requests (``req_i[gnt_idx_o]``), since the grant was computed from
-  the previous cycle's requests. A requester holds its request until its grant is taken.
-  The usual consumer logic is ``take = gnt_valid_o && req_i[gnt_idx_o] && ready``.
+  the previous cycle's requests. A request may fall at any time, whether it was granted or
+  not (the read DMA's eligibility does); a grant to a request that has fallen is not taken,
+  and the grant is computed again from the current requests. The usual consumer logic is
+  ``take = gnt_valid_o && req_i[gnt_idx_o] && ready``.
 
-  Fairness: a requester that holds its request sees at most ``N-1`` takes of others.
-  Assertions: one-hot grant, ``gnt_valid_o`` and ``gnt_idx_o`` consistent with ``gnt_o``,
-  grant only to a requester of the previous cycle, some grant after any request, the take
-  rule above, and (simulation only) the fairness bound per requester.
+  Fairness: a requester whose request stays high sees at most ``N-1`` takes of others before
+  its own, whatever the other requests do (each take moves the pointer towards it). A
+  requester that lowers its request before it is taken has no bound: its count starts again
+  when it asks again. Assertions: one-hot grant, ``gnt_valid_o`` and ``gnt_idx_o`` consistent
+  with ``gnt_o``, grant only to a requester of the previous cycle, some grant after any
+  request, the take rule above, and (simulation only) the fairness bound per requester; a
+  cover point for a grant whose request has fallen.
 
 ``jice_wrr_arb #(N, WEIGHT_W)``
   Ports: as ``jice_rr_arb``, plus ``weight_i``: ``logic [N-1:0][WEIGHT_W-1:0]``,
@@ -265,8 +294,9 @@ Arbiters
   The pointer holder keeps the highest priority for up to its weight of consecutive takes
   (0 taken as 1); the take that reaches the weight moves the pointer past it; a take of any
   other requester starts a new run for that requester. ``weight_i`` is quasi-static. Same
-  take rule as ``jice_rr_arb``. Fairness: at most the sum of the other requesters' weights,
-  at most ``(N-1) * (2^WEIGHT_W - 1)``, takes of others. Additional assertion: the run
+  take rule as ``jice_rr_arb``; requests may fall at any time. Fairness, for a requester whose
+  request stays high: at most the sum of the other requesters' weights, at most
+  ``(N-1) * (2^WEIGHT_W - 1)``, takes of others. Additional assertion: the run
   counter is non-zero exactly while there is a pointer holder.
 
 Credit counter
@@ -306,5 +336,6 @@ Verification
   tracked from push to pop) corresponds to the testbench's queue model. The proofs were
   checked to fail on planted faults in each cell.
 * ``jice_hs_cdc`` is checked by simulation only: metastability and the timing of the held
-  buses are matters of the flow's constraints, not of RTL simulation.
+  buses are matters of the flow's constraints, not of RTL simulation. The ``cdc`` test of
+  the suite resets neither side; the reset behavior above has no test in the suite.
 

@@ -1,23 +1,21 @@
 // jice_hs_cdc: four-phase request/acknowledge clock-domain crossing of a request word and
 //           its response word between two asynchronous clocks.
-// Function: a request is accepted in the source domain when src_req_i is high and
-//           src_busy_o is low; its data is captured in a source register that stays stable
-//           while the request level is high. Only the request level (source to destination)
-//           and the acknowledge level (destination to source) cross, each through jice_sync.
-//           The destination samples the held request bus only after its synchronized request
-//           level has risen, and the source samples the held response bus only after its
-//           synchronized acknowledge level has risen: this is the one CDC path, and no other
-//           bit of either bus is sampled while it may change.
-// Latency:  request: src_req_i to dst_req_o = 1 src + SYNC_STAGES+2 dst cycles; response:
-//           dst_ack_i to src_done_o = 1 dst + SYNC_STAGES+2 src cycles. src_busy_o falls
-//           about SYNC_STAGES+1 dst and SYNC_STAGES+1 src cycles after src_done_o.
-// Handshakes: src_req_i/!src_busy_o is a valid/ready pair (hold src_req_i and its data until
-//           src_busy_o is seen low with it). dst_req_o pulses once per request, with
-//           dst_req_data_o valid in the same cycle and held until the next dst_req_o.
-//           dst_ack_i pulses once per dst_req_o, in that cycle or later, with
-//           dst_rsp_data_i valid in the cycle of dst_ack_i. src_done_o pulses once per
-//           request, with src_rsp_data_o valid from then until the next src_done_o.
-// Reset:    both domains reset together (one side alone loses a request in flight).
+// Function: only the request level (src to dst) and the acknowledge level (dst to src) cross,
+//           each a flop into a jice_sync. Each held bus (request word and phase bit, response
+//           word and phase bit) is sampled by the other side only after its synchronized
+//           level has risen, and does not change until the level has fallen.
+// Latency:  src_req_i to dst_req_o = 1 src + SYNC_STAGES+2 dst cycles; dst_ack_i to
+//           src_done_o = 1 dst + SYNC_STAGES+2 src cycles; src_busy_o falls about
+//           SYNC_STAGES+1 cycles of each clock after src_done_o.
+// Handshakes: src_req_i/!src_busy_o is valid/ready (hold src_req_i and its data until taken).
+//           dst_req_o pulses once per request with dst_req_data_o, held until the next one;
+//           dst_ack_i pulses once per dst_req_o, in that cycle or later, with dst_rsp_data_i.
+//           src_done_o pulses once per request; src_rsp_data_o holds until the next one.
+// Reset:    either side may reset alone. Source reset: its request is abandoned; the
+//           destination drops the answer of a request whose level fell before dst_ack_i, and
+//           the source waits out its synchronizer. Destination reset: the request in flight
+//           is served again; an answer whose phase is not the current request's is ignored.
+//           A source reset must keep the request level low for over one destination period.
 `include "jice_assert.svh"
 
 module jice_hs_cdc #(
@@ -44,45 +42,60 @@ module jice_hs_cdc #(
 
   `JICE_STATIC_ASSERT(g_req_w_chk, REQ_W >= 1, "jice_hs_cdc: REQ_W must be at least 1")
   `JICE_STATIC_ASSERT(g_rsp_w_chk, RSP_W >= 1, "jice_hs_cdc: RSP_W must be at least 1")
+  `JICE_STATIC_ASSERT(g_sync_chk, SYNC_STAGES >= 2, "jice_hs_cdc: SYNC_STAGES must be at least 2")
 
   // ---------------------------------------------------------------------------------------
   // Source domain
   // ---------------------------------------------------------------------------------------
-  logic             src_req_q;  // request level, crosses to dst
-  logic [REQ_W-1:0] src_req_data_q;  // held request bus, crosses to dst
-  logic             src_ack_sync;  // acknowledge level, synchronized to src
-  logic             src_ack_seen_q;  // previous src_ack_sync, for the rising edge
-  logic             src_accept;
-  logic             src_ack_rise;
-  logic             src_done_q;
-  logic [RSP_W-1:0] src_rsp_data_q;
+  logic                   src_req_q;  // request level, crosses to dst
+  logic [      REQ_W-1:0] src_req_data_q;  // held request bus, crosses to dst
+  logic                   src_ack_sync;  // acknowledge level, synchronized to src
+  logic                   src_ack_seen_q;  // previous src_ack_sync, for the rising edge
+  logic [SYNC_STAGES-1:0] src_up_q;  // ones shifted in after reset: src_ack_sync is valid
+  logic                   src_up;
+  logic                   src_accept;
+  logic                   src_ack_rise;
+  logic                   src_ack_match;  // the rise answers the current request
+  logic                   src_phase_q;  // request phase, toggled per request, crosses
+  logic                   src_done_q;
+  logic [      RSP_W-1:0] src_rsp_data_q;
   // Destination domain signals (declared here: the source samples dst_rsp_data_q)
-  logic             dst_req_sync;  // request level, synchronized to dst
-  logic             dst_req_seen_q;  // previous dst_req_sync, for the rising edge
-  logic             dst_req_rise;
-  logic             dst_req_q;  // dst_req_o pulse
-  logic [REQ_W-1:0] dst_req_data_q;
-  logic             dst_ack_q;  // acknowledge level, crosses to src
-  logic [RSP_W-1:0] dst_rsp_data_q;  // held response bus, crosses to src
+  logic                   dst_req_sync;  // request level, synchronized to dst
+  logic                   dst_start;  // a request level seen with nothing in progress
+  logic                   dst_keep;  // the request being served still stands
+  logic                   dst_serve_q;  // dst_req_o given, dst_ack_i not yet
+  logic                   dst_drop_q;  // the request level fell while serving
+  logic                   dst_req_q;  // dst_req_o pulse
+  logic [      REQ_W-1:0] dst_req_data_q;
+  logic                   dst_ack_q;  // acknowledge level, crosses to src
+  logic [      RSP_W-1:0] dst_rsp_data_q;  // held response bus, crosses to src
+  logic                   dst_phase_q;  // phase of the request being served
+  logic                   dst_rsp_phase_q;  // phase answered, crosses with the response
 
   // The request level stays high until the acknowledge comes back, and no new request is
   // accepted until the acknowledge has fallen again: the held buses never change while the
-  // other side may sample them.
-  assign src_busy_o   = src_req_q || src_ack_sync;
-  assign src_accept   = src_req_i && !src_busy_o;
-  assign src_ack_rise = src_ack_sync && !src_ack_seen_q;
+  // other side may sample them. After a source reset the synchronizer of the acknowledge
+  // holds reset values for SYNC_STAGES cycles; src_up waits them out, so an acknowledge
+  // level still high from before the reset keeps src_busy_o high until it falls.
+  assign src_up        = src_up_q[SYNC_STAGES-1];
+  assign src_busy_o    = src_req_q || src_ack_sync || !src_up;
+  assign src_accept    = src_req_i && !src_busy_o;
+  assign src_ack_rise  = src_req_q && src_ack_sync && !src_ack_seen_q;
+  assign src_ack_match = src_ack_rise && (dst_rsp_phase_q == src_phase_q);
 
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
     if (!src_rst_ni) begin
+      src_up_q       <= '0;
       src_req_q      <= 1'b0;
       src_ack_seen_q <= 1'b0;
       src_done_q     <= 1'b0;
     end else begin
+      src_up_q       <= {src_up_q[SYNC_STAGES-2:0], 1'b1};
       src_ack_seen_q <= src_ack_sync;
-      src_done_q     <= src_ack_rise;
+      src_done_q     <= src_ack_match;
       if (src_accept) begin
         src_req_q <= 1'b1;
-      end else if (src_ack_rise) begin
+      end else if (src_ack_match) begin
         src_req_q <= 1'b0;
       end
     end
@@ -94,9 +107,19 @@ module jice_hs_cdc #(
     end
   end
 
+  // The phase tells the answer to this request from a late one to an earlier request that a
+  // destination reset made the destination serve again.
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
+    if (!src_rst_ni) begin
+      src_phase_q <= 1'b0;
+    end else if (src_accept) begin
+      src_phase_q <= !src_phase_q;
+    end
+  end
+
   // CDC: dst_rsp_data_q is stable while the acknowledge level is high.
   always_ff @(posedge src_clk_i) begin
-    if (src_ack_rise) begin
+    if (src_ack_match) begin
       src_rsp_data_q <= dst_rsp_data_q;
     end
   end
@@ -105,21 +128,30 @@ module jice_hs_cdc #(
   assign src_rsp_data_o = src_rsp_data_q;
 
   // ---------------------------------------------------------------------------------------
-  // Destination domain
+  // Destination domain. A request starts when its level is seen high with no request being
+  // served and the acknowledge level low (the previous level has been seen low). The
+  // acknowledge level rises only for a request whose level stayed high from its start to
+  // dst_ack_i; otherwise the source has been reset and the response is dropped.
   // ---------------------------------------------------------------------------------------
-
-  assign dst_req_rise   = dst_req_sync && !dst_req_seen_q;
+  assign dst_start      = dst_req_sync && !dst_serve_q && !dst_ack_q;
+  assign dst_keep       = dst_req_sync && !dst_drop_q;
 
   always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
     if (!dst_rst_ni) begin
-      dst_req_seen_q <= 1'b0;
-      dst_req_q      <= 1'b0;
-      dst_ack_q      <= 1'b0;
+      dst_serve_q <= 1'b0;
+      dst_drop_q  <= 1'b0;
+      dst_req_q   <= 1'b0;
+      dst_ack_q   <= 1'b0;
     end else begin
-      dst_req_seen_q <= dst_req_sync;
-      dst_req_q      <= dst_req_rise;
+      dst_req_q <= dst_start;
+      if (dst_start) begin
+        dst_serve_q <= 1'b1;
+      end else if (dst_ack_i) begin
+        dst_serve_q <= 1'b0;
+      end
+      dst_drop_q <= dst_serve_q && !dst_ack_i && (dst_drop_q || !dst_req_sync);
       // The acknowledge level falls once the request level is seen low (fourth phase).
-      if (dst_ack_i) begin
+      if (dst_serve_q && dst_ack_i && dst_keep) begin
         dst_ack_q <= 1'b1;
       end else if (!dst_req_sync) begin
         dst_ack_q <= 1'b0;
@@ -129,14 +161,16 @@ module jice_hs_cdc #(
 
   // CDC: src_req_data_q is stable while the request level is high.
   always_ff @(posedge dst_clk_i) begin
-    if (dst_req_rise) begin
+    if (dst_start) begin
       dst_req_data_q <= src_req_data_q;
+      dst_phase_q    <= src_phase_q;
     end
   end
 
   always_ff @(posedge dst_clk_i) begin
     if (dst_ack_i) begin
-      dst_rsp_data_q <= dst_rsp_data_i;
+      dst_rsp_data_q  <= dst_rsp_data_i;
+      dst_rsp_phase_q <= dst_phase_q;
     end
   end
 
@@ -173,25 +207,22 @@ module jice_hs_cdc #(
   `JICE_ASSERT_HS(src_req_hs, src_req_i, !src_busy_o, src_req_data_i, src_clk_i, src_rst_ni)
   `JICE_ASSERT_KNOWN(src_req_known_a, src_req_i, src_clk_i, src_rst_ni)
   // Source: the held request bus does not change while the request level is high.
-  `JICE_ASSERT(src_bus_stable_a, src_req_q && $past(src_req_q) |-> $stable(src_req_data_q),
+  `JICE_ASSERT(src_bus_stable_a, src_req_q && $past(src_req_q) |-> $stable({src_phase_q,
+                                                                            src_req_data_q}),
                src_clk_i, src_rst_ni)
-`ifndef SYNTHESIS
-  // Destination: exactly one acknowledge per request, never without one pending.
-  logic dst_pend_q;  // dst_req_o given, dst_ack_i not yet
-  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
-    if (!dst_rst_ni) begin
-      dst_pend_q <= 1'b0;
-    end else if (dst_req_q) begin
-      dst_pend_q <= !dst_ack_i;
-    end else if (dst_ack_i) begin
-      dst_pend_q <= 1'b0;
-    end
-  end
-  `JICE_ASSERT(dst_ack_pend_a, dst_ack_i |-> dst_pend_q || dst_req_q, dst_clk_i, dst_rst_ni)
-`endif
+  // Source: a new request only with the acknowledge level seen low and valid.
+  `JICE_ASSERT(src_accept_a, src_accept |-> src_up && !src_ack_sync, src_clk_i, src_rst_ni)
+  // Destination: one acknowledge per request, never without one being served; one request
+  // pulse per start.
+  `JICE_ASSERT(dst_ack_pend_a, dst_ack_i |-> dst_serve_q, dst_clk_i, dst_rst_ni)
+  `JICE_ASSERT(dst_req_serve_a, dst_req_o |-> dst_serve_q && !dst_ack_q, dst_clk_i, dst_rst_ni)
+  `JICE_ASSERT(dst_serve_ack_a, !(dst_serve_q && dst_ack_q), dst_clk_i, dst_rst_ni)
   `JICE_ASSERT_KNOWN(dst_ack_known_a, dst_ack_i, dst_clk_i, dst_rst_ni)
   // Destination: the held response bus does not change while the acknowledge level is high.
-  `JICE_ASSERT(dst_bus_stable_a, dst_ack_q && $past(dst_ack_q) |-> $stable(dst_rsp_data_q),
+  `JICE_ASSERT(dst_bus_stable_a, dst_ack_q && $past(dst_ack_q) |-> $stable({dst_rsp_phase_q,
+                                                                            dst_rsp_data_q}),
                dst_clk_i, dst_rst_ni)
+  // A response dropped after a source reset.
+  `JICE_COVER(dst_drop_c, dst_serve_q && dst_ack_i && !dst_keep, dst_clk_i, dst_rst_ni)
 
 endmodule : jice_hs_cdc

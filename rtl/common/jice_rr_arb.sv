@@ -8,10 +8,11 @@
 // Latency:  a request is visible in gnt_o one cycle after it is raised.
 // Handshakes: take_i may be asserted only in a cycle where gnt_valid_o is high and the granted
 //           requester still requests (req_i[gnt_idx_o] high): the grant was computed from the
-//           previous cycle's requests, so a requester that dropped its request may still show
-//           as granted for one cycle. A requester holds its request until its grant is taken.
-// Fairness: a requester that holds its request sees at most N-1 takes of other requesters
-//           before its own.
+//           previous cycle's requests. A request may fall at any time, taken or not; a grant
+//           to a request that has fallen is simply not taken.
+// Fairness: a requester whose request stays high sees at most N-1 takes of other requesters
+//           before its own, whatever the other requests do; a requester that lowers its
+//           request before it is taken has no bound (the count restarts when it asks again).
 `include "jice_assert.svh"
 
 module jice_rr_arb #(
@@ -125,6 +126,8 @@ module jice_rr_arb #(
   `JICE_ASSERT(gnt_work_a, (req_i != '0) |=> gnt_valid_o)
   // take_i only for a valid grant whose requester still requests.
   `JICE_ASSERT(take_valid_a, take_i |-> gnt_valid_o && ((gnt_o & req_i) != '0))
+  // A grant whose request has fallen (allowed: it is not taken).
+  `JICE_COVER(gnt_fallen_c, gnt_valid_o && !req_i[gnt_idx_o])
 
 `ifndef SYNTHESIS
   // Fairness: takes of others seen by each requester while it holds its request.

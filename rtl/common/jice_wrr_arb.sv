@@ -8,10 +8,10 @@
 // Latency:  a request is visible in gnt_o one cycle after it is raised.
 // Handshakes: take_i may be asserted only in a cycle where gnt_valid_o is high and the granted
 //           requester still requests (req_i[gnt_idx_o] high); the grant was computed from the
-//           previous cycle's requests. A requester holds its request until its grant is
-//           taken. weight_i is quasi-static (register settings).
-// Fairness: a requester that holds its request sees at most (N-1) * (2^WEIGHT_W - 1) takes of
-//           other requesters before its own.
+//           previous cycle's requests. A request may fall at any time, taken or not.
+//           weight_i is quasi-static (register settings).
+// Fairness: a requester whose request stays high sees at most (N-1) * (2^WEIGHT_W - 1) takes
+//           of other requesters before its own, whatever the other requests do.
 `include "jice_assert.svh"
 
 module jice_wrr_arb #(
@@ -150,6 +150,8 @@ module jice_wrr_arb #(
   `JICE_ASSERT(gnt_work_a, (req_i != '0) |=> gnt_valid_o)
   // take_i only for a valid grant whose requester still requests.
   `JICE_ASSERT(take_valid_a, take_i |-> gnt_valid_o && ((gnt_o & req_i) != '0))
+  // A grant whose request has fallen (allowed: it is not taken).
+  `JICE_COVER(gnt_fallen_c, gnt_valid_o && !req_i[gnt_idx_o])
   // A pointer holder is in a run of at least one take; without a holder no run is counted.
   `JICE_ASSERT(holder_run_a, (holder_q != '0) == (run_q != '0))
 
