@@ -98,8 +98,9 @@ Port rules (the neighbours' contract; assertions check those marked [checked]):
   first GHASH token reaches ``in_i`` and at least one cycle before its first IV-hash block;
   it does not write a slot while a job of that slot is in flight. A read and a write of one
   address in the same cycle return the old word (``jice_ram_1r1w``).
-* The spacing rule ``jice_pkg::GH_JOB_GAP`` holds [checked, as "accumulator slot free at a
-  job's first token"].
+* The spacing rule ``jice_pkg::GH_JOB_GAP`` holds [checked twice: on the stream, as
+  ``GH_JOB_GAP`` + 1 or more cycles from a job's LEN or NULL to the first token of the
+  channel's job after next, and as "accumulator slot free at a job's first token"].
 * ``ivh_valid_i``/``ivh_ready_o`` and ``mul_valid_i``/``mul_ready_o`` are valid/ready
   handshakes [checked: valid and payload held until taken]. ``ivh_slot_i`` is held for the
   whole IV hash [checked]. ``ivh_ready_o`` and ``mul_ready_o`` come from registers.
@@ -242,8 +243,15 @@ including both channels' tails competing for the issue cycle; the smallest suffi
 per ``MUL_STAGES`` is in the table above. An elaboration check rejects a ``GH_JOB_GAP``
 below that value.
 
-The unit asserts, at every token with ``first``, that the slot of the new job is free or
-frees in that cycle.
+The unit checks the rule twice, at the collect stage. On the stream: one token per cycle at
+most, so ``GH_JOB_GAP`` tokens between job *k*'s last token and job *k*+2's first token put
+that first token ``GH_JOB_GAP`` + 1 or more cycles after job *k*'s LEN or NULL (a
+decryption's TAG, later than its LEN, only widens the gap); a saturating count per
+accumulator slot of the cycles since its last job ended is checked at every token with
+``first``. On the slots: at every token with ``first``, the slot of the new job is free or
+frees in that cycle. The first check is the stricter: a NULL job issues in its own cycle
+and frees its slot at once, so back-to-back NULL jobs closer than the rule pass the second
+check and fail the first.
 
 H powers
 --------
@@ -399,9 +407,14 @@ Assertions
 
 * ``in_i`` known with ``in_valid_i``; slot < ``NUM_SLOTS``; ``first`` only when the channel
   has no open job, and a non-``first`` token only inside an open job.
-* Spacing rule: the accumulator slot of a new job is free (or frees in that cycle).
+* Spacing rule: a job's first token ``GH_JOB_GAP`` + 1 or more cycles after the LEN or NULL
+  of the job before the channel's previous one; the accumulator slot of a new job is free (or
+  frees in that cycle).
 * Pending FIFO never written when full; issue delay of every group within the bound d of
-  ``MUL_STAGES`` (table above); lane 0 used by data at most 2 cycles in a row.
+  ``MUL_STAGES`` (table above), checked in every cycle a group waits, so that a group that
+  never issues fails too; the close sequence numbers of the two heads at most 5 apart (the
+  oldest-first compare is right for fewer than 8); lane 0 used by data at most 2 cycles in a
+  row.
 * One issue per cycle; spare-lane grant one-hot; a spare-lane user never granted in a cycle
   in which data uses lane 0.
 * Handshakes of ``ivh_*`` and ``mul_*`` (``JICE_ASSERT_HS``); side FIFO head and IV block

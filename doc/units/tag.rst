@@ -124,6 +124,29 @@ Latency
 * An expected tag arriving at cycle e after the sum: ``res_valid_o`` at e+2 at the earliest.
 * Throughput: one result per cycle per channel.
 
+ICV latency. Cycle T: a job's last TEXT token at the GHASH input (``jice_ghash`` ``in_i``,
+the route stage's output register). The sum is on ``sum_valid_i`` at T+5 .. T+7 at
+``MUL_STAGES`` = 2 (:doc:`ghash`, section "Latency"), so the tag result is at the output
+sequencer (``res_valid_o``, an encryption, output register free) at:
+
+=================================  ===================  ===================
+last TEXT at the GHASH input (T)   MUL_STAGES = 2       MUL_STAGES = 3
+to ``res_valid_o``
+=================================  ===================  ===================
+tail of n >= MUL_STAGES blocks     T+7                  T+8
+LEN alone after a full group       T+8                  T+10
+worst case (both channels)         T+9                  T+12
+=================================  ===================  ===================
+
+Both shipped configurations have ``MUL_STAGES`` = 2: the tag reaches the output sequencer
+within 9 cycles of the last TEXT at the GHASH input, which leaves 7 of the requirement's 16
+cycles from the last payload beat to the ICV for the sequencer's end record and the egress
+(the last payload beat itself leaves the egress after cycle T). The figures are those of the
+design. The GHASH part (LEN to ``sum_valid_o`` in 2 + ``MUL_STAGES`` + d cycles, so
+T+5 .. T+7) is checked on every sum, as a bound and for eligible jobs as the exact value, by
+the GHASH unit tests of ``make test TESTS='^ghash'``. The tag unit's 2 cycles and the inline
+egress are not measured by a test of this release.
+
 Reset
 -----
 

@@ -12,7 +12,9 @@
 //           T+7 (MUL_STAGES = 2), T+6 .. T+10 (MUL_STAGES = 3).
 // Handshakes: in_i and sum_o without backpressure (one token per cycle); ivh_* and mul_*
 //           valid/ready with ready from registers; ivh_done_o, mul_rsp_valid_o pulses.
-//           Spacing rule jice_pkg::GH_JOB_GAP asserted (slot free at a job's first token).
+//           Spacing rule jice_pkg::GH_JOB_GAP asserted on the stream (GH_JOB_GAP + 1 cycles
+//           from a job's LEN or NULL to the first token of the channel's job after next) and
+//           on the slots (slot free at a job's first token).
 `include "jice_assert.svh"
 
 module jice_ghash #(
@@ -350,5 +352,38 @@ module jice_ghash #(
   `JICE_ASSERT(a_one_close, $onehot0(cl_vld))
   `JICE_ASSERT_KNOWN(a_out_known, {sum_valid_o, ivh_ready_o, ivh_done_o, mul_ready_o,
                                    mul_rsp_valid_o})
+
+`ifndef SYNTHESIS
+  // Spacing rule jice_pkg::GH_JOB_GAP on the GHASH stream: at least GH_JOB_GAP tokens lie
+  // between the last token of job k and the first GHASH-bound token of job k+2 of a channel,
+  // so the first token comes GH_JOB_GAP + 1 or more cycles after job k's LEN or NULL (a
+  // decryption's TAG token, later still, only widens the gap). Job k+2 takes the slot
+  // {channel, parity} of job k; a cycle count per slot since its last job ended, saturating,
+  // checked at the collect stage, where every token arrives one cycle after in_i.
+  localparam int unsigned GAP_CYC = GH_JOB_GAP + 1;
+  localparam int unsigned GAP_CW = $clog2(GAP_CYC + 1);
+  localparam logic [GAP_CW-1:0] GAP_SAT = GAP_CW'(GAP_CYC);
+
+  logic                   end_vld;
+  logic [1:0]             tok_sidx;
+  logic [3:0][GAP_CW-1:0] since_end_q;
+
+  assign end_vld  = s1_vld_q && ((s1_q.kind == GH_LEN) || (s1_q.kind == GH_NULL));
+  assign tok_sidx = {s1_q.chan, job_par[s1_q.chan]};
+
+  for (genvar s = 0; s < 4; s++) begin : g_gap
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        since_end_q[s] <= GAP_SAT;
+      end else if (end_vld && (tok_sidx == 2'(s))) begin
+        since_end_q[s] <= GAP_CW'(1);
+      end else if (since_end_q[s] < GAP_SAT) begin
+        since_end_q[s] <= since_end_q[s] + GAP_CW'(1);
+      end
+    end
+  end
+
+  `JICE_ASSERT(a_job_gap, start_vld |-> (since_end_q[start_slot] >= GAP_SAT))
+`endif
 
 endmodule : jice_ghash

@@ -258,6 +258,10 @@ module jice_ghash_chan #(
     end
   end
   `JICE_ASSERT(a_issue_delay, pop |-> (age_q[0] <= 4'(DELAY_MAX)))
+  // Every waiting group is within the bound in every cycle, so a group that never issues
+  // fails too.
+  `JICE_ASSERT(a_wait_bound0, ent_vld_q[0] |-> (age_q[0] <= 4'(DELAY_MAX)))
+  `JICE_ASSERT(a_wait_bound1, ent_vld_q[1] |-> (age_q[1] <= 4'(DELAY_MAX)))
 `endif
 
 endmodule : jice_ghash_chan

@@ -331,7 +331,14 @@ module jice_ghash_issue #(
   `JICE_ASSERT(a_issue_slot_busy,
                gnt |-> busy_q[sel_sidx] || (start_vld_i && (start_slot_i == sel_sidx)))
   `JICE_ASSERT(a_fold_ready, gnt && sel_fold && !sel_null |-> slot_rdy[sel_sidx])
-  // A waiting head is never older than 15 closes (sequence numbers stay comparable).
+  // The close sequence numbers of the two heads stay comparable: a pending group issues
+  // within the issue-delay bound (at most 5 cycles, asserted in jice_ghash_chan) and at most
+  // one group closes per cycle, so the heads are fewer than SEQ_HALF closes apart.
+`ifndef SYNTHESIS
+  logic heads_near;
+  assign heads_near = (seq_diff < SEQ_W'(SEQ_HALF - 2)) || (seq_diff > SEQ_W'(SEQ_HALF + 2));
+  `JICE_ASSERT(a_seq_close, hd_vld_i[CH_LA] && hd_vld_i[CH_IL] |-> heads_near)
+`endif
   `JICE_ASSERT_KNOWN(a_gnt_known, {gnt, hd_pop_o, byp_take_o})
 
 `ifndef SYNTHESIS
