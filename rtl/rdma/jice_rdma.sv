@@ -128,7 +128,6 @@ module jice_rdma #(
   logic      [          RW:0]      fld_use_q;
   logic                            fld_cap_ok;
   // R channel and reorder buffer
-  logic                            rready_q;
   logic                            r_vld_q;
   logic      [        RW-1:0]      r_id_q;
   logic      [AXI_DATA_W-1:0]      r_data_q;
@@ -499,16 +498,14 @@ module jice_rdma #(
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rready_q <= 1'b0;
-      r_vld_q  <= 1'b0;
+      r_vld_q <= 1'b0;
     end else begin
-      rready_q <= 1'b1;
-      r_vld_q  <= m_axi_rvalid_i && rready_q;
+      r_vld_q <= m_axi_rvalid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (m_axi_rvalid_i && rready_q) begin
+    if (m_axi_rvalid_i) begin
       r_id_q   <= m_axi_rid_i[RW-1:0];
       r_data_q <= m_axi_rdata_i;
       r_resp_q <= m_axi_rresp_i;
@@ -516,7 +513,9 @@ module jice_rdma #(
     end
   end
 
-  assign m_axi_rready_o = rready_q;
+  // RREADY is constant: reorder-buffer space is reserved when the AR is issued, so every
+  // beat has a place. It is high in reset too (no AR is outstanding then).
+  assign m_axi_rready_o = 1'b1;
 
   // Beats arrived per region: cleared at allocation, one more per written beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -202,7 +202,6 @@ module jice_wdma #(
   wbeat_t                w_d;
   logic                  w_load;
   // B
-  logic                  bready_q;
   logic                  b_vld_q;
   logic    [     IW-1:0] b_id_q;
   logic    [        1:0] b_resp_q;
@@ -608,18 +607,16 @@ module jice_wdma #(
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bready_q <= 1'b0;
       b_vld_q  <= 1'b0;
       b1_vld_q <= 1'b0;
     end else begin
-      bready_q <= 1'b1;
-      b_vld_q  <= m_axi_bvalid_i && bready_q;
+      b_vld_q  <= m_axi_bvalid_i;
       b1_vld_q <= b_vld_q && b_data;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (m_axi_bvalid_i && bready_q) begin
+    if (m_axi_bvalid_i) begin
       b_id_q   <= IW'(m_axi_bid_i);
       b_resp_q <= m_axi_bresp_i;
     end
@@ -631,7 +628,9 @@ module jice_wdma #(
     end
   end
 
-  assign m_axi_bready_o  = bready_q;
+  // BREADY is constant: every write response is counted. It is high in reset too (no AW is
+  // outstanding then).
+  assign m_axi_bready_o  = 1'b1;
   assign b_cpl           = (b_id_q == CPL_ID);
   assign b_data          = !b_cpl;
   assign cpl_rsp_valid_o = b_vld_q && b_cpl;
