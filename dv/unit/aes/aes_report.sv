@@ -1,0 +1,28 @@
+// aes_report: error counting and messages of the AES unit testbench.
+// Every check of the bench reports through error(); a run with an error ends in TEST FAILED.
+// After max_errors errors the run stops at once with TEST FAILED and $fatal.
+class aes_report;
+
+  static int unsigned n_errors   = 0;
+  static int unsigned n_checks   = 0;
+  static int unsigned max_errors = 20;
+
+  static function void check(bit ok, string msg);
+    n_checks++;
+    if (!ok) error(msg);
+  endfunction
+
+  static function void error(string msg);
+    n_errors++;
+    $display("[%0t] ERROR: %s", $time, msg);
+    if (n_errors >= max_errors) begin
+      $display("TEST FAILED: %0d errors, stopping", n_errors);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  static function void info(string msg);
+    $display("[%0t] %s", $time, msg);
+  endfunction
+
+endclass : aes_report

@@ -1,0 +1,106 @@
+// tb_aes: unit testbench of the AES unit jice_aes.
+// Function: the bench plays the formatter's token arbiter (tokens with valid/ready) and the
+//           route stage (takes every output), and checks every output block against the
+//           reference model (jice_aes_ref::encrypt) or published FIPS-197 vectors, every
+//           companion field, the order, and the latency and throughput of the
+//           specification. One test per run, chosen by +test=<name>: fips, random, reset
+//           (classes aes_test_*). Plusargs: +tokens=N (random tokens per phase),
+//           +max_cycles=N (watchdog: TEST FAILED and $fatal past N cycles).
+// Parameters: those of jice_top (cfg/*.cfg); the unit takes UNROLLED = AES_UNROLLED and
+//           KS_MASK = AES_KS_MASK.
+// Time unit 1 ns (the runner's --timescale 1ns/1ps); 500 MHz clock.
+module tb_aes #(
+    parameter int unsigned AXI_DATA_W         = 128,
+    parameter int unsigned AXI_ADDR_W         = 40,
+    parameter int unsigned AXI_ID_W           = 4,
+    parameter int unsigned STRM_DATA_W        = 128,
+    parameter int unsigned AES_UNROLLED       = 1,
+    parameter int unsigned AES_KS_MASK        = 7,
+    parameter int unsigned GHASH_LANES        = 4,
+    parameter int unsigned GF_MUL_STAGES      = 2,
+    parameter int unsigned NUM_CTX            = 256,
+    parameter int unsigned NUM_QUEUES         = 8,
+    parameter int unsigned RD_MAX_OUTSTANDING = 16,
+    parameter int unsigned JOB_SLOTS          = 16,
+    parameter int unsigned INLINE_FRAMES      = 8
+);
+  import jice_pkg::*;
+  import tb_aes_pkg::*;
+
+  localparam bit UNROLLED = (AES_UNROLLED != 0);
+  localparam logic [2:0] KS_MASK = AES_KS_MASK[2:0];
+
+  logic        clk;
+  longint      n_cycles;
+  int unsigned max_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  tb_aes_if u_if (.clk(clk));
+
+  jice_aes #(
+      .UNROLLED(UNROLLED),
+      .KS_MASK (KS_MASK),
+      .COMP_W  (COMP_W)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (u_if.rst_n),
+      .in_valid_i   (u_if.in_valid),
+      .in_ready_o   (u_if.in_ready),
+      .in_cipher_i  (u_if.in_cipher),
+      .in_block_i   (u_if.in_block),
+      .in_key_i     (u_if.in_key),
+      .in_key_size_i(u_if.in_key_size),
+      .in_comp_i    (u_if.in_comp),
+      .out_valid_o  (u_if.out_valid),
+      .out_block_o  (u_if.out_block),
+      .out_comp_o   (u_if.out_comp)
+  );
+
+  initial begin
+    aes_cfg  cfg;
+    aes_test t;
+    cfg = new(UNROLLED, KS_MASK);
+    max_cycles = cfg.max_cycles;
+    case (cfg.test)
+      "fips": begin
+        aes_test_fips tt;
+        tt = new(cfg, u_if);
+        t  = tt;
+      end
+      "random": begin
+        aes_test_random tt;
+        tt = new(cfg, u_if);
+        t  = tt;
+      end
+      "reset": begin
+        aes_test_reset tt;
+        tt = new(cfg, u_if);
+        t  = tt;
+      end
+      default: begin
+        $display("TEST FAILED: unknown test '%s'", cfg.test);
+        $fatal(1, "unknown test");
+      end
+    endcase
+    t.run();
+    $finish;
+  end
+
+  // Watchdog.
+  initial begin
+    n_cycles = 0;
+    forever begin
+      @(posedge clk);
+      n_cycles++;
+      if (max_cycles != 0 && n_cycles > longint'(max_cycles)) begin
+        $display("TEST FAILED: watchdog, not finished after %0d cycles", max_cycles);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+endmodule : tb_aes
