@@ -1,0 +1,434 @@
+// jice_axi_mem_agent: AXI4 memory slave of the top-level bench.
+// Function: answers jice_top's AXI4 master from a sparse memory (jice_model_pkg's
+//           jice_mem_model). Reads: AR accepted with random backpressure, each burst answered
+//           after rd_lat (+ 0..rd_jitter) cycles; R beats of different IDs reordered and
+//           interleaved (reorder percent of the beats switch to another ready burst), beats of
+//           one ID in order; random gaps in RVALID. Writes: AW and W accepted independently
+//           with random backpressure (W may come before its AW), bursts paired with AWs in
+//           order, the strobed bytes written when the burst is answered OKAY, B after 1..b_lat
+//           cycles, B of different IDs in any order. Error rules (jice_axi_err_rule) answer
+//           chosen address ranges with SLVERR or DECERR, or only count accesses. Read beats
+//           answered with an error carry random data. The agent reports protocol violations
+//           of the master it can see (WLAST position, WSTRB outside the burst's first address,
+//           a burst type other than INCR) besides the SVA of dv/sva.
+// Timing: samples the bus at each rising edge of clk and drives the slave signals with
+//           nonblocking assignments right after it. Reset (rst_n low) drops every transaction.
+class jice_axi_mem_agent;
+
+  virtual jice_tb_axi_if vif;
+  jice_tb_cfg cfg;
+  jice_mem_model mem;
+  jice_axi_write_obs obs;
+  jice_axi_err_rule rules[$];
+
+  // Percent of the cycles in which each ready (AR, AW, W) or valid (R, B) may be high.
+  int unsigned ar_rate;
+  int unsigned r_rate;
+  int unsigned aw_rate;
+  int unsigned w_rate;
+  int unsigned b_rate;
+  int unsigned reorder;
+  int unsigned rd_lat;
+  int unsigned rd_jitter;
+  int unsigned b_lat;
+
+  longint unsigned cyc;
+  longint unsigned last_activity;
+  longint unsigned n_ar;
+  longint unsigned n_r;
+  longint unsigned n_aw;
+  longint unsigned n_w;
+  longint unsigned n_b;
+  longint unsigned n_rd_err_beats;
+  longint unsigned n_wr_err_bursts;
+  int unsigned max_rd_outstanding;
+
+  jice_axi_burst rd_q[$];  // accepted read bursts, oldest first
+  jice_axi_burst rd_cur;  // burst of the beat on the bus, or of the last beat sent
+  bit r_busy;  // RVALID high, beat not yet accepted
+  jice_axi_burst aw_q[$];  // write bursts waiting for their W beats
+  logic [127:0] wq_data[$];  // W beats not yet paired with an AW
+  logic [15:0] wq_strb[$];
+  bit wq_last[$];
+  longint unsigned wq_cycle[$];
+  jice_axi_burst b_q[$];  // write bursts waiting for their B
+  jice_axi_burst b_cur;
+  bit b_busy;
+
+  function new(jice_tb_cfg c, virtual jice_tb_axi_if v, jice_mem_model m);
+    cfg       = c;
+    vif       = v;
+    mem       = m;
+    obs       = null;
+    reorder   = c.reorder;
+    rd_lat    = c.rd_lat;
+    rd_jitter = c.rd_jitter;
+    b_lat     = c.b_lat;
+    set_backpressure(c.bp);
+    clear();
+  endfunction
+
+  // Every ready and valid of the memory low in bp percent of the cycles.
+  function void set_backpressure(int unsigned bp);
+    ar_rate = 100 - bp;
+    r_rate  = 100 - bp;
+    aw_rate = 100 - bp;
+    w_rate  = 100 - bp;
+    b_rate  = 100 - bp;
+  endfunction
+
+  function void clear();
+    rd_q     = {};
+    rd_cur   = null;
+    r_busy   = 1'b0;
+    aw_q     = {};
+    wq_data  = {};
+    wq_strb  = {};
+    wq_last  = {};
+    wq_cycle = {};
+    b_q      = {};
+    b_cur    = null;
+    b_busy   = 1'b0;
+  endfunction
+
+  function jice_axi_err_rule add_rule(string label, bit write, longint unsigned lo,
+                                      longint unsigned hi, logic [1:0] resp, int unsigned shots);
+    jice_axi_err_rule r;
+    r = new(label, write, lo, hi, resp, shots);
+    rules.push_back(r);
+    return r;
+  endfunction
+
+  function void remove_rule(jice_axi_err_rule r);
+    foreach (rules[k]) begin
+      if (rules[k] == r) begin
+        rules.delete(k);
+        return;
+      end
+    end
+  endfunction
+
+  function bit idle();
+    return rd_q.size() == 0 && aw_q.size() == 0 && wq_data.size() == 0 && b_q.size() == 0;
+  endfunction
+
+  static function bit chance(int unsigned pct);
+    return ($urandom_range(99, 0) < pct);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Main loop
+  // ---------------------------------------------------------------------------------------
+  task run();
+    drive_idle_now();
+    forever begin
+      @(posedge vif.clk);
+      cyc++;
+      if (!vif.rst_n) begin
+        clear();
+        drive_idle();
+        continue;
+      end
+      sample_ar();
+      sample_r();
+      sample_aw();
+      sample_w();
+      sample_b();
+      pair_w();
+      drive_ar_aw_w();
+      drive_r();
+      drive_b();
+    end
+  endtask
+
+  function void drive_idle_now();
+    vif.arready = 1'b0;
+    vif.awready = 1'b0;
+    vif.wready  = 1'b0;
+    vif.rvalid  = 1'b0;
+    vif.rid     = '0;
+    vif.rdata   = '0;
+    vif.rresp   = '0;
+    vif.rlast   = 1'b0;
+    vif.bvalid  = 1'b0;
+    vif.bid     = '0;
+    vif.bresp   = '0;
+  endfunction
+
+  function void drive_idle();
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready  <= 1'b0;
+    vif.rvalid  <= 1'b0;
+    vif.rlast   <= 1'b0;
+    vif.bvalid  <= 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Read address and data
+  // ---------------------------------------------------------------------------------------
+  function void sample_ar();
+    jice_axi_burst b;
+    if (!(vif.arvalid === 1'b1 && vif.arready === 1'b1)) return;
+    b              = new();
+    b.write        = 1'b0;
+    b.id           = int'(vif.arid);
+    b.addr         = vif.araddr;
+    b.len          = int'(vif.arlen);
+    b.size         = int'(vif.arsize);
+    b.burst        = int'(vif.arburst);
+    b.accept_cycle = cyc;
+    b.ready_cycle  = cyc + longint'(rd_lat) + longint'($urandom_range(rd_jitter, 0));
+    b.beat         = 0;
+    if (b.burst != 1)
+      jice_tb_log::error($sformatf("AXI read burst type %0d, not INCR: %s", b.burst, b.describe()));
+    if (b.nbytes() > 16) b.size = 4;
+    read_resp(b);
+    rd_q.push_back(b);
+    if (rd_q.size() > max_rd_outstanding) max_rd_outstanding = rd_q.size();
+    n_ar++;
+    last_activity = cyc;
+  endfunction
+
+  // Responses of a read burst's beats from the error rules.
+  function void read_resp(jice_axi_burst b);
+    longint unsigned a;
+    bit hit[$];
+    foreach (rules[k]) hit.push_back(1'b0);
+    for (int unsigned i = 0; i <= b.len; i++) begin
+      logic [1:0] r;
+      r = AXI_OKAY;
+      a = b.beat_addr(i);
+      foreach (rules[k]) begin
+        if (!rules[k].write && rules[k].overlaps(a, a + longint'(b.nbytes()) - 1)) begin
+          hit[k] = 1'b1;
+          rules[k].beat_hits++;
+          if (rules[k].resp != AXI_OKAY && r == AXI_OKAY) r = rules[k].resp;
+        end
+      end
+      b.resp.push_back(r);
+    end
+    foreach (rules[k]) begin
+      if (hit[k]) begin
+        rules[k].used(cyc);
+        jice_tb_log::debug(1, $sformatf("AXI rule %s hit by %s", rules[k].describe(), b.describe()
+                           ));
+      end
+    end
+  endfunction
+
+  function void sample_r();
+    if (!r_busy) return;
+    if (vif.rready !== 1'b1) return;
+    // The beat on the bus was taken.
+    r_busy = 1'b0;
+    n_r++;
+    last_activity = cyc;
+    rd_cur.beat++;
+    if (rd_cur.beat > rd_cur.len) begin
+      foreach (rd_q[k]) begin
+        if (rd_q[k] == rd_cur) begin
+          rd_q.delete(k);
+          break;
+        end
+      end
+      rd_cur = null;
+    end
+  endfunction
+
+  // A burst may send its next beat when its latency has passed and no older burst of the
+  // same ID is waiting.
+  function bit rd_eligible(int unsigned k);
+    if (rd_q[k].ready_cycle > cyc) return 1'b0;
+    for (int unsigned j = 0; j < k; j++) if (rd_q[j].id == rd_q[k].id) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void drive_r();
+    int unsigned cand[$];
+    jice_axi_burst b;
+    logic [127:0] d;
+    if (r_busy) return;  // RVALID stays high with the same beat until RREADY
+    if (rd_cur != null && rd_cur.beat > 0 && !chance(reorder)) begin
+      b = rd_cur;
+    end else begin
+      b = null;
+      foreach (rd_q[k]) if (rd_eligible(k)) cand.push_back(k);
+      if (cand.size() > 0) b = rd_q[cand[$urandom_range(cand.size()-1, 0)]];
+      if (rd_cur != null && b == null) b = rd_cur;
+    end
+    if (b == null || !chance(r_rate)) begin
+      vif.rvalid <= 1'b0;
+      vif.rlast  <= 1'b0;
+      return;
+    end
+    rd_cur = b;
+    if (b.resp[b.beat] == AXI_OKAY) begin
+      d = mem.read_beat(b.beat_addr(b.beat), b.nbytes());
+    end else begin
+      d = {$urandom, $urandom, $urandom, $urandom};
+      n_rd_err_beats++;
+    end
+    vif.rvalid <= 1'b1;
+    vif.rid    <= 8'(b.id);
+    vif.rdata  <= d;
+    vif.rresp  <= b.resp[b.beat];
+    vif.rlast  <= (b.beat == b.len);
+    r_busy = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Write address, data and response
+  // ---------------------------------------------------------------------------------------
+  function void sample_aw();
+    jice_axi_burst b;
+    if (!(vif.awvalid === 1'b1 && vif.awready === 1'b1)) return;
+    b              = new();
+    b.write        = 1'b1;
+    b.id           = int'(vif.awid);
+    b.addr         = vif.awaddr;
+    b.len          = int'(vif.awlen);
+    b.size         = int'(vif.awsize);
+    b.burst        = int'(vif.awburst);
+    b.accept_cycle = cyc;
+    b.beat         = 0;
+    if (b.burst != 1)
+      jice_tb_log::error($sformatf("AXI write burst type %0d, not INCR: %s", b.burst, b.describe()
+                         ));
+    if (b.nbytes() > 16) b.size = 4;
+    aw_q.push_back(b);
+    n_aw++;
+    last_activity = cyc;
+  endfunction
+
+  function void sample_w();
+    if (!(vif.wvalid === 1'b1 && vif.wready === 1'b1)) return;
+    wq_data.push_back(vif.wdata);
+    wq_strb.push_back(vif.wstrb);
+    wq_last.push_back(vif.wlast);
+    wq_cycle.push_back(cyc);
+    n_w++;
+    last_activity = cyc;
+  endfunction
+
+  // Pairs W beats with the AWs in order; a complete burst is answered.
+  function void pair_w();
+    jice_axi_burst b;
+    while (aw_q.size() > 0 && wq_data.size() > 0) begin
+      b = aw_q[0];
+      b.wdata.push_back(wq_data.pop_front());
+      b.wstrb.push_back(wq_strb.pop_front());
+      b.wlast.push_back(wq_last.pop_front());
+      b.wcycle.push_back(wq_cycle.pop_front());
+      if (b.wdata.size() == b.len + 1) begin
+        void'(aw_q.pop_front());
+        finish_write(b);
+      end
+    end
+  endfunction
+
+  function void finish_write(jice_axi_burst b);
+    longint unsigned a;
+    longint unsigned first_lane;
+    int unsigned nb;
+    logic [1:0] r;
+    bit hit;
+    nb = b.nbytes();
+    first_lane = b.addr & (longint'(nb) - 1);
+    // Protocol: WLAST on the last beat only; no strobe below the first address.
+    foreach (b.wlast[i]) begin
+      if (b.wlast[i] != (i == b.len)) begin
+        jice_tb_log::error($sformatf("AXI WLAST %0d on beat %0d of %s", b.wlast[i], i, b.describe()
+                           ));
+      end
+    end
+    for (int unsigned l = 0; longint'(l) < first_lane; l++) begin
+      if (b.wstrb[0][l]) begin
+        jice_tb_log::error($sformatf(
+                           "AXI WSTRB lane %0d below the start address of %s", l, b.describe()));
+      end
+    end
+    for (int unsigned i = 0; i <= b.len; i++) begin
+      for (int unsigned l = nb; l < 16; l++) begin
+        if (b.wstrb[i][l]) begin
+          jice_tb_log::error($sformatf(
+                             "AXI WSTRB lane %0d beyond the bus width, %s", l, b.describe()));
+        end
+      end
+    end
+    // Response from the error rules, over the strobed bytes.
+    r = AXI_OKAY;
+    foreach (rules[k]) begin
+      if (!rules[k].write) continue;
+      hit = 1'b0;
+      for (int unsigned i = 0; i <= b.len && !hit; i++) begin
+        for (int unsigned l = 0; l < nb && !hit; l++) begin
+          a = b.beat_addr(i) + longint'(l);
+          if (b.wstrb[i][l] && rules[k].overlaps(a, a)) hit = 1'b1;
+        end
+      end
+      if (hit) begin
+        rules[k].used(cyc);
+        if (rules[k].resp != AXI_OKAY && r == AXI_OKAY) r = rules[k].resp;
+        jice_tb_log::debug(1, $sformatf("AXI rule %s hit by %s", rules[k].describe(), b.describe()
+                           ));
+      end
+    end
+    b.bresp = r;
+    if (r != AXI_OKAY) n_wr_err_bursts++;
+    for (int unsigned i = 0; i <= b.len; i++) begin
+      a = b.beat_addr(i);
+      if (obs != null) obs.w_beat(b.wcycle[i], a, b.wstrb[i]);
+      for (int unsigned l = 0; l < nb; l++) begin
+        if (!b.wstrb[i][l]) continue;
+        if (r == AXI_OKAY) mem.write_byte(a + longint'(l), b.wdata[i][8*l+:8]);
+        if (obs != null) obs.wrote(a + longint'(l), b.wdata[i][8*l+:8], r);
+      end
+    end
+    b.ready_cycle = cyc + 1 + longint'($urandom_range(b_lat - 1, 0));
+    b_q.push_back(b);
+  endfunction
+
+  function void sample_b();
+    if (!b_busy) return;
+    if (vif.bready !== 1'b1) return;
+    b_busy = 1'b0;
+    n_b++;
+    last_activity = cyc;
+    foreach (b_q[k]) begin
+      if (b_q[k] == b_cur) begin
+        b_q.delete(k);
+        break;
+      end
+    end
+    b_cur = null;
+  endfunction
+
+  function bit b_eligible(int unsigned k);
+    if (b_q[k].ready_cycle > cyc) return 1'b0;
+    for (int unsigned j = 0; j < k; j++) if (b_q[j].id == b_q[k].id) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void drive_b();
+    int unsigned cand[$];
+    if (b_busy) return;
+    foreach (b_q[k]) if (b_eligible(k)) cand.push_back(k);
+    if (cand.size() == 0 || !chance(b_rate)) begin
+      vif.bvalid <= 1'b0;
+      return;
+    end
+    b_cur = b_q[cand[$urandom_range(cand.size()-1, 0)]];
+    vif.bvalid <= 1'b1;
+    vif.bid    <= 8'(b_cur.id);
+    vif.bresp  <= b_cur.bresp;
+    b_busy = 1'b1;
+  endfunction
+
+  function void drive_ar_aw_w();
+    vif.arready <= chance(ar_rate);
+    vif.awready <= chance(aw_rate);
+    vif.wready  <= chance(w_rate);
+  endfunction
+
+endclass : jice_axi_mem_agent

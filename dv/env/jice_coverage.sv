@@ -1,0 +1,132 @@
+// jice_coverage: functional coverage of the top-level bench (cover points of the test plan).
+// Function: one sample per checked look-aside job: key size, IV length class (96 bits, under
+//           8 bytes, other) and inline or pointer, tag length, AAD and text block counts
+//           modulo GHASH_LANES with partial last blocks, direction, GMAC-only and empty jobs,
+//           SG use per field, queue, status, and error phase crossed with status; one sample
+//           per key-load command (command x response). Coverage is read from the coverage
+//           data file (verilator_coverage): Verilator's get_coverage() returns 0. Bins that a
+//           configuration cannot reach (AES-192, block residues >= q, queues >= NUM_QUEUES)
+//           stay empty in that configuration.
+class jice_coverage;
+
+  covergroup cg_job with function sample (
+      int ks,
+      int ivc,
+      bit iv_inline,
+      int tl,
+      int aad_res,
+      int txt_res,
+      bit aad_part,
+      bit txt_part,
+      bit dec,
+      int kind,
+      bit aad_sg,
+      bit src_sg,
+      bit dst_sg,
+      int q,
+      int st,
+      int ph
+  );
+    cp_ks: coverpoint ks {bins aes128 = {0}; bins aes192 = {1}; bins aes256 = {2};}
+    cp_iv: coverpoint ivc {
+      bins iv96 = {0};
+      bins under8 = {1};
+      bins from8_to11 = {2};
+      bins from13_to16 = {3};
+      bins over16 = {4};
+    }
+    cp_iv_inline: coverpoint iv_inline;
+    cp_tl: coverpoint tl {bins t4 = {4}; bins t8 = {8}; bins t12_16[] = {[12 : 16]};}
+    cp_aad_res: coverpoint aad_res {bins r[] = {[0 : 3]};}
+    cp_txt_res: coverpoint txt_res {bins r[] = {[0 : 3]};}
+    cp_aad_part: coverpoint aad_part;
+    cp_txt_part: coverpoint txt_part;
+    cp_dir: coverpoint dec;
+    cp_kind: coverpoint kind {bins aead = {0}; bins gmac = {1}; bins empty = {2};}
+    cp_aad_sg: coverpoint aad_sg;
+    cp_src_sg: coverpoint src_sg;
+    cp_dst_sg: coverpoint dst_sg;
+    cp_q: coverpoint q {bins q[] = {[0 : 7]};}
+    cp_st: coverpoint st {
+      bins ok = {0};
+      bins auth_fail = {1};
+      bins malformed = {2};
+      bins ctx_invalid = {3};
+      bins policy = {4};
+      bins rd_slverr = {5};
+      bins rd_decerr = {6};
+      bins wr_slverr = {7};
+      bins wr_decerr = {8};
+      bins sg_mismatch = {9};
+      bins aborted = {10};
+    }
+    cp_ph: coverpoint ph {
+      bins none = {0};
+      bins sg = {1};
+      bins iv = {2};
+      bins aad = {3};
+      bins pld = {4};
+      bins etag = {5};
+      bins data_wr = {6};
+      bins tag_wr = {7};
+      bins cpl_wr = {9};
+      bins dispatch = {10};
+    }
+    x_res: cross cp_aad_res, cp_txt_res;
+    x_part: cross cp_aad_part, cp_txt_part;
+    x_ks_dir: cross cp_ks, cp_dir;
+    x_iv_dir: cross cp_iv, cp_dir;
+    x_ph_st: cross cp_ph, cp_st;
+  endgroup
+
+  covergroup cg_key with function sample (int cmd, int rsp);
+    cp_cmd: coverpoint cmd {
+      bins install = {0}; bins zeroize = {1}; bins zeroize_all = {2}; bins rsvd = {3};
+    }
+    cp_rsp: coverpoint rsp {
+      bins done = {0}; bins bad_index = {1}; bins bad_key_size = {2}; bins bad_cmd = {3};
+    }
+    x_cmd_rsp: cross cp_cmd, cp_rsp;
+  endgroup
+
+  int unsigned lanes;
+  longint unsigned n_jobs;
+
+  function new(int unsigned q);
+    lanes  = (q == 0) ? 1 : q;
+    n_jobs = 0;
+    cg_job = new();
+    cg_key = new();
+  endfunction
+
+  static function int iv_class(int unsigned n);
+    if (n == 12) return 0;
+    if (n < 8) return 1;
+    if (n < 12) return 2;
+    if (n <= 16) return 3;
+    return 4;
+  endfunction
+
+  function void sample_job(desc_t d, key_size_e ks, int unsigned q, status_e st, phase_e ph);
+    int unsigned aad_n;
+    int unsigned pld_n;
+    int unsigned aad_blk;
+    int unsigned txt_blk;
+    int          kind;
+    aad_n   = int'(d.aad_len[23:0]);
+    pld_n   = int'(d.pld_len[23:0]);
+    aad_blk = (aad_n + 15) / 16;
+    txt_blk = (pld_n + 15) / 16;
+    kind    = (aad_n == 0 && pld_n == 0) ? 2 : (pld_n == 0) ? 1 : 0;
+    cg_job.sample(int'(ks), iv_class(int'(d.ctrl.iv_len)), d.ctrl.iv_inline, int'(d.ctrl.tag_len),
+                  int'(aad_blk % lanes), int'(txt_blk % lanes), (aad_n % 16) != 0,
+                  (pld_n % 16) != 0, d.ctrl.dir == DIR_DEC, kind, d.ctrl.aad_sg, d.ctrl.src_sg,
+                  d.ctrl.dst_sg, int'(q), int'(st), int'(ph));
+    n_jobs++;
+  endfunction
+
+  function void sample_key(kcmd_e cmd, krsp_e rsp);
+    cg_key.sample(int'(cmd), int'(rsp));
+  endfunction
+
+endclass : jice_coverage

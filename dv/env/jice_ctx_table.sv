@@ -1,0 +1,79 @@
+// jice_ctx_table: the bench's view of the key contexts.
+// Function: what software and the HSM know about each context: valid, key, key size and
+//           policy, as the job model takes them (jice_ctx_info_t). Updated by the key
+//           sequences after each DONE response; a core reset or zeroize-all makes every
+//           context invalid. Also keeps every key ever installed, for the register read-back
+//           check (no register word equals a key or H word).
+class jice_ctx_table;
+
+  jice_ctx_info_t         info[int unsigned];
+  logic           [255:0] keys_seen          [$];
+  key_size_e              sizes_seen         [$];
+
+  static function policy_t allow_all();
+    policy_t p;
+    p             = '0;
+    p.allow_enc   = 1'b1;
+    p.allow_dec   = 1'b1;
+    p.allow_la    = 1'b1;
+    p.allow_il    = 1'b1;
+    p.allow_queue = 8'hFF;
+    return p;
+  endfunction
+
+  // Key field with the bits beyond the key size zero.
+  static function logic [255:0] mask_key(logic [255:0] key, key_size_e ks);
+    case (ks)
+      KS_128:  return {key[255:128], 128'h0};
+      KS_192:  return {key[255:64], 64'h0};
+      default: return key;
+    endcase
+  endfunction
+
+  static function logic [255:0] rand_key();
+    logic [255:0] k;
+    for (int i = 0; i < 8; i++) k[32*i+:32] = $urandom;
+    return k;
+  endfunction
+
+  function jice_ctx_info_t get(int unsigned c);
+    jice_ctx_info_t x;
+    if (info.exists(c)) return info[c];
+    x.valid = 1'b0;
+    x.key   = '0;
+    x.state = '0;
+    return x;
+  endfunction
+
+  function void installed(int unsigned c, key_size_e ks, logic [255:0] key, policy_t pol);
+    jice_ctx_info_t x;
+    x.valid          = 1'b1;
+    x.key            = mask_key(key, ks);
+    x.state          = '0;
+    x.state.key_size = ks;
+    x.state.policy   = pol;
+    x.state.has_key  = 1'b1;
+    info[c]          = x;
+    keys_seen.push_back(x.key);
+    sizes_seen.push_back(ks);
+  endfunction
+
+  function void zeroized(int unsigned c);
+    info.delete(c);
+  endfunction
+
+  function void clear();
+    info.delete();
+  endfunction
+
+  function int unsigned num_valid();
+    return info.num();
+  endfunction
+
+  // Valid contexts, in index order.
+  function void valid_list(ref int unsigned l[$]);
+    l = {};
+    foreach (info[c]) if (info[c].valid) l.push_back(c);
+  endfunction
+
+endclass : jice_ctx_table

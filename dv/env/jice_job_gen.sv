@@ -1,0 +1,372 @@
+// jice_job_gen: job generator of the top-level bench.
+// Function: build() lays a job spec out in memory through the sparse memory model: the IV
+//           buffer (pointer IVs), AAD, source (payload, then the expected tag on decryption)
+//           and destination (filled with random old bytes), each as one buffer or as an SG
+//           list of segments at random byte alignments, with zero-length segments and, when
+//           asked, junk in SG entry address bits above AXI_ADDR_W; then the descriptor; then
+//           one jice_job_ref prediction per candidate context, from the memory as it is
+//           before the job. rand_spec() draws a random job: queue, valid context, direction,
+//           IV length 1..64 inline or by pointer, AAD and payload lengths up to the knobs
+//           (around block boundaries, partial blocks, GMAC-only and empty), every tag length,
+//           SG use; a decryption is made by encrypting a random plaintext with the model
+//           first (correct tag), or with a corrupted tag or ciphertext when asked.
+class jice_job_gen;
+
+  jice_tb_cfg cfg;
+  jice_mem_model mem;
+  jice_addr_alloc alloc;
+  jice_ctx_table ctxs;
+  int unsigned next_id;
+
+  // Knobs of rand_spec()
+  int unsigned max_aad;
+  int unsigned max_pld;
+  int unsigned big_pct;  // percent of jobs with AAD or payload up to big_len
+  int unsigned big_len;
+  int unsigned sg_pct;  // percent per field of SG lists
+  int unsigned ptr_iv_pct;  // percent of pointer IVs (always for IVs over 16 bytes)
+  int unsigned dec_pct;
+  int unsigned irq_pct;
+  int unsigned empty_pct;  // percent of empty jobs (no AAD, no payload)
+  int unsigned gmac_pct;  // percent of GMAC-only jobs (no payload)
+  int unsigned iv96_pct;  // percent of 96-bit IVs
+  int unsigned junk_pct;  // percent of SG jobs with junk entry address bits
+  int unsigned queues[$];  // queues to use (all when empty)
+  int unsigned ctx_pool[$];  // contexts to use (every valid one when empty)
+  // A second candidate context per context index while a key command on it is in progress,
+  // with the tag of that command.
+  jice_ctx_info_t extra_cand[int unsigned];
+  int extra_tag[int unsigned];
+  // Tag of the key command that set each context's current key (-1: none tagged).
+  int ctx_tag[int unsigned];
+
+  static int unsigned TAG_LENS[7] = '{4, 8, 12, 13, 14, 15, 16};
+
+  function new(jice_tb_cfg c, jice_mem_model m, jice_addr_alloc a, jice_ctx_table t);
+    cfg        = c;
+    mem        = m;
+    alloc      = a;
+    ctxs       = t;
+    next_id    = 1;
+    max_aad    = c.max_len;
+    max_pld    = c.max_len;
+    big_pct    = 0;
+    big_len    = 9216;
+    sg_pct     = 25;
+    ptr_iv_pct = 30;
+    dec_pct    = 50;
+    irq_pct    = 50;
+    empty_pct  = 3;
+    gmac_pct   = 8;
+    iv96_pct   = 50;
+    junk_pct   = 10;
+  endfunction
+
+  static function bytes_t rand_bytes(int unsigned n);
+    bytes_t b;
+    for (int unsigned k = 0; k < n; k++) b.push_back(8'($urandom));
+    return b;
+  endfunction
+
+  static function int unsigned rand_tag_len();
+    return TAG_LENS[$urandom_range(6, 0)];
+  endfunction
+
+  // A length 0..max with weight on small values and on block boundaries.
+  static function int unsigned rand_len(int unsigned max);
+    int unsigned n;
+    int unsigned p;
+    if (max == 0) return 0;
+    p = $urandom_range(99, 0);
+    if (p < 25) n = $urandom_range((max < 48) ? max : 48, 0);
+    else if (p < 45) begin
+      n = 16 * $urandom_range(((max < 256) ? max : 256) / 16, 0);
+      n = n + $urandom_range(2, 0) - 1;
+      if (n > 1_000_000) n = 0;
+    end else if (p < 75) n = $urandom_range((max < 256) ? max : 256, 0);
+    else n = $urandom_range(max, 0);
+    if (n > max) n = max;
+    return n;
+  endfunction
+
+  // Splits total into n segment lengths (n >= 1); zero-length segments when zero_ok.
+  static function void split(int unsigned total, int unsigned n, bit zero_ok,
+                             ref int unsigned lens[$]);
+    int unsigned cuts [$];
+    int unsigned prev;
+    lens = {};
+    if (n <= 1) begin
+      lens.push_back(total);
+      return;
+    end
+    for (int unsigned k = 0; k < n - 1; k++) cuts.push_back($urandom_range(total, 0));
+    cuts.sort();
+    prev = 0;
+    foreach (cuts[k]) begin
+      lens.push_back(cuts[k] - prev);
+      prev = cuts[k];
+    end
+    lens.push_back(total - prev);
+    if (!zero_ok) begin
+      // Move a byte into every empty segment from the largest one where possible.
+      foreach (lens[k]) begin
+        if (lens[k] == 0) begin
+          int unsigned big;
+          big = 0;
+          foreach (lens[j]) if (lens[j] > lens[big]) big = j;
+          if (lens[big] > 1) begin
+            lens[big]--;
+            lens[k] = 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Lays one field out: data bytes (the destination: n old bytes) as one buffer or an SG
+  // list; returns the descriptor pointer and fills segs. fill_old: random bytes (data
+  // ignored). Adds every allocation to the job.
+  function longint unsigned layout(jice_job j, bytes_t data, int unsigned n, bit is_sg,
+                                   int unsigned lens_in[$], int unsigned nseg, bit fill_old,
+                                   ref sg_t segs[$], output longint unsigned list_addr);
+    int unsigned     lens[$];
+    longint unsigned a;
+    longint unsigned lst;
+    int unsigned     off;
+    sg_t             e;
+    segs      = {};
+    list_addr = 0;
+    if (!is_sg) begin
+      a = alloc.get_buf((n == 0) ? 1 : n, j.spec.align);
+      if (n > 0) begin
+        if (fill_old) mem.write_bytes(a, rand_bytes(n));
+        else mem.write_bytes(a, data);
+        j.add_alloc(a, n);
+      end
+      e.addr = a;
+      e.len  = n;
+      e.rsvd = '0;
+      segs.push_back(e);
+      return a;
+    end
+    if (lens_in.size() > 0) lens = lens_in;
+    else split(n, (nseg == 0) ? 1 : nseg, j.spec.zero_segs, lens);
+    lst = alloc.get(16 * lens.size(), 16, 0);
+    j.add_alloc(lst, 16 * lens.size());
+    off = 0;
+    foreach (lens[k]) begin
+      a = alloc.get_buf((lens[k] == 0) ? 1 : lens[k], j.spec.align);
+      if (lens[k] > 0) begin
+        bytes_t part;
+        for (int unsigned i = 0; i < lens[k] && off + i < data.size(); i++) begin
+          part.push_back(data[off+i]);
+        end
+        if (fill_old) part = rand_bytes(lens[k]);
+        mem.write_bytes(a, part);
+        j.add_alloc(a, lens[k]);
+      end
+      e.addr = a;
+      e.len  = lens[k];
+      e.rsvd = '0;
+      segs.push_back(e);
+      if (j.spec.junk_high && cfg.axi_addr_w < 64) begin
+        e.addr = a | ({32'($urandom), 32'($urandom)} << cfg.axi_addr_w);
+      end
+      mem.write_sg(lst + 64'(16 * k), e);
+      off += lens[k];
+    end
+    list_addr = lst;
+    // List pointer bits [3:0] are ignored by the engine.
+    return lst | longint'($urandom_range(15, 0));
+  endfunction
+
+  // Builds the job of a spec: memory layout, descriptor, predictions.
+  function jice_job build(jice_job_spec s);
+    jice_job         j;
+    bytes_t          src;
+    bytes_t          none;
+    int unsigned     dst_total;
+    int unsigned     src_total;
+    bit              aad_sg;
+    bit              src_sg;
+    bit              dst_sg;
+    longint unsigned p;
+    j = new(next_id++, s);
+    // IV
+    j.desc = '0;
+    if (s.iv_inline && s.iv.size() <= 16) begin
+      foreach (s.iv[k]) j.desc.iv_field[8*k+:8] = s.iv[k];
+      j.desc.ctrl.iv_inline = 1'b1;
+    end else begin
+      j.iv_addr = alloc.get_buf(s.iv.size(), s.align);
+      mem.write_bytes(j.iv_addr, s.iv);
+      j.add_alloc(j.iv_addr, s.iv.size());
+      j.desc.iv_field[63:0] = j.iv_addr;
+      j.desc.ctrl.iv_inline = 1'b0;
+    end
+    // AAD
+    aad_sg = (s.aad_sg_n > 0) || (s.aad_seg_lens.size() > 0);
+    p = layout(j, s.aad, s.aad.size(), aad_sg, s.aad_seg_lens, s.aad_sg_n, 1'b0, j.aad_segs,
+               j.aad_list);
+    j.desc.aad_ptr = p;
+    // Source: payload, then the expected tag on decryption.
+    src = s.pld;
+    if (s.dir == DIR_DEC) foreach (s.etag[k]) src.push_back(s.etag[k]);
+    src_total = src.size();
+    src_sg = (s.src_sg_n > 0) || (s.src_seg_lens.size() > 0);
+    p = layout(j, src, src_total, src_sg, s.src_seg_lens, s.src_sg_n, 1'b0, j.src_segs, j.src_list);
+    j.desc.src_ptr = p;
+    // Destination: payload, then the tag on encryption; random old contents.
+    dst_total = s.pld.size() + ((s.dir == DIR_ENC) ? s.tag_len : 0);
+    dst_sg = (s.dst_sg_n > 0) || (s.dst_seg_lens.size() > 0);
+    p = layout(j, none, dst_total, dst_sg, s.dst_seg_lens, s.dst_sg_n, 1'b1, j.dst_segs,
+               j.dst_list);
+    j.desc.dst_ptr = p;
+    // Descriptor
+    j.desc.ctrl.ctx = 8'(s.ctx);
+    j.desc.ctrl.iv_len = 7'(s.iv.size());
+    j.desc.ctrl.tag_len = 5'(s.tag_len);
+    j.desc.ctrl.irq = s.irq;
+    j.desc.ctrl.aad_sg = aad_sg;
+    j.desc.ctrl.src_sg = src_sg;
+    j.desc.ctrl.dst_sg = dst_sg;
+    j.desc.ctrl.dir = s.dir;
+    j.desc.sgcnt.aad_cnt = aad_sg ? 10'(j.aad_segs.size()) : 10'd0;
+    j.desc.sgcnt.src_cnt = src_sg ? 10'(j.src_segs.size()) : 10'd0;
+    j.desc.sgcnt.dst_cnt = dst_sg ? 10'(j.dst_segs.size()) : 10'd0;
+    j.desc.aad_len = 32'(s.aad.size());
+    j.desc.pld_len = 32'(s.pld.size());
+    j.desc.cookie = {32'(j.id), 32'($urandom)};
+    if (s.aad.size() == 0 && !aad_sg) j.desc.aad_ptr = 0;
+    j.cands    = {};
+    j.cand_tag = {};
+    j.cands.push_back(ctxs.get(s.ctx));
+    j.cand_tag.push_back(ctx_tag.exists(s.ctx) ? ctx_tag[s.ctx] : -1);
+    if (extra_cand.exists(s.ctx)) begin
+      j.cands.push_back(extra_cand[s.ctx]);
+      j.cand_tag.push_back(extra_tag[s.ctx]);
+    end
+    predict(j);
+    return j;
+  endfunction
+
+  // One prediction per candidate context, from the memory as it is now.
+  function void predict(jice_job j);
+    j.refs = {};
+    foreach (j.cands[k]) begin
+      jice_job_ref r;
+      r = new();
+      r.predict(j.desc, j.spec.qid, j.cands[k], cfg.eng(), mem, j.inj);
+      if (j.abort_ok) r.allow_abort();
+      j.refs.push_back(r);
+    end
+  endfunction
+
+  // Adds a candidate context to a job already predicted (a key command racing with it).
+  function void add_cand(jice_job j, jice_ctx_info_t c, int tag);
+    jice_job_ref r;
+    r = new();
+    r.predict(j.desc, j.spec.qid, c, cfg.eng(), mem, j.inj);
+    if (j.abort_ok) r.allow_abort();
+    j.cands.push_back(c);
+    j.cand_tag.push_back(tag);
+    j.refs.push_back(r);
+  endfunction
+
+  // Sets spec.pld and spec.etag for a decryption of pt under the spec's context: the model
+  // encrypts first. corrupt: 0 none, 1 flip a tag bit, 2 flip a ciphertext bit (falls back to
+  // the tag when the payload is empty), 3 flip an AAD bit after the tag was computed.
+  function void make_dec(jice_job_spec s, bytes_t pt, int unsigned corrupt = 0);
+    jice_ctx_info_t c;
+    bytes_t         ct;
+    bytes_t         tag;
+    int unsigned    k;
+    c = ctxs.get(s.ctx);
+    jice_gcm_ref::encrypt(c.key, c.state.key_size, s.iv, s.aad, pt, s.tag_len, ct, tag);
+    s.dir = DIR_DEC;
+    if (corrupt == 2 && ct.size() == 0) corrupt = 1;
+    if (corrupt == 3 && s.aad.size() == 0) corrupt = 1;
+    case (corrupt)
+      1: begin
+        k = $urandom_range(tag.size() - 1, 0);
+        tag[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+      2: begin
+        k = $urandom_range(ct.size() - 1, 0);
+        ct[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+      3: begin
+        k = $urandom_range(s.aad.size() - 1, 0);
+        s.aad[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+      default: ;
+    endcase
+    s.pld  = ct;
+    s.etag = tag;
+  endfunction
+
+  function int unsigned pick(int unsigned l[$]);
+    return l[$urandom_range(l.size()-1, 0)];
+  endfunction
+
+  // A random job spec on queue qid (or a random queue when qid < 0).
+  function jice_job_spec rand_spec(int qid = -1);
+    jice_job_spec s;
+    int unsigned  vl    [$];
+    int unsigned  n;
+    int unsigned  aad_n;
+    int unsigned  pld_n;
+    int unsigned  p;
+    bytes_t       pt;
+    s = new();
+    if (qid >= 0) s.qid = qid;
+    else if (queues.size() > 0) s.qid = pick(queues);
+    else s.qid = $urandom_range(cfg.num_queues - 1, 0);
+    if (ctx_pool.size() > 0) vl = ctx_pool;
+    else ctxs.valid_list(vl);
+    s.ctx = (vl.size() > 0) ? pick(vl) : 0;
+    s.tag_len = rand_tag_len();
+    // IV
+    p = $urandom_range(99, 0);
+    if (p < iv96_pct) n = 12;
+    else if (p < iv96_pct + 10) n = $urandom_range(7, 1);
+    else if (p < iv96_pct + 25) n = $urandom_range(16, 8);
+    else n = $urandom_range(64, 1);
+    s.iv        = rand_bytes(n);
+    s.iv_inline = (n <= 16) && ($urandom_range(99, 0) >= ptr_iv_pct);
+    // Lengths
+    p           = $urandom_range(99, 0);
+    if (p < empty_pct) begin
+      aad_n = 0;
+      pld_n = 0;
+    end else if (p < empty_pct + gmac_pct) begin
+      aad_n = rand_len(max_aad);
+      pld_n = 0;
+    end else if ($urandom_range(99, 0) < big_pct) begin
+      aad_n = rand_len(big_len);
+      pld_n = $urandom_range(big_len, 0);
+    end else begin
+      aad_n = rand_len(max_aad);
+      pld_n = rand_len(max_pld);
+    end
+    s.aad = rand_bytes(aad_n);
+    pt    = rand_bytes(pld_n);
+    // SG use
+    if ($urandom_range(99, 0) < sg_pct) s.aad_sg_n = $urandom_range(6, 1);
+    if ($urandom_range(99, 0) < sg_pct) s.src_sg_n = $urandom_range(6, 1);
+    if ($urandom_range(99, 0) < sg_pct) s.dst_sg_n = $urandom_range(6, 1);
+    if ((s.aad_sg_n + s.src_sg_n + s.dst_sg_n) > 0 && $urandom_range(99, 0) < junk_pct) begin
+      s.junk_high = 1'b1;
+    end
+    s.irq = ($urandom_range(99, 0) < irq_pct);
+    // Direction
+    if ($urandom_range(99, 0) < dec_pct) make_dec(s, pt, 0);
+    else begin
+      s.dir = DIR_ENC;
+      s.pld = pt;
+    end
+    s.label = "random";
+    return s;
+  endfunction
+
+endclass : jice_job_gen

@@ -1,0 +1,145 @@
+// jice_tb_cfg: configuration of the top-level bench.
+// Function: the jice_top parameters of the configuration under test (from tb_top's
+//           parameters) and the run-time knobs given as plusargs:
+//             +rd_lat=N        AXI read latency in cycles, AR to first R beat (default 50)
+//             +rd_jitter=N     extra random read latency 0..N (default 8)
+//             +bp=P            backpressure: every AXI ready/valid of the memory is low in
+//                              P percent of the cycles (default 10; 0 = none)
+//             +reorder=P       percent of R beats that switch to another ready burst (30)
+//             +b_lat=N         write response delay 1..N cycles (default 12)
+//             +JOBS=N          job count of the random tests (test default if absent)
+//             +max_len=N       largest AAD and payload of random jobs in bytes
+//             +max_cycles=N    overall cycle limit (default 3,000,000)
+//             +stall_cycles=N  cycles without progress before the watchdog fails (50,000)
+//             +verbose=N       message level
+class jice_tb_cfg;
+
+  // jice_top parameters
+  int unsigned           axi_data_w;
+  int unsigned           axi_addr_w;
+  int unsigned           axi_id_w;
+  int unsigned           strm_data_w;
+  int unsigned           aes_unrolled;
+  logic            [2:0] ks_mask;
+  int unsigned           lanes;
+  int unsigned           mul_stages;
+  int unsigned           num_ctx;
+  int unsigned           num_queues;
+  int unsigned           rd_max_out;
+  int unsigned           job_slots;
+  int unsigned           inline_frames;
+  int unsigned           axi_bytes;
+  string                 name;
+
+  // run-time knobs
+  int unsigned           rd_lat;
+  int unsigned           rd_jitter;
+  int unsigned           bp;
+  int unsigned           reorder;
+  int unsigned           b_lat;
+  int unsigned           jobs;
+  bit                    jobs_given;
+  int unsigned           max_len;
+  bit                    max_len_given;
+  longint unsigned       max_cycles;
+  longint unsigned       stall_cycles;
+  int unsigned           verbose;
+
+  function new();
+    rd_lat        = 50;
+    rd_jitter     = 8;
+    bp            = 10;
+    reorder       = 30;
+    b_lat         = 12;
+    jobs          = 0;
+    jobs_given    = 1'b0;
+    max_len       = 1024;
+    max_len_given = 1'b0;
+    max_cycles    = 3_000_000;
+    stall_cycles  = 50_000;
+    verbose       = 0;
+  endfunction
+
+  function void set_params(int unsigned axi_data_w_p, int unsigned axi_addr_w_p,
+                           int unsigned axi_id_w_p, int unsigned strm_data_w_p,
+                           int unsigned aes_unrolled_p, int unsigned ks_mask_p,
+                           int unsigned lanes_p, int unsigned mul_stages_p, int unsigned num_ctx_p,
+                           int unsigned num_queues_p, int unsigned rd_max_out_p,
+                           int unsigned job_slots_p, int unsigned inline_frames_p);
+    axi_data_w = axi_data_w_p;
+    axi_addr_w = axi_addr_w_p;
+    axi_id_w = axi_id_w_p;
+    strm_data_w = strm_data_w_p;
+    aes_unrolled = aes_unrolled_p;
+    ks_mask = 3'(ks_mask_p);
+    lanes = lanes_p;
+    mul_stages = mul_stages_p;
+    num_ctx = num_ctx_p;
+    num_queues = num_queues_p;
+    rd_max_out = rd_max_out_p;
+    job_slots = job_slots_p;
+    inline_frames = inline_frames_p;
+    axi_bytes = axi_data_w / 8;
+    name          = (axi_data_w == 128 && num_queues == 8) ? "zonal-gateway" :
+        (axi_data_w == 64 && num_queues == 2) ? "body-controller" : "custom";
+  endfunction
+
+  function void read_plusargs();
+    int unsigned v;
+    longint unsigned lv;
+    if ($value$plusargs("rd_lat=%d", v)) rd_lat = v;
+    if ($value$plusargs("rd_jitter=%d", v)) rd_jitter = v;
+    if ($value$plusargs("bp=%d", v)) bp = (v > 95) ? 95 : v;
+    if ($value$plusargs("reorder=%d", v)) reorder = (v > 100) ? 100 : v;
+    if ($value$plusargs("b_lat=%d", v)) b_lat = (v == 0) ? 1 : v;
+    if ($value$plusargs("JOBS=%d", v)) begin
+      jobs       = v;
+      jobs_given = 1'b1;
+    end
+    if ($value$plusargs("max_len=%d", v)) begin
+      max_len       = v;
+      max_len_given = 1'b1;
+    end
+    if ($value$plusargs("max_cycles=%d", lv)) max_cycles = lv;
+    if ($value$plusargs("stall_cycles=%d", lv)) stall_cycles = lv;
+    if ($value$plusargs("verbose=%d", v)) verbose = v;
+    jice_tb_log::verbosity = verbose;
+  endfunction
+
+  function jice_eng_cfg_t eng();
+    return eng_cfg(num_ctx, num_queues, ks_mask, axi_addr_w);
+  endfunction
+
+  function bit ks_ok(key_size_e ks);
+    return (ks != 2'd3) && ks_mask[ks];
+  endfunction
+
+  // A key size the configuration supports, chosen at random.
+  function key_size_e rand_ks();
+    key_size_e ks;
+    do ks = key_size_e'($urandom_range(2, 0)); while (!ks_ok(ks));
+    return ks;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        {
+          "%s: AXI %0d bits, address %0d bits, AES %s mask %b, q=%0d, %0d contexts,",
+          " %0d queues, %0d reads, %0d slots; rd_lat %0d, bp %0d%%"
+        },
+        name,
+        axi_data_w,
+        axi_addr_w,
+        (aes_unrolled != 0) ? "unrolled" : "iterative",
+        ks_mask,
+        lanes,
+        num_ctx,
+        num_queues,
+        rd_max_out,
+        job_slots,
+        rd_lat,
+        bp
+    );
+  endfunction
+
+endclass : jice_tb_cfg

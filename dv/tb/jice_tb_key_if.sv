@@ -1,0 +1,20 @@
+// jice_tb_key_if: key-load port between the bench's key driver (in place of the HSM) and
+//                 jice_top.
+// Function: request (valid/ready with command, context, key size, key, policy) and response
+//           (valid/ready with status and context), core clock domain.
+interface jice_tb_key_if (
+    input logic clk,
+    input logic rst_n
+);
+  logic         req_valid;
+  logic         req_ready;
+  logic [  1:0] req_cmd;
+  logic [  7:0] req_ctx;
+  logic [  1:0] req_size;
+  logic [255:0] req_key;
+  logic [ 15:0] req_policy;
+  logic         rsp_valid;
+  logic         rsp_ready;
+  logic [  1:0] rsp_status;
+  logic [  7:0] rsp_ctx;
+endinterface : jice_tb_key_if

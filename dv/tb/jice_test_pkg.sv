@@ -1,0 +1,132 @@
+// jice_test_pkg: tests of the top-level bench, one class per file in dv/tests, and
+//                create(), which builds the test named by +TEST=<name>.
+package jice_test_pkg;
+  import jice_pkg::*;
+  import jice_reg_pkg::*;
+  import jice_model_pkg::*;
+  import jice_tb_pkg::*;
+
+  `include "jice_test_base.sv"
+  `include "jice_test_gcm_spec.sv"
+  `include "jice_test_vectors.sv"
+  `include "jice_test_random.sv"
+  `include "jice_test_accept.sv"
+  `include "jice_test_backpressure.sv"
+  `include "jice_test_gmac_empty.sv"
+  `include "jice_test_tag_fail.sv"
+  `include "jice_test_reset.sv"
+  `include "jice_test_perf_la_4k.sv"
+  `include "jice_test_perf_la_64b.sv"
+  `include "jice_test_errors.sv"
+  `include "jice_test_malformed.sv"
+  `include "jice_test_flush.sv"
+  `include "jice_test_key_base.sv"
+  `include "jice_test_keys.sv"
+  `include "jice_test_regs.sv"
+  `include "jice_test_rotation.sv"
+  `include "jice_test_install_hpow.sv"
+  `include "jice_test_irq.sv"
+  `include "jice_test_err_last_beat.sv"
+
+  // The test of a name, or null.
+  function automatic jice_test_base create(string name, jice_env env);
+    case (name)
+      "gcm_spec": begin
+        jice_test_gcm_spec t;
+        t = new(name, env);
+        return t;
+      end
+      "errors": begin
+        jice_test_errors t;
+        t = new(name, env);
+        return t;
+      end
+      "malformed": begin
+        jice_test_malformed t;
+        t = new(name, env);
+        return t;
+      end
+      "flush": begin
+        jice_test_flush t;
+        t = new(name, env);
+        return t;
+      end
+      "keys": begin
+        jice_test_keys t;
+        t = new(name, env);
+        return t;
+      end
+      "vectors": begin
+        jice_test_vectors t;
+        t = new(name, env);
+        return t;
+      end
+      "random": begin
+        jice_test_random t;
+        t = new(name, env);
+        return t;
+      end
+      "accept": begin
+        jice_test_accept t;
+        t = new(name, env);
+        return t;
+      end
+      "backpressure": begin
+        jice_test_backpressure t;
+        t = new(name, env);
+        return t;
+      end
+      "gmac_empty": begin
+        jice_test_gmac_empty t;
+        t = new(name, env);
+        return t;
+      end
+      "tag_fail": begin
+        jice_test_tag_fail t;
+        t = new(name, env);
+        return t;
+      end
+      "reset": begin
+        jice_test_reset t;
+        t = new(name, env);
+        return t;
+      end
+      "perf_la_4k": begin
+        jice_test_perf_la_4k t;
+        t = new(name, env);
+        return t;
+      end
+      "perf_la_64b": begin
+        jice_test_perf_la_64b t;
+        t = new(name, env);
+        return t;
+      end
+      "regs": begin
+        jice_test_regs t;
+        t = new(name, env);
+        return t;
+      end
+      "rotation": begin
+        jice_test_rotation t;
+        t = new(name, env);
+        return t;
+      end
+      "install_hpow": begin
+        jice_test_install_hpow t;
+        t = new(name, env);
+        return t;
+      end
+      "irq": begin
+        jice_test_irq t;
+        t = new(name, env);
+        return t;
+      end
+      "err_last_beat": begin
+        jice_test_err_last_beat t;
+        t = new(name, env);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage : jice_test_pkg

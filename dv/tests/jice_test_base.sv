@@ -1,0 +1,132 @@
+// jice_test_base: base class of the top-level tests.
+// Function: run() starts the environment, brings the engine out of reset, runs the test's
+//           body(), makes the final checks (every job completed and checked, engine idle,
+//           every queue idle with no job in flight and its ring indices as software counted
+//           them, interrupt counts) and ends with TEST PASSED, or TEST FAILED with the error
+//           count and the first error (then $fatal). bringup() is the usual start: random keys
+//           on some contexts, every queue set up with random rings, interrupts on.
+class jice_test_base;
+
+  string      name;
+  jice_env    env;
+  jice_tb_cfg cfg;
+
+  function new(string n, jice_env e);
+    name = n;
+    env  = e;
+    cfg  = e.cfg;
+  endfunction
+
+  virtual task body();
+  endtask
+
+  task bringup(int unsigned n_ctx = 8, int unsigned dr_min = 3, int unsigned dr_max = 6,
+               int unsigned cr_min = 2, int unsigned cr_max = 6);
+    env.phase_name = "bring-up";
+    env.irq_on();
+    env.install_random(n_ctx);
+    env.setup_queues(dr_min, dr_max, cr_min, cr_max);
+  endtask
+
+  // The memory of the performance targets: read latency fixed at 50 cycles (AR accepted to
+  // first R beat), no jitter, no backpressure, no reordering of R beats.
+  function void perf_memory();
+    env.axi.set_backpressure(0);
+    env.axi.rd_lat    = 50;
+    env.axi.rd_jitter = 0;
+    env.axi.reorder   = 0;
+    jice_tb_log::info($sformatf(
+                      "memory: read latency %0d cycles, no jitter, no backpressure, B after 1..%0d",
+                      env.axi.rd_lat,
+                      env.axi.b_lat
+                      ));
+  endfunction
+
+  // Read-channel profile of the performance tests, one entry per core cycle (the memory
+  // agent's cycle count): read bursts outstanding at the agent and R beats transferred.
+  int unsigned prof_rd_out[$];
+  bit          prof_r_beat[$];
+  bit          prof_on;
+
+  task profile_reads();
+    longint unsigned n_r_last;
+    prof_on  = 1'b1;
+    n_r_last = env.axi.n_r;
+    fork
+      while (prof_on) begin
+        @(posedge env.ctl.clk);
+        #0.1;
+        while (longint'(prof_rd_out.size()) <= longint'(env.axi.cyc)) begin
+          prof_rd_out.push_back(env.axi.rd_q.size());
+          prof_r_beat.push_back(env.axi.n_r != n_r_last);
+        end
+        n_r_last = env.axi.n_r;
+      end
+    join_none
+  endtask
+
+  // Reports the read channel over agent cycles t0..t1 of a profile.
+  function void report_reads(string tag, longint unsigned t0, longint unsigned t1);
+    longint unsigned beats;
+    longint unsigned sum;
+    int unsigned     peak;
+    beats = 0;
+    sum   = 0;
+    peak  = 0;
+    for (longint unsigned c = t0; c <= t1 && c < longint'(prof_rd_out.size()); c++) begin
+      beats += longint'(prof_r_beat[c]);
+      sum += longint'(prof_rd_out[c]);
+      if (prof_rd_out[c] > peak) peak = prof_rd_out[c];
+    end
+    jice_tb_log::info($sformatf(
+                      {
+                        "PERF %s: in the window R beats on %0.1f%% of the cycles, %0.1f read ",
+                        "bursts outstanding on average (peak %0d)"
+                      },
+                      tag,
+                      100.0 * real'(beats) / real'(t1 - t0 + 1),
+                      real'(sum) / real'(t1 - t0 + 1),
+                      peak
+                      ));
+  endfunction
+
+  // Random coalescing settings on every queue (count 1..8, timer 0 or 300..3000 cycles).
+  task random_coalescing();
+    foreach (env.q[k]) begin
+      env.q[k].coal_cnt   = $urandom_range(8, 1);
+      env.q[k].coal_timer = ($urandom_range(1, 0) == 1) ? $urandom_range(3000, 300) : 0;
+      env.regs.set_coalescing(k, env.q[k].coal_cnt, env.q[k].coal_timer);
+    end
+  endtask
+
+  // Submits n random jobs, keeping at most max_out outstanding.
+  task run_random(int unsigned n, int unsigned max_out = 64);
+    jice_job j;
+    for (int unsigned k = 0; k < n; k++) begin
+      while (env.outstanding() >= max_out) repeat (16) @(posedge env.ctl.clk);
+      j = env.gen.build(env.gen.rand_spec());
+      env.submit(j);
+      if ((k + 1) % 500 == 0) jice_tb_log::info($sformatf("%0d of %0d jobs submitted", k + 1, n));
+    end
+  endtask
+
+  task run();
+    env.start();
+    env.power_up();
+    env.phase_name = name;
+    body();
+    env.final_checks();
+    report();
+  endtask
+
+  function void report();
+    if (jice_tb_log::errors == 0) begin
+      $display("TEST PASSED %s (%s)", name, cfg.name);
+    end else begin
+      $display("TEST FAILED: %s (%s): %0d errors; first: %s", name, cfg.name, jice_tb_log::errors,
+               jice_tb_log::first_error);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+endclass : jice_test_base

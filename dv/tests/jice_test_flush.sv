@@ -1,0 +1,151 @@
+// jice_test_flush: stop and flush one queue while the other queues keep running.
+// Function: the flushed queue holds long jobs (4..8 KiB, slower memory) so that some are in
+//           flight; STOP, then FLUSH: FLUSH reads 1 until done, the flush interrupt follows,
+//           DR_CONS equals DR_PROD, every job in flight completes in order either clean or
+//           ABORTED (phase NONE, any bytes up to its total), every job never dispatched has no
+//           completion and an untouched destination, CR_PROD counts exactly the completions;
+//           at least one job must have been aborted. Random jobs run on the other queues
+//           throughout and are checked as usual. After the flush the queue runs new jobs
+//           correctly. Done twice, on two queues.
+class jice_test_flush extends jice_test_base;
+
+  bit gen_stop;
+
+  function new(string n, jice_env e);
+    super.new(n, e);
+  endfunction
+
+  // Random jobs on every queue but qf until gen_stop.
+  task background(int unsigned qf);
+    int unsigned others[$];
+    for (int unsigned k = 0; k < cfg.num_queues; k++) if (k != qf) others.push_back(k);
+    while (!gen_stop) begin
+      if (env.outstanding() < 40) begin
+        void'(env.build_submit(env.gen.rand_spec(others[$urandom_range(others.size()-1, 0)])));
+      end else begin
+        repeat (16) @(posedge env.ctl.clk);
+      end
+    end
+  endtask
+
+  task flush_one(int unsigned qf);
+    jice_queue_seq          qs;
+    jice_job_spec           s;
+    jice_job                j;
+    logic            [31:0] v;
+    longint unsigned        t0;
+    longint unsigned        flushes;
+    longint unsigned        aborted0;
+    int unsigned            p;
+    int unsigned            dropped;
+    qs = env.q[qf];
+    flushes = env.irq.n_flush;
+    aborted0 = env.sb.n_status.exists(int'(ST_ABORTED)) ? env.sb.n_status[int'(ST_ABORTED)] : 0;
+    // Long jobs on the queue to flush.
+    for (int unsigned k = 0; k < 12; k++) begin
+      s = env.gen.rand_spec(qf);
+      s.aad = jice_job_gen::rand_bytes($urandom_range(64, 0));
+      if (s.dir == DIR_DEC)
+        env.gen.make_dec(s, jice_job_gen::rand_bytes(4096 + $urandom_range(4096, 0)));
+      else s.pld = jice_job_gen::rand_bytes(4096 + $urandom_range(4096, 0));
+      s.label = "flushed queue";
+      void'(env.build_submit(s));
+    end
+    while (qs.pending.size() > 0) @(posedge env.ctl.clk);
+    repeat ($urandom_range(1500, 600)) @(posedge env.ctl.clk);
+    // Every job submitted to the queue may now end ABORTED.
+    qs.hold_submit = 1'b1;
+    while (qs.submit_busy) @(posedge env.ctl.clk);
+    foreach (qs.inflight[k]) begin
+      qs.inflight[k].abort_ok = 1'b1;
+      foreach (qs.inflight[k].refs[r]) qs.inflight[k].refs[r].allow_abort();
+    end
+    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b0));
+    repeat ($urandom_range(100, 10)) @(posedge env.ctl.clk);
+    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b1));
+    t0 = env.ctl.cycle;
+    forever begin
+      env.regs.rd(env.regs.qaddr(qf, Q_CTRL), v);
+      if (!v[QCTRL_FLUSH_BIT]) break;
+      if (env.ctl.cycle - t0 > 500_000) begin
+        jice_tb_log::error($sformatf("queue %0d: FLUSH still set after 500000 cycles", qf));
+        break;
+      end
+      repeat (40) @(posedge env.ctl.clk);
+    end
+    env.regs.q_status(qf, v);
+    if (v[QSTAT_FLUSHING_BIT])
+      jice_tb_log::error($sformatf("queue %0d: FLUSHING after the flush", qf));
+    env.regs.rd_check(env.regs.qaddr(qf, Q_DR_CONS), 32'(qs.prod), 32'hFFFF, $sformatf(
+                      "queue %0d DR_CONS after the flush", qf));
+    // Completions written: up to CR_PROD; the poller takes them.
+    env.regs.rd(env.regs.qaddr(qf, Q_CR_PROD), v);
+    p  = int'(v[15:0]);
+    t0 = env.ctl.cycle;
+    while (qs.cr_idx != p && qs.inflight.size() > 0) begin
+      if (env.ctl.cycle - t0 > 100_000) begin
+        jice_tb_log::error(
+            $sformatf("queue %0d: CR_PROD %0d but completion %0d not in memory", qf, p, qs.cr_idx));
+        break;
+      end
+      @(posedge env.ctl.clk);
+    end
+    qs.quiesce();
+    if (qs.cr_idx != p) begin
+      jice_tb_log::error(
+          $sformatf("queue %0d: %0d completions after the flush, CR_PROD %0d", qf, qs.cr_idx, p));
+    end
+    // Jobs never dispatched: no completion, destination untouched.
+    dropped = 0;
+    while (qs.inflight.size() > 0) begin
+      j = qs.inflight.pop_front();
+      if ((env.mem.read_byte(qs.cr_addr(qs.cr_idx) + 11) >> 7) == 8'(qs.cr_phase)) begin
+        jice_tb_log::error($sformatf("%s: completion written after CR_PROD", j.describe()));
+      end
+      foreach (j.refs[0].dst[a]) begin
+        if (env.mem.read_byte(a) != j.refs[0].dst[a].old) begin
+          jice_tb_log::error(
+              $sformatf("%s: never dispatched, but destination byte %h written", j.describe(), a));
+          break;
+        end
+      end
+      env.sb.disallow(j);
+      qs.release_job(j);
+      dropped++;
+    end
+    // The dropped jobs reserved no completion entries.
+    qs.cr_seq_next -= dropped;
+    foreach (qs.pending[k]) qs.pending[k].cr_seq -= dropped;
+    qs.cons_seen = qs.prod;
+    repeat (200) @(posedge env.ctl.clk);
+    if (env.irq.n_flush == flushes)
+      jice_tb_log::error($sformatf("queue %0d: no flush interrupt", qf));
+    if ((env.sb.n_status.exists(
+            int'(ST_ABORTED)
+        ) ? env.sb.n_status[int'(ST_ABORTED)] : 0) == aborted0) begin
+      jice_tb_log::error($sformatf("queue %0d: the flush aborted no job (test precondition)", qf));
+    end
+    jice_tb_log::info($sformatf("queue %0d flushed: %0d jobs never dispatched", qf, dropped));
+    qs.enable(1'b1);
+    qs.resume();
+    // New jobs on the flushed queue.
+    for (int unsigned k = 0; k < 6; k++) void'(env.build_submit(env.gen.rand_spec(qf)));
+  endtask
+
+  virtual task body();
+    int unsigned qf;
+    bringup((cfg.num_ctx < 8) ? cfg.num_ctx : 8, 5, 6, 5, 6);
+    env.axi.rd_lat = cfg.rd_lat + 30;
+    for (int unsigned r = 0; r < 2; r++) begin
+      qf = (r == 0) ? 0 : cfg.num_queues - 1;
+      gen_stop = 1'b0;
+      fork
+        background(qf);
+      join_none
+      flush_one(qf);
+      gen_stop = 1'b1;
+      env.wait_all();
+    end
+  endtask
+
+endclass : jice_test_flush

@@ -1,0 +1,647 @@
+// jice_test_regs: the APB register map of the specification ("Registers"), no job traffic.
+// Function: every register read right after reset against the values the specification gives
+//           (ID, VERSION, CFG0..2 from the bench's jice_top parameters, CTRL and Q_CTRL zero,
+//           the engine and every queue idle, ring indices, counters and event FIFO empty);
+//           registers whose reset value the specification leaves open must read known. RW
+//           fields written with random, all-ones and zero patterns and read back through
+//           their field masks (ring base low bits read 0; interrupt bits of queues the
+//           configuration lacks read 0). PSLVERR with zero read data on every unmapped word
+//           address, on unaligned addresses, on the per-queue registers of queues the
+//           configuration lacks, on writes to read-only registers and with PSTRB other than
+//           1111 (the register keeps its value); no PSLVERR on RC writes and CTX_CMD reads.
+//           IRQ_STATUS RW1C with the key-command and flush-done events and irq_o as the OR of
+//           IRQ_STATUS AND IRQ_ENABLE; a FLUSH write while STOP is 0 is ignored; STATUS.KEY_BUSY
+//           during a zeroize-all. Context attribute window: CTX_STATUS after READ (valid,
+//           pending, key size, policy) for installed and never-installed contexts; all six
+//           attributes written and read back, partial CTX_WMASK writes, READ and WRITE
+//           together, attributes kept by a re-install and cleared by a zeroize, one context's
+//           write leaving another's attributes unchanged. No register read returns key or H
+//           bits: keys of every configured size installed, then every word address read (and
+//           the window loaded for every installed context), also while installs run; no word
+//           equals a 32-bit word of a key or of H, H^2..H^q (from the reference model), in
+//           either byte order.
+class jice_test_regs extends jice_test_base;
+
+  function new(string n, jice_env e);
+    super.new(n, e);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // The register map of the specification
+  // ---------------------------------------------------------------------------------------
+  // Access of a word address: 0 unmapped, 1 RO, 2 RW, 3 RW1C, 4 WO, 5 RC.
+  localparam int unsigned ACC_NONE = 0;
+  localparam int unsigned ACC_RO = 1;
+  localparam int unsigned ACC_RW = 2;
+  localparam int unsigned ACC_W1C = 3;
+  localparam int unsigned ACC_WO = 4;
+  localparam int unsigned ACC_RC = 5;
+
+  function int unsigned access_of(int unsigned a);
+    int unsigned q;
+    int unsigned o;
+    if (a[1:0] != 2'b00) return ACC_NONE;
+    case (a)
+      32'(REG_ID), 32'(REG_VERSION), 32'(REG_CFG0), 32'(REG_CFG1), 32'(REG_CFG2),
+      32'(REG_STATUS), 32'(REG_PN_EVT), 32'(REG_PN_EVT_CNT), 32'(REG_CTX_STATUS):
+      return ACC_RO;
+      32'(REG_CTRL), 32'(REG_IRQ_ENABLE), 32'(REG_CTX_SEL), 32'(REG_CTX_WMASK),
+      32'(REG_CTX_SCI_LO), 32'(REG_CTX_SCI_HI), 32'(REG_CTX_TX_PN), 32'(REG_CTX_PN_THR),
+      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW), 32'(REG_CTX_REPLAY):
+      return ACC_RW;
+      32'(REG_IRQ_STATUS): return ACC_W1C;
+      32'(REG_CTX_CMD): return ACC_WO;
+      default: ;
+    endcase
+    if (a >= 32'(REG_IL_TX_FRAMES) && a <= 32'(REG_IL_PN_EXHAUST)) return ACC_RC;
+    if (a >= 32'(REG_Q_BASE) && a < 32'(REG_Q_BASE) + 8 * 32'(REG_Q_STRIDE)) begin
+      q = (a - 32'(REG_Q_BASE)) / 32'(REG_Q_STRIDE);
+      o = (a - 32'(REG_Q_BASE)) % 32'(REG_Q_STRIDE);
+      if (q >= cfg.num_queues) return ACC_NONE;
+      case (o)
+        32'(Q_STATUS), 32'(Q_DR_CONS), 32'(Q_CR_PROD): return ACC_RO;
+        32'(Q_JOBS): return ACC_RC;
+        32'(Q_CTRL), 32'(Q_DR_BASE_LO), 32'(Q_DR_BASE_HI), 32'(Q_DR_SIZE), 32'(Q_DR_PROD),
+        32'(Q_CR_BASE_LO), 32'(Q_CR_BASE_HI), 32'(Q_CR_SIZE), 32'(Q_CR_CONS),
+        32'(Q_COAL_CNT), 32'(Q_COAL_TIMER):
+        return ACC_RW;
+        default: return ACC_NONE;
+      endcase
+    end
+    return ACC_NONE;
+  endfunction
+
+  // Writable bits of a RW register (per-queue registers by their offset).
+  function logic [31:0] rw_mask(int unsigned a);
+    int unsigned o;
+    case (a)
+      32'(REG_CTRL): return 32'h3;
+      32'(REG_IRQ_ENABLE): return irq_mask();
+      32'(REG_CTX_SEL): return 32'hFF;
+      32'(REG_CTX_WMASK): return 32'h3F;
+      32'(REG_CTX_REPLAY): return 32'h1;
+      32'(REG_CTX_SCI_LO), 32'(REG_CTX_SCI_HI), 32'(REG_CTX_TX_PN), 32'(REG_CTX_PN_THR),
+      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW):
+      return 32'hFFFF_FFFF;
+      default: ;
+    endcase
+    o = (a - 32'(REG_Q_BASE)) % 32'(REG_Q_STRIDE);
+    case (o)
+      32'(Q_CTRL): return 32'h000F_7F03;  // ENABLE, STOP, weight, AxPROT, AxCACHE
+      32'(Q_DR_BASE_LO): return 32'hFFFF_FFC0;
+      32'(Q_CR_BASE_LO): return 32'hFFFF_FFF0;
+      32'(Q_DR_BASE_HI), 32'(Q_CR_BASE_HI): return 32'hFFFF_FFFF;
+      32'(Q_DR_SIZE), 32'(Q_CR_SIZE): return 32'hF;
+      32'(Q_DR_PROD), 32'(Q_CR_CONS): return 32'hFFFF;
+      32'(Q_COAL_CNT): return 32'hFF;
+      32'(Q_COAL_TIMER): return 32'hFF_FFFF;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // IRQ_STATUS / IRQ_ENABLE bits of the configuration.
+  function logic [31:0] irq_mask();
+    logic [31:0] m;
+    m = '0;
+    for (int unsigned q = 0; q < cfg.num_queues; q++) begin
+      m[IRQ_CPL_LSB+q]  = 1'b1;
+      m[IRQ_HALT_LSB+q] = 1'b1;
+    end
+    m[IRQ_PN_BIT]    = 1'b1;
+    m[IRQ_FLUSH_BIT] = 1'b1;
+    m[IRQ_KEY_BIT]   = 1'b1;
+    return m;
+  endfunction
+
+  function logic [31:0] cfg0_value();
+    logic [31:0] v;
+    v = '0;
+    v[CFG0_AXI_BYTES_LSB+:8] = 8'(cfg.axi_bytes);
+    v[CFG0_LANES_LSB+:4] = 4'(cfg.lanes);
+    v[CFG0_MULST_LSB+:4] = 4'(cfg.mul_stages);
+    v[CFG0_QUEUES_LSB+:4] = 4'(cfg.num_queues);
+    v[CFG0_UNROLLED_BIT] = (cfg.aes_unrolled != 0);
+    v[CFG0_KSMASK_LSB+:3] = cfg.ks_mask;
+    v[CFG0_ADDR_W_LSB+:8] = 8'(cfg.axi_addr_w);
+    return v;
+  endfunction
+
+  function logic [31:0] cfg1_value();
+    logic [31:0] v;
+    v = '0;
+    v[CFG1_CTX_LSB+:16] = 16'(cfg.num_ctx);
+    v[CFG1_SLOTS_LSB+:8] = 8'(cfg.job_slots);
+    v[CFG1_RDOUT_LSB+:8] = 8'(cfg.rd_max_out);
+    return v;
+  endfunction
+
+  function logic [31:0] cfg2_value();
+    logic [31:0] v;
+    v = '0;
+    v[CFG2_FRAMES_LSB+:8] = 8'(cfg.inline_frames);
+    v[CFG2_STRM_BYTES_LSB+:8] = 8'(cfg.strm_data_w / 8);
+    return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------------------
+  task reset_values();
+    logic [31:0] v;
+    env.phase_name = "regs: reset values";
+    env.regs.rd_check(REG_ID, JICE_ID_VALUE, '1, "ID");
+    env.regs.rd_check(REG_VERSION, JICE_VERSION_VALUE, '1, "VERSION");
+    env.regs.rd_check(REG_CFG0, cfg0_value(), '1, "CFG0");
+    env.regs.rd_check(REG_CFG1, cfg1_value(), '1, "CFG1");
+    env.regs.rd_check(REG_CFG2, cfg2_value(), '1, "CFG2");
+    env.regs.rd_check(REG_CTRL, 32'h0, 32'h3, "CTRL after reset");
+    // STATUS: idle, no key command, no queue halted.
+    env.regs.rd_check(REG_STATUS, 32'h1, 32'h0000_FF03, "STATUS after reset");
+    env.regs.rd_check(REG_IRQ_STATUS, 32'h0, irq_mask(), "IRQ_STATUS after reset");
+    env.regs.rd_check(REG_PN_EVT_CNT, 32'h0, 32'h11F, "PN_EVT_CNT after reset");
+    env.regs.rd_check(REG_PN_EVT, 32'h0, 32'h8000_0000, "PN_EVT after reset (FIFO empty)");
+    for (int unsigned a = 32'(REG_IL_TX_FRAMES); a <= 32'(REG_IL_PN_EXHAUST); a += 4) begin
+      env.regs.rd_check(12'(a), 32'h0, '1, "inline statistics counter after reset");
+    end
+    for (int unsigned q = 0; q < cfg.num_queues; q++) begin
+      env.regs.rd_check(env.regs.qaddr(q, Q_CTRL), 32'h0, rw_mask(32'(REG_Q_BASE)) | 32'h4,
+                        $sformatf("queue %0d Q_CTRL after reset", q));
+      // Q_STATUS: idle, not halted, not flushing, no halt phase or status, no job in flight.
+      env.regs.rd_check(env.regs.qaddr(q, Q_STATUS), 32'h1, 32'h003F_FFF7, $sformatf(
+                        "queue %0d Q_STATUS after reset", q));
+      env.regs.rd_check(env.regs.qaddr(q, Q_DR_CONS), 32'h0, 32'hFFFF, $sformatf(
+                        "queue %0d Q_DR_CONS after reset", q));
+      env.regs.rd_check(env.regs.qaddr(q, Q_CR_PROD), 32'h0, 32'hFFFF, $sformatf(
+                        "queue %0d Q_CR_PROD after reset", q));
+      env.regs.rd_check(env.regs.qaddr(q, Q_JOBS), 32'h0, '1, $sformatf(
+                        "queue %0d Q_JOBS after reset", q));
+    end
+    // Registers whose reset value the specification does not give: known values only.
+    for (int unsigned a = 0; a < 4096; a += 4) begin
+      if (access_of(a) != ACC_RW) continue;
+      env.regs.rd(12'(a), v);
+      if ($isunknown(v)) jice_tb_log::error($sformatf("register %h reads %h after reset", a, v));
+      jice_tb_log::debug(1, $sformatf("register %h after reset: %h", a, v));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // RW fields
+  // ---------------------------------------------------------------------------------------
+  task write_read(int unsigned a, logic [31:0] w);
+    logic [31:0] m;
+    m = rw_mask(a);
+    env.regs.wr(12'(a), w);
+    env.regs.rd_check(12'(a), w & m, '1, $sformatf("RW register %h written %h", a, w));
+  endtask
+
+  task rw_fields();
+    logic [31:0] pats[$];
+    logic [31:0] w;
+    int unsigned o;
+    env.phase_name = "regs: RW fields";
+    for (int unsigned a = 0; a < 4096; a += 4) begin
+      if (access_of(a) != ACC_RW) continue;
+      o = (a - 32'(REG_Q_BASE)) % 32'(REG_Q_STRIDE);
+      pats = '{32'hFFFF_FFFF, 32'h0, $urandom, $urandom, 32'h5555_5555, 32'hAAAA_AAAA};
+      foreach (pats[k]) begin
+        w = pats[k];
+        if (a >= 32'(REG_Q_BASE) && a < 32'(REG_CTX_SEL)) begin
+          // Q_CTRL without FLUSH (tested on its own); the queue disabled while its producer
+          // index differs from its consumer index, so that nothing is fetched.
+          if (o == 32'(Q_CTRL)) w[QCTRL_FLUSH_BIT] = 1'b0;
+          if (o == 32'(Q_DR_SIZE) || o == 32'(Q_CR_SIZE)) begin
+            w[3:0] = 4'($urandom_range(15, 1));
+          end
+        end
+        write_read(a, w);
+      end
+      // Back to zero, as after reset (ring sizes to 1).
+      if (a >= 32'(REG_Q_BASE) && a < 32'(REG_CTX_SEL) &&
+          (o == 32'(Q_DR_SIZE) || o == 32'(Q_CR_SIZE))) begin
+        env.regs.wr(12'(a), 32'h1);
+      end else begin
+        env.regs.wr(12'(a), 32'h0);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // PSLVERR
+  // ---------------------------------------------------------------------------------------
+  task pslverr_checks();
+    logic [31:0] v;
+    logic [31:0] prior_v;
+    logic [31:0] after;
+    logic [3:0] strbs[$];
+    int unsigned n_unmapped;
+    int unsigned a;
+    env.phase_name = "regs: PSLVERR";
+    n_unmapped = 0;
+    // Every unmapped word address: read and write with PSLVERR, read data zero.
+    for (int unsigned w = 0; w < 4096; w += 4) begin
+      if (access_of(w) != ACC_NONE) continue;
+      n_unmapped++;
+      env.regs.rd_exp(12'(w), 1'b1, v);
+      env.regs.wr_exp(12'(w), $urandom, 1'b1);
+    end
+    jice_tb_log::info($sformatf("%0d unmapped word addresses answered PSLVERR", n_unmapped));
+    // Unaligned addresses of mapped registers.
+    for (int unsigned k = 0; k < 24; k++) begin
+      do a = 4 * $urandom_range(1023, 0); while (access_of(a) == ACC_NONE);
+      a += $urandom_range(3, 1);
+      env.regs.rd_exp(12'(a), 1'b1, v);
+      if (access_of(a & ~32'h3) != ACC_RO) env.regs.wr_exp(12'(a), $urandom, 1'b1);
+    end
+    // Writes to read-only registers: PSLVERR, value unchanged.
+    for (int unsigned w = 0; w < 4096; w += 4) begin
+      if (access_of(w) != ACC_RO || w == 32'(REG_PN_EVT)) continue;
+      env.regs.rd(12'(w), prior_v);
+      env.regs.wr_exp(12'(w), ~prior_v, 1'b1);
+      env.regs.rd(12'(w), after);
+      if (after !== prior_v) begin
+        jice_tb_log::error(
+            $sformatf("read-only register %h changed from %h to %h by a write", w, prior_v, after));
+      end
+    end
+    env.regs.wr_exp(REG_PN_EVT, $urandom, 1'b1);
+    // Sub-word writes: PSLVERR, value unchanged.
+    strbs = '{4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1110, 4'b1000, 4'b0110};
+    foreach (strbs[k]) begin
+      do a = 4 * $urandom_range(1023, 0); while (access_of(a) != ACC_RW);
+      env.regs.wr(12'(a), 32'h0);
+      env.regs.wr_exp(12'(a), 32'hFFFF_FFFF, 1'b1, strbs[k]);
+      env.regs.rd_check(12'(a), 32'h0, '1, $sformatf(
+                        "register %h after a write with PSTRB %b", a, strbs[k]));
+    end
+    // No PSLVERR: RC writes, CTX_CMD read (returns 0).
+    for (int unsigned w = 0; w < 4096; w += 4) begin
+      if (access_of(w) != ACC_RC) continue;
+      env.regs.wr_exp(12'(w), $urandom, 1'b0);
+      env.regs.rd_check(12'(w), 32'h0, '1, "RC register after a write");
+    end
+    env.regs.rd_exp(REG_CTX_CMD, 1'b0, v);
+    if (v != 0) jice_tb_log::error($sformatf("CTX_CMD (write-only) reads %h", v));
+    // A window command on a context the configuration lacks.
+    if (cfg.num_ctx < 256) begin
+      env.regs.wr(REG_CTX_SEL, 32'($urandom_range(255, cfg.num_ctx)));
+      env.regs.wr_exp(REG_CTX_CMD, 32'h1 << CTXCMD_READ_BIT, 1'b1);
+      env.regs.wr_exp(REG_CTX_CMD, 32'h1 << CTXCMD_WRITE_BIT, 1'b1);
+      env.regs.wr(REG_CTX_SEL, 32'h0);
+    end else begin
+      jice_tb_log::info("CTX_CMD on a missing context not run: NUM_CTX = 256 covers CTX_SEL");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Interrupt status, enable and irq_o
+  // ---------------------------------------------------------------------------------------
+  task check_irq_pin(bit exp, string what);
+    repeat (8) @(posedge env.ctl.clk);
+    if (env.ctl.irq !== exp) begin
+      jice_tb_log::error($sformatf("irq_o %b %s, expected %b", env.ctl.irq, what, exp));
+    end
+  endtask
+
+  task irq_w1c();
+    logic [31:0] v;
+    logic [31:0] key_bit;
+    logic [31:0] flush_bit;
+    longint unsigned t0;
+    int unsigned q;
+    env.phase_name = "regs: IRQ_STATUS RW1C";
+    key_bit = 32'h1 << IRQ_KEY_BIT;
+    flush_bit = 32'h1 << IRQ_FLUSH_BIT;
+    env.irq.active = 1'b0;
+    env.regs.wr(REG_IRQ_ENABLE, 32'h0);
+    env.regs.wr(REG_IRQ_STATUS, irq_mask());
+    env.regs.rd_check(REG_IRQ_STATUS, 32'h0, irq_mask(), "IRQ_STATUS after clearing");
+    check_irq_pin(1'b0, "with IRQ_STATUS clear");
+    // Key-command event, first masked.
+    env.install(0, cfg.rand_ks(), jice_ctx_table::rand_key());
+    env.regs.rd_check(REG_IRQ_STATUS, key_bit, irq_mask(), "IRQ_STATUS after a key command");
+    check_irq_pin(1'b0, "with the key bit set but not enabled");
+    env.regs.wr(REG_IRQ_ENABLE, irq_mask() & ~key_bit);
+    check_irq_pin(1'b0, "with every other source enabled");
+    env.regs.wr(REG_IRQ_ENABLE, key_bit);
+    check_irq_pin(1'b1, "with the key bit set and enabled");
+    // Writes of 0 and of other bits leave it set.
+    env.regs.wr(REG_IRQ_STATUS, 32'h0);
+    env.regs.wr(REG_IRQ_STATUS, irq_mask() & ~key_bit);
+    env.regs.rd_check(REG_IRQ_STATUS, key_bit, irq_mask(), "IRQ_STATUS after writing other bits");
+    check_irq_pin(1'b1, "after writing 0 to the key bit");
+    env.regs.wr(REG_IRQ_STATUS, key_bit);
+    env.regs.rd_check(REG_IRQ_STATUS, 32'h0, irq_mask(), "IRQ_STATUS after writing 1 to it");
+    check_irq_pin(1'b0, "after the key bit was cleared");
+    // FLUSH while STOP is 0: ignored.
+    q = $urandom_range(cfg.num_queues - 1, 0);
+    env.regs.wr(REG_IRQ_ENABLE, flush_bit);
+    env.regs.wr(env.regs.qaddr(q, Q_CTRL), 32'h1 << QCTRL_FLUSH_BIT);
+    repeat (300) @(posedge env.ctl.clk);
+    env.regs.rd_check(env.regs.qaddr(q, Q_CTRL), 32'h0, 32'h7, $sformatf(
+                      "queue %0d Q_CTRL after FLUSH with STOP 0", q));
+    env.regs.rd_check(REG_IRQ_STATUS, 32'h0, irq_mask(), "IRQ_STATUS after an ignored FLUSH");
+    check_irq_pin(1'b0, "after an ignored FLUSH");
+    // Flush of a stopped idle queue: FLUSH reads 1 until done, then the flush event.
+    env.regs.wr(env.regs.qaddr(q, Q_CTRL), 32'h1 << QCTRL_STOP_BIT);
+    env.regs.wr(env.regs.qaddr(q, Q_CTRL), (32'h1 << QCTRL_STOP_BIT) | (32'h1 << QCTRL_FLUSH_BIT));
+    t0 = env.ctl.cycle;
+    forever begin
+      env.regs.rd(env.regs.qaddr(q, Q_CTRL), v);
+      if (!v[QCTRL_FLUSH_BIT]) break;
+      if (env.ctl.cycle - t0 > 100_000) begin
+        jice_tb_log::error($sformatf("queue %0d: FLUSH of an idle queue never done", q));
+        break;
+      end
+    end
+    env.regs.rd_check(REG_IRQ_STATUS, flush_bit, irq_mask(), "IRQ_STATUS after a flush");
+    check_irq_pin(1'b1, "with the flush bit set and enabled");
+    env.regs.rd_check(env.regs.qaddr(q, Q_DR_CONS), 32'h0, 32'hFFFF, "Q_DR_CONS after a flush");
+    env.regs.wr(REG_IRQ_STATUS, flush_bit);
+    check_irq_pin(1'b0, "after the flush bit was cleared");
+    env.regs.wr(env.regs.qaddr(q, Q_CTRL), 32'h0);
+    env.regs.wr(REG_IRQ_ENABLE, 32'h0);
+    // KEY_BUSY while a zeroize-all runs.
+    fork
+      env.zeroize_all();
+      begin
+        wait (env.key.busy && env.key.accepted);
+        env.regs.rd(REG_STATUS, v);
+        if (!v[STATUS_KEY_BUSY_BIT]) begin
+          jice_tb_log::error($sformatf("STATUS %h: KEY_BUSY low during a zeroize-all", v));
+        end
+      end
+    join
+    env.regs.rd_check(REG_STATUS, 32'h1, 32'h3, "STATUS after the zeroize-all");
+    env.regs.wr(REG_IRQ_STATUS, key_bit);
+    env.regs.rd_check(REG_IRQ_STATUS, 32'h0, irq_mask(), "IRQ_STATUS at the end");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Context attribute window
+  // ---------------------------------------------------------------------------------------
+  typedef struct {
+    logic [31:0] w[7];  // SCI_LO, SCI_HI, TX_PN, PN_THR, RX_PN, WINDOW, REPLAY
+  } attrs_t;
+
+  function attrs_t rand_attrs();
+    attrs_t x;
+    for (int k = 0; k < 6; k++) x.w[k] = $urandom;
+    x.w[6] = 32'($urandom_range(1, 0));
+    return x;
+  endfunction
+
+  // Window register k (0..6 as in attrs_t) and its CTX_WMASK bit (SCI is one bit for both).
+  static function logic [11:0] attr_addr(int k);
+    return REG_CTX_SCI_LO + 12'(4 * k);
+  endfunction
+
+  static function int attr_bit(int k);
+    return (k <= 1) ? 0 : k - 1;
+  endfunction
+
+  task attr_write(int unsigned c, attrs_t x, logic [5:0] m, bit also_read = 1'b0);
+    env.regs.wr(REG_CTX_SEL, 32'(c));
+    for (int k = 0; k < 7; k++) env.regs.wr(attr_addr(k), x.w[k]);
+    env.regs.wr(REG_CTX_WMASK, 32'(m));
+    env.regs.wr(REG_CTX_CMD, (32'h1 << CTXCMD_WRITE_BIT) | (32'(also_read) << CTXCMD_READ_BIT));
+  endtask
+
+  // READ command with the window first overwritten, so that stale values cannot pass.
+  task attr_read(int unsigned c, output attrs_t x, output logic [31:0] st);
+    for (int k = 0; k < 7; k++) env.regs.wr(attr_addr(k), $urandom);
+    env.regs.wr(REG_CTX_SEL, 32'(c));
+    env.regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_READ_BIT);
+    for (int k = 0; k < 7; k++) env.regs.rd(attr_addr(k), x.w[k]);
+    env.regs.rd(REG_CTX_STATUS, st);
+  endtask
+
+  function void attr_compare(int unsigned c, attrs_t got, attrs_t exp, string what);
+    logic [31:0] m;
+    for (int k = 0; k < 7; k++) begin
+      m = (k == 6) ? 32'h1 : 32'hFFFF_FFFF;
+      if ((got.w[k] & m) !== (exp.w[k] & m)) begin
+        jice_tb_log::error($sformatf(
+                           "context %0d %s: window register %h reads %h, expected %h",
+                           c,
+                           what,
+                           attr_addr(
+                               k
+                           ),
+                           got.w[k],
+                           exp.w[k] & m
+                           ));
+      end
+    end
+  endfunction
+
+  function void status_compare(int unsigned c, logic [31:0] st, bit valid, key_size_e ks,
+                               policy_t p, string what);
+    logic [31:0] exp;
+    logic [31:0] m;
+    exp = '0;
+    exp[CTXST_VALID_BIT] = valid;
+    m = (32'h1 << CTXST_VALID_BIT) | (32'h1 << CTXST_PENDING_BIT);
+    if (valid) begin
+      exp[CTXST_KEYSIZE_LSB+:2] = 2'(ks);
+      exp[CTXST_POLICY_LSB+:16] = 16'(p);
+      m |= (32'h3 << CTXST_KEYSIZE_LSB) | (32'hFFFF << CTXST_POLICY_LSB);
+    end
+    if ((st & m) !== (exp & m)) begin
+      jice_tb_log::error(
+          $sformatf("context %0d %s: CTX_STATUS %h, expected %h (mask %h)", c, what, st, exp, m));
+    end
+  endfunction
+
+  task ctx_window();
+    int unsigned c;
+    int unsigned d;
+    int unsigned never;
+    attrs_t a0;
+    attrs_t a1;
+    attrs_t ad;
+    attrs_t got;
+    attrs_t zero;
+    logic [31:0] st;
+    logic [5:0] m;
+    key_size_e ks;
+    policy_t p;
+    env.phase_name = "regs: context attribute window";
+    for (int k = 0; k < 7; k++) zero.w[k] = '0;
+    c = $urandom_range(cfg.num_ctx - 1, 1);
+    do d = $urandom_range(cfg.num_ctx - 1, 0); while (d == c);
+    do never = $urandom_range(cfg.num_ctx - 1, 0); while (never == c || never == d);
+    // Never installed: not valid, attributes zero (the reset initialization zeroes them).
+    attr_read(never, got, st);
+    status_compare(never, st, 1'b0, KS_128, '0, "never installed");
+    attr_compare(never, got, zero, "never installed");
+    // Install with a restricted policy; status and attributes.
+    ks = cfg.rand_ks();
+    p = jice_ctx_table::allow_all();
+    p.allow_il = 1'b0;
+    p.allow_queue = 8'($urandom) | 8'h1;
+    env.install_pol(c, ks, jice_ctx_table::rand_key(), p);
+    env.install(d, cfg.rand_ks(), jice_ctx_table::rand_key());
+    attr_read(c, got, st);
+    status_compare(c, st, 1'b1, ks, p, "after install");
+    // Every attribute written and read back.
+    a0 = rand_attrs();
+    attr_write(c, a0, 6'h3F);
+    ad = rand_attrs();
+    attr_write(d, ad, 6'h3F);
+    attr_read(c, got, st);
+    attr_compare(c, got, a0, "after a full write");
+    status_compare(c, st, 1'b1, ks, p, "after a full write");
+    // Partial writes: only the fields of CTX_WMASK change.
+    for (int n = 0; n < 4; n++) begin
+      a1 = rand_attrs();
+      m  = (n == 0) ? 6'h01 : 6'($urandom_range(62, 1));
+      attr_write(c, a1, m);
+      for (int k = 0; k < 7; k++) if (m[attr_bit(k)]) a0.w[k] = a1.w[k];
+      attr_read(c, got, st);
+      attr_compare(c, got, a0, $sformatf("after a write with CTX_WMASK %b", m));
+    end
+    // READ and WRITE together: the window holds the word written.
+    a1 = rand_attrs();
+    m  = 6'($urandom_range(63, 1));
+    attr_write(c, a1, m, 1'b1);
+    for (int k = 0; k < 7; k++) if (m[attr_bit(k)]) a0.w[k] = a1.w[k];
+    for (int k = 0; k < 7; k++) env.regs.rd(attr_addr(k), got.w[k]);
+    attr_compare(c, got, a0, "window after READ and WRITE together");
+    // The other context is unchanged.
+    attr_read(d, got, st);
+    attr_compare(d, got, ad, "after writes to another context");
+    // A re-install keeps the attributes and takes the new key size and policy.
+    ks = cfg.rand_ks();
+    p = jice_ctx_table::allow_all();
+    p.allow_dec = 1'b0;
+    env.install_pol(c, ks, jice_ctx_table::rand_key(), p);
+    attr_read(c, got, st);
+    attr_compare(c, got, a0, "after a re-install");
+    status_compare(c, st, 1'b1, ks, p, "after a re-install");
+    // Zeroize clears the state word.
+    env.zeroize(c);
+    attr_read(c, got, st);
+    attr_compare(c, got, zero, "after a zeroize");
+    status_compare(c, st, 1'b0, KS_128, '0, "after a zeroize");
+    if (st[CTXST_KEYSIZE_LSB+:2] != 0 || st[CTXST_POLICY_LSB+:16] != 0) begin
+      jice_tb_log::error($sformatf("context %0d after a zeroize: CTX_STATUS %h", c, st));
+    end
+    attr_read(d, got, st);
+    attr_compare(d, got, ad, "after another context's zeroize");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // No register read returns key or H bits
+  // ---------------------------------------------------------------------------------------
+  bit secret[logic [31:0]];
+
+  function void add_secret(logic [31:0] w);
+    if (w == 0 || w == 32'hFFFF_FFFF) return;
+    secret[w] = 1'b1;
+    secret[{w[7:0], w[15:8], w[23:16], w[31:24]}] = 1'b1;
+  endfunction
+
+  function void add_key_words(logic [255:0] k, key_size_e ks);
+    int unsigned nk;
+    logic [127:0] h;
+    logic [127:0] hp;
+    nk = (ks == KS_128) ? 4 : (ks == KS_192) ? 6 : 8;
+    for (int unsigned i = 0; i < nk; i++) add_secret(k[255-32*i-:32]);
+    h  = jice_gcm_ref::hash_key(k, ks);
+    hp = h;
+    for (int unsigned p = 1; p <= cfg.lanes; p++) begin
+      for (int unsigned i = 0; i < 4; i++) add_secret(hp[127-32*i-:32]);
+      hp = jice_gf128_ref::mul(hp, h);
+    end
+  endfunction
+
+  // Reads every word address (and the window of every context in cl); returns the hits.
+  task sweep(int unsigned cl[$], string what, output int unsigned hits);
+    logic [31:0] v;
+    bit err;
+    hits = 0;
+    for (int unsigned a = 0; a < 4096; a += 4) begin
+      env.apb.read(12'(a), v, err);
+      if (secret.exists(v)) begin
+        hits++;
+        jice_tb_log::error($sformatf("%s: register %h reads %h, a key or H word", what, a, v));
+      end
+    end
+    foreach (cl[i]) begin
+      env.regs.wr(REG_CTX_SEL, 32'(cl[i]));
+      env.regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_READ_BIT);
+      for (int unsigned a = 32'(REG_CTX_SEL); a <= 32'(REG_CTX_REPLAY); a += 4) begin
+        env.apb.read(12'(a), v, err);
+        if (secret.exists(v)) begin
+          hits++;
+          jice_tb_log::error(
+              $sformatf("%s: context %0d window %h reads %h, a key or H word", what, cl[i], a, v));
+        end
+      end
+    end
+  endtask
+
+  task no_key_readback();
+    int unsigned cl[$];
+    int unsigned c;
+    int unsigned hits;
+    int unsigned n_inst;
+    logic [255:0] k;
+    key_size_e ks;
+    bit done;
+    env.phase_name = "regs: no key or H read-back";
+    // Keys of every configured size on spread contexts.
+    for (int unsigned i = 0; i < 6; i++) begin
+      c  = (i * (cfg.num_ctx / 6) + 1) % cfg.num_ctx;
+      ks = key_size_e'(i % 3);
+      if (!cfg.ks_ok(ks)) ks = cfg.rand_ks();
+      k = jice_ctx_table::rand_key();
+      add_key_words(jice_ctx_table::mask_key(k, ks), ks);
+      env.install(c, ks, k);
+      cl.push_back(c);
+    end
+    jice_tb_log::info($sformatf("register read-back against %0d key and H words", secret.num()));
+    sweep(cl, "after the installs", hits);
+    // Again while installs of new keys run (H-power computation in progress).
+    done   = 1'b0;
+    n_inst = 0;
+    fork
+      begin
+        for (int unsigned i = 0; i < 4; i++) begin
+          ks = cfg.rand_ks();
+          k  = jice_ctx_table::rand_key();
+          add_key_words(jice_ctx_table::mask_key(k, ks), ks);
+          env.install(cl[i], ks, k);
+          n_inst++;
+        end
+        done = 1'b1;
+      end
+      begin
+        int unsigned h2;
+        int unsigned none[$];
+        while (!done) begin
+          sweep(none, "during installs", h2);
+          hits += h2;
+        end
+      end
+    join
+    sweep(cl, "after the re-installs", c);
+    hits += c;
+    jice_tb_log::info($sformatf(
+                      "key and H read-back: %0d hits, %0d installs during sweeps", hits, n_inst));
+  endtask
+
+  virtual task body();
+    reset_values();
+    rw_fields();
+    pslverr_checks();
+    irq_w1c();
+    ctx_window();
+    no_key_readback();
+    // The map still answers after all that: ID and the configuration.
+    env.regs.rd_check(REG_ID, JICE_ID_VALUE, '1, "ID at the end");
+    env.regs.rd_check(REG_CFG1, cfg1_value(), '1, "CFG1 at the end");
+  endtask
+
+endclass : jice_test_regs
