@@ -4,7 +4,9 @@
 Reads dv/benches.txt, dv/tests/suite.txt and dv/tests/known_failures.txt (formats in
 doc/build.rst), builds each bench a selected test needs once per configuration in
 build/<config>/<bench>/, runs the tests in parallel with a wall-clock limit each, prints one
-PASS/FAIL line per test and closes with the line "N passed, N failed".
+PASS/FAIL line per test and closes with the line "N passed, N failed". With --coverage the
+benches are built with Verilator's line, branch and user coverage and each test writes its
+coverage data file next to its log (build/<config>/<bench>/<test>.dat; make coverage).
 """
 import argparse
 import concurrent.futures
@@ -58,7 +60,10 @@ def cfg_params(cfg):
     return out.stdout.split()
 
 
-def build(bench, cfg, benches, build_dir, jobs):
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+
+def build(bench, cfg, benches, build_dir, jobs, coverage=False):
     """Verilate and compile one bench for one configuration; returns (ok, log path)."""
     flist, top, params = benches[bench]
     out = os.path.join(build_dir, cfg, bench)
@@ -70,6 +75,8 @@ def build(bench, cfg, benches, build_dir, jobs):
            "-o", "sim", "lint/verilator.vlt", "lint/verilator_assert.vlt", "-f", flist]
     if params == "cfg":
         cmd += cfg_params(cfg)
+    if coverage:
+        cmd += COVERAGE_FLAGS
     with open(log, "w", encoding="utf-8") as f:
         f.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
         f.flush()
@@ -85,12 +92,17 @@ def build(bench, cfg, benches, build_dir, jobs):
     return True, log, ""
 
 
-def run_test(test, cfg, bench, seed, plusargs, build_dir, timeout):
+def run_test(test, cfg, bench, seed, plusargs, build_dir, timeout, coverage=False):
     """Run one test; returns (passed, reason, log path)."""
     out = os.path.join(build_dir, cfg, bench)
     log = os.path.join(out, f"{test}.log")
     cmd = [os.path.join(out, "obj", "sim"), "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}"] + plusargs
+    if coverage:
+        dat = os.path.join(out, f"{test}.dat")
+        if os.path.exists(dat):
+            os.remove(dat)
+        cmd.append(f"+verilator+coverage+file+{dat}")
     start = time.monotonic()
     try:
         res = subprocess.run(cmd, capture_output=True, text=True, errors="replace",
@@ -126,6 +138,8 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--timeout", type=int, default=600, help="seconds per test")
     ap.add_argument("--filter", default="", help="regular expression on test names")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with coverage; each test writes <test>.dat beside its log")
     args = ap.parse_args()
 
     configs = args.configs.split()
@@ -180,7 +194,7 @@ def main():
     for key in sorted({(cfg, bench) for _, cfg, bench, _, _ in tests}):
         cfg, bench = key
         print(f"build {bench} {cfg}", flush=True)
-        ok, log, reason = build(bench, cfg, benches, args.build, args.jobs)
+        ok, log, reason = build(bench, cfg, benches, args.build, args.jobs, args.coverage)
         built[key] = (ok, reason)
         if not ok:
             print(f"build {bench} {cfg}: FAILED: {reason}", flush=True)
@@ -195,7 +209,7 @@ def main():
                 print(f"FAIL {name} {cfg}: {reason}", flush=True)
                 continue
             fut = pool.submit(run_test, name, cfg, bench, seed, plusargs, args.build,
-                              args.timeout)
+                              args.timeout, args.coverage)
             futures[fut] = (name, cfg)
         for fut in concurrent.futures.as_completed(futures):
             name, cfg = futures[fut]

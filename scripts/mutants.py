@@ -1,0 +1,318 @@
+#!/usr/bin/env python3
+"""One-line RTL faults run against the test that should catch them (make mutants).
+
+  mutants.py candidates [--commit C]   design lines a fault may be drawn from, one a line
+                                       as <file>:<line><TAB><text>, in file order
+  mutants.py run [--ids ...] [--update] apply each fault of dv/mutants/mutants.tsv to a copy
+                                       of the repository, build, run its test, and report
+                                       killed or survived
+
+The table's header gives the draw command and its seed; formats and the verdict rules are
+in doc/coverage.rst. A copy is made per fault in <build>/<id>/ (the working tree without
+build/ and .git); the product files are never changed. Before the faults, each (test,
+configuration) is run on an unmutated copy: a fault whose test fails there is recorded as
+not run. A build error or a wall-clock time-out is not a kill; a test failure (a check, an
+assertion or the bench's cycle watchdog) is.
+"""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import coverage as cov  # noqa: E402  (design file list)
+
+TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.txt"
+COLUMNS = ("id", "file", "line", "class", "old", "new", "test", "config", "result")
+MAX_WAIVED = 2  # the requirement's limit of waived survivors
+DECL_RE = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|localparam|parameter|input|output|"
+                     r"inout|typedef|genvar|import|function|endfunction|module|"
+                     r"for\s*\(|automatic|return\b)")
+STMT_RE = re.compile(r"(<=|[^=!<>]=[^=]|\bif\s*\(|\bcase\s*\(|\?)")
+# An assignment of a bare name or a constant (register copy, reset value, default), which has
+# no operator to change.
+NAME = r"[\w.]+(\[[^\]]*\])*"
+CONST = r"('0|'1|\d+'[bdh][0-9a-fA-F_]+|\d+|(\w+::)?[A-Z][A-Z0-9_]*)"
+PLAIN_RE = re.compile(rf"^(assign\s+|default\s*:\s*)?{NAME}\s*<?=\s*({NAME}|{CONST})\s*;$")
+# Constant functions evaluated at elaboration only (RAM macro selection).
+ELAB_ONLY = ("rtl/common/jice_ram_macro_pkg.sv",)
+RESULT_RE = re.compile(r"^(PASS|FAIL) (\S+) (\S+): (.*)$")
+
+
+def candidates(commit):
+    """Lines of logic in the design files at a commit (see doc/coverage.rst for the rule)."""
+    out = []
+    for path in cov.design_files(cov.DESIGN_F):
+        if path in ELAB_ONLY:
+            continue
+        text = subprocess.run(["git", "show", f"{commit}:{path}"], capture_output=True,
+                              text=True, check=True).stdout
+        skip_depth = 0  # inside `ifndef SYNTHESIS (assertions and simulation-only code)
+        in_macro = 0  # open parentheses of a JICE_ assertion macro
+        in_header = False
+        in_enum = False
+        for num, raw in enumerate(text.splitlines(), 1):
+            line = raw.split("//", 1)[0].rstrip()
+            s = line.strip()
+            if re.match(r"typedef\s+enum\b", s):
+                in_enum = "}" not in s
+                continue
+            if in_enum:
+                in_enum = "}" not in s
+                continue
+            if re.match(r"`ifn?def\b", s):
+                if skip_depth or s.startswith("`ifndef SYNTHESIS"):
+                    skip_depth += 1
+                continue
+            if s.startswith("`endif"):
+                skip_depth = max(0, skip_depth - 1)
+                continue
+            if skip_depth or not s or s.startswith("`"):
+                if s.startswith("`JICE_"):
+                    in_macro = s.count("(") - s.count(")")
+                continue
+            if in_macro > 0:
+                in_macro += s.count("(") - s.count(")")
+                continue
+            if re.match(r"^(module|interface|package)\b", s):
+                in_header = not s.endswith(";") or s.startswith("module")
+            if in_header:
+                if s.endswith(");"):
+                    in_header = False
+                continue
+            if DECL_RE.match(s) or s.startswith(".") or re.search(r"\bunused", s):
+                continue
+            if PLAIN_RE.match(s) or s.endswith(",") or re.match(r"if \(!rst_ni\)", s):
+                continue
+            if STMT_RE.search(s):
+                out.append(f"{path}:{num}\t{s}")
+    return out
+
+
+def read_table(path):
+    rows = []
+    with open(path, encoding="utf-8") as f:
+        for num, line in enumerate(f, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            cells = line.split("\t")
+            if cells[0] == "id":
+                if tuple(cells) != COLUMNS:
+                    raise ValueError(f"{path}:{num}: columns must be {' '.join(COLUMNS)}")
+                continue
+            if len(cells) != len(COLUMNS):
+                raise ValueError(f"{path}:{num}: expected {len(COLUMNS)} tab-separated cells")
+            row = dict(zip(COLUMNS, cells))
+            row["num"] = num
+            if not row["line"].isdigit() or row["class"] not in ("control", "data"):
+                raise ValueError(f"{path}:{num}: bad line number or class")
+            if row["old"] == row["new"] or not row["old"]:
+                raise ValueError(f"{path}:{num}: old and new text must differ")
+            rows.append(row)
+    return rows
+
+
+def read_waivers(path):
+    waived = {}
+    if os.path.isfile(path):
+        with open(path, encoding="utf-8") as f:
+            for num, line in enumerate(f, 1):
+                text = line.split("#", 1)[0].strip()
+                if not text:
+                    continue
+                words = text.split(None, 1)
+                if len(words) < 2:
+                    raise ValueError(f"{path}:{num}: expected '<id> <reason>'")
+                waived[words[0]] = words[1]
+    if len(waived) > MAX_WAIVED:
+        raise ValueError(f"{path}: {len(waived)} waivers; at most {MAX_WAIVED} are allowed")
+    return waived
+
+
+def copy_tree(dst):
+    """The working tree (tracked and untracked files, not ignored ones) into dst."""
+    if os.path.exists(dst):
+        shutil.rmtree(dst)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"],
+                           capture_output=True, check=True).stdout.decode().split("\0")
+    for f in files:
+        if not f or f.startswith("build/") or not os.path.isfile(f):
+            continue
+        os.makedirs(os.path.join(dst, os.path.dirname(f)), exist_ok=True)
+        shutil.copy2(f, os.path.join(dst, f))
+
+
+def apply(row, root):
+    """Replace the old text by the new one on the row's line; returns (ok, note)."""
+    path = os.path.join(root, row["file"])
+    if not os.path.isfile(path):
+        return False, f"stale: no file {row['file']}"
+    with open(path, encoding="utf-8") as f:
+        lines = f.readlines()
+    num = int(row["line"])
+    note = ""
+    if not (0 < num <= len(lines) and lines[num - 1].count(row["old"]) == 1):
+        hits = [i for i, ln in enumerate(lines, 1) if row["old"] in ln]
+        if len(hits) != 1 or lines[hits[0] - 1].count(row["old"]) != 1:
+            return False, f"stale: the old text is not once on line {num} nor on one line"
+        note = f" (text now on line {hits[0]})"
+        num = hits[0]
+    lines[num - 1] = lines[num - 1].replace(row["old"], row["new"])
+    with open(path, "w", encoding="utf-8") as f:
+        f.writelines(lines)
+    return True, note
+
+
+def run_one(root, test, cfg, jobs, timeout):
+    """The test runner in a copy; returns (word, detail, seconds)."""
+    cmd = [sys.executable, "scripts/run_tests.py", "--configs", cfg, "--build", "build",
+           "--jobs", str(jobs), "--timeout", str(timeout), "--filter", f"^{re.escape(test)}$"]
+    start = time.monotonic()
+    res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, check=False)
+    secs = time.monotonic() - start
+    with open(os.path.join(root, "mutant_run.log"), "w", encoding="utf-8") as f:
+        f.write(" ".join(cmd) + "\n" + res.stdout + res.stderr)
+    for line in res.stdout.splitlines():
+        m = RESULT_RE.match(line)
+        if m and m.group(2) == test and m.group(3) == cfg:
+            reason = m.group(4)
+            log = re.search(r"\[(\S+)\]$", reason)
+            if log and os.path.isfile(os.path.join(root, log.group(1))):
+                shutil.copy(os.path.join(root, log.group(1)), os.path.join(root, "test.log"))
+            if m.group(1) == "PASS":
+                return "pass", reason, secs
+            if "build failed" in reason:
+                return "build", reason, secs
+            if "wall-clock limit" in reason:
+                return "timeout", reason, secs
+            return "fail", reason, secs
+    return "error", (res.stdout + res.stderr).strip().splitlines()[-1:] or ["no output"], secs
+
+
+def clean(root):
+    shutil.rmtree(os.path.join(root, "build"), ignore_errors=True)
+
+
+def cmd_run(args):
+    rows = read_table(args.table)
+    waived = read_waivers(args.waivers)
+    ids = args.ids.split() if args.ids else [r["id"] for r in rows]
+    unknown = [i for i in ids if i not in {r["id"] for r in rows}]
+    if unknown:
+        print(f"mutants: unknown id {' '.join(unknown)}")
+        return 2
+    sel = [r for r in rows if r["id"] in ids]
+    os.makedirs(args.build, exist_ok=True)
+
+    # Baselines: every (test, configuration) on an unmutated copy.
+    base = {}
+    for test, cfg in sorted({(r["test"], r["config"]) for r in sel}):
+        root = os.path.join(args.build, f"base_{test}_{cfg}")
+        copy_tree(root)
+        word, detail, secs = run_one(root, test, cfg, args.jobs, args.timeout)
+        base[(test, cfg)] = (word, secs)
+        print(f"baseline {test} {cfg}: {word} ({detail}; {secs:.0f} s)", flush=True)
+        if not args.keep:
+            clean(root)
+
+    results = {}
+    for r in sel:
+        key = (r["test"], r["config"])
+        if base[key][0] != "pass":
+            results[r["id"]] = f"not run: {r['test']} fails on the unmutated RTL"
+        else:
+            root = os.path.join(args.build, r["id"])
+            copy_tree(root)
+            ok, note = apply(r, root)
+            if not ok:
+                results[r["id"]] = note
+            else:
+                # A hang is judged by the bench's own watchdog; the wall-clock limit only
+                # stops a run that the watchdog did not end, and is not a kill.
+                limit = max(args.timeout, int(10 * base[key][1]))
+                word, detail, _ = run_one(root, r["test"], r["config"], args.jobs, limit)
+                results[r["id"]] = {
+                    "pass": "survived",
+                    "fail": f"killed ({detail.split(' [', 1)[0]})",
+                    "build": "error: the mutant does not build",
+                    "timeout": "timeout (not a kill)",
+                }.get(word, f"error: {detail}") + note
+            if not args.keep:
+                clean(root)
+        print(f"{r['id']} {r['file']}:{r['line']} {r['test']} {r['config']}: "
+              f"{results[r['id']]}", flush=True)
+
+    out = os.path.join(args.build, "results.tsv")
+    with open(out, "w", encoding="utf-8") as f:
+        for r in sel:
+            f.write(f"{r['id']}\t{results[r['id']]}\n")
+    if args.update:
+        update_table(args.table, results)
+
+    counts = {}
+    bad = []
+    for r in sel:
+        res = results[r["id"]]
+        word = res.split()[0].rstrip(":")
+        counts[word] = counts.get(word, 0) + 1
+        if not res.startswith("killed") and not (res == "survived" and r["id"] in waived):
+            bad.append(r["id"])
+    n_ctrl = sum(1 for r in rows if r["class"] == "control")
+    print(f"mutants: {len(sel)} run of {len(rows)} ({n_ctrl} in control logic): " +
+          ", ".join(f"{v} {k}" for k, v in sorted(counts.items())) + f"; results in {out}")
+    for i in sorted(waived):
+        if i in ids:
+            print(f"mutants: {i} waived: {waived[i]}")
+    if bad:
+        print("mutants: FAIL (not killed: " + " ".join(bad) + ")")
+        return 1
+    print("mutants: PASS")
+    return 0
+
+
+def update_table(path, results):
+    """Write the results into the result column of the table."""
+    with open(path, encoding="utf-8") as f:
+        lines = f.readlines()
+    for i, line in enumerate(lines):
+        cells = line.rstrip("\n").split("\t")
+        if len(cells) == len(COLUMNS) and cells[0] in results:
+            cells[-1] = results[cells[0]]
+            lines[i] = "\t".join(cells) + "\n"
+    with open(path, "w", encoding="utf-8") as f:
+        f.writelines(lines)
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    sub = ap.add_subparsers(dest="cmd", required=True)
+    c = sub.add_parser("candidates")
+    c.add_argument("--commit", default="HEAD")
+    r = sub.add_parser("run")
+    r.add_argument("--table", default=TABLE)
+    r.add_argument("--waivers", default=WAIVERS)
+    r.add_argument("--build", default="build/mutants")
+    r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--timeout", type=int, default=600, help="least wall-clock seconds a run")
+    r.add_argument("--ids", default="", help="mutant ids to run (default: all)")
+    r.add_argument("--update", action="store_true", help="write results into the table")
+    r.add_argument("--keep", action="store_true", help="keep the build output of each copy")
+    args = ap.parse_args()
+    if args.cmd == "candidates":
+        for line in candidates(args.commit):
+            print(line)
+        return 0
+    try:
+        return cmd_run(args)
+    except (OSError, ValueError, subprocess.CalledProcessError) as exc:
+        print(f"mutants: FAIL: {exc}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
