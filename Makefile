@@ -128,3 +128,88 @@ format:
 
 clean:
 	@rm -rf $(addprefix $(BUILD)/,$(CONFIGS) formal)
+
+# ------------------------------------------------------------------------------------------
+# synth: ORFS synthesis and OpenSTA timing on ASAP7 at the slow corner (doc/synthesis.rst)
+#   make synth      [CONFIG=...]             jice_top (default CONFIG=zonal-gateway)
+#   make synth-unit UNIT=<module> [CONFIG=...] [SDC=file]  one unit as top, the
+#                  configuration's values mapped onto its parameters (SDC: syn/unit.sdc)
+# The flow runs in $(BUILD)/synth/<config>/<top>/; $FLOW_HOME names the ORFS flow folder.
+# ------------------------------------------------------------------------------------------
+SYNTH_CFG := $(or $(CONFIG),zonal-gateway)
+UNIT      ?=
+SDC       ?=
+
+.PHONY: synth synth-unit
+
+synth:
+	@syn/synth.sh $(SYNTH_CFG) jice_top $(BUILD)/synth/$(SYNTH_CFG)/jice_top
+
+synth-unit:
+	@[[ -n "$(UNIT)" ]] || { echo "synth-unit: give the unit's module as UNIT=<module>"; exit 1; }
+	syn/synth.sh $(SYNTH_CFG) $(UNIT) $(BUILD)/synth/$(SYNTH_CFG)/$(UNIT) $(SDC)
+
+# ------------------------------------------------------------------------------------------
+# pnr: layout with the stock ORFS flow, the release check (doc/synthesis.rst, "Layout")
+#   make pnr [CONFIG=body-controller] [UNIT="<module>..."]  the smallest shipped configuration
+#                  by default; UNIT names the tops to lay out (default PNR_TOPS)
+# Each top runs in $(BUILD)/pnr/<config>/<top>/ with syn/config.mk and its SDC.
+# ------------------------------------------------------------------------------------------
+PNR_CFG  := $(or $(CONFIG),body-controller)
+PNR_TOPS := jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_tag \
+  jice_outseq jice_route jice_regs
+
+.PHONY: pnr
+
+pnr:
+	@syn/pnr.sh $(PNR_CFG) $(BUILD)/pnr/$(PNR_CFG) $(or $(UNIT),$(PNR_TOPS))
+
+# ------------------------------------------------------------------------------------------
+# accept: the look-aside acceptance run of the requirement (doc/verification.rst): the tests
+#   of dv/tests/accept.txt, 10,000 random jobs against the reference model per configuration.
+#   Hours of simulation: not part of CI, whose suite runs top_accept with fewer jobs.
+#   make accept [CONFIG=...] [ACCEPT_TIMEOUT=seconds per test, default 43200]
+# ------------------------------------------------------------------------------------------
+ACCEPT_TIMEOUT ?= 43200
+
+.PHONY: accept
+
+accept:
+	@python3 scripts/run_tests.py --configs "$(CFGS)" --build $(BUILD) --jobs $(JOBS) \
+	  --timeout $(ACCEPT_TIMEOUT) --suite dv/tests/accept.txt \
+	  --known dv/tests/accept_known_failures.txt --filter "$(TESTS)"
+
+# ------------------------------------------------------------------------------------------
+# coverage: line, branch and functional coverage of the suite (doc/coverage.rst)
+#   make coverage [CONFIG=...] [TESTS=regex] [COV_UNITS="unit ..."]
+#   Benches built with coverage in $(BUILD)/coverage/<config>/<bench>/; fails below 90% line
+#   or branch coverage of the design, on a failed test, a missing data file, a unit or design
+#   file without data, or a cover point of dv/coverage/cover_points.txt never hit. TESTS or
+#   COV_UNITS make a partial run; COV_SKIP_POINTS=1 then leaves the cover points out.
+# ------------------------------------------------------------------------------------------
+COV_UNITS       ?=
+COV_SKIP_POINTS ?=
+
+.PHONY: coverage
+
+coverage:
+	@python3 scripts/coverage.py --configs "$(CFGS)" --build $(BUILD)/coverage --jobs $(JOBS) \
+	  --timeout $(TIMEOUT) --filter "$(TESTS)" --units "$(COV_UNITS)" \
+	  $(if $(COV_SKIP_POINTS),--skip-cover-points)
+
+# ------------------------------------------------------------------------------------------
+# mutants: the one-line RTL faults of dv/mutants/mutants.tsv (doc/coverage.rst)
+#   make mutants [MUTANTS="M01 M02 ..."] [MUTANTS_UPDATE=1]
+#   Each fault is applied to a copy of the working tree in $(BUILD)/mutants/<id>/, built, and
+#   run against its test in its configuration; killed or survived per fault, results in
+#   $(BUILD)/mutants/results.tsv (MUTANTS_UPDATE=1 also writes them into the table). Fails
+#   unless every fault is killed or is one of the at most two waived survivors.
+# ------------------------------------------------------------------------------------------
+MUTANTS        ?=
+MUTANTS_UPDATE ?=
+
+.PHONY: mutants
+
+mutants:
+	@python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --timeout $(TIMEOUT) --ids "$(MUTANTS)" $(if $(MUTANTS_UPDATE),--update)

@@ -27,4 +27,5 @@ registers, configured by parameters (zonal-gateway and body-controller configura
    model
    verification
    testplan
+   coverage
    build
