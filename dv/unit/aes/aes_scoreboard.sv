@@ -43,18 +43,18 @@ class aes_scoreboard;
     if (!valid && exp_q.size() != 0 && int'(c - exp_q[0].acc_cycle) > int'(cfg.lat_max(
             exp_q[0].cipher
         ))) begin
-      aes_report::error($sformatf(
-                        "cycle %0d: %s not out %0d cycles after it was taken",
-                        c,
-                        exp_q[0].describe(),
-                        c - exp_q[0].acc_cycle
-                        ));
+      tb_report::error($sformatf(
+                       "cycle %0d: %s not out %0d cycles after it was taken",
+                       c,
+                       exp_q[0].describe(),
+                       c - exp_q[0].acc_cycle
+                       ));
       void'(exp_q.pop_front());
     end
     if (!valid) return null;
     if (exp_q.size() == 0) begin
-      aes_report::error($sformatf("cycle %0d: out_valid_o with no token waiting (comp %h)", c, comp
-                        ));
+      tb_report::error($sformatf("cycle %0d: out_valid_o with no token waiting (comp %h)", c, comp
+                       ));
       return null;
     end
     t   = exp_q.pop_front();
@@ -62,35 +62,35 @@ class aes_scoreboard;
     n_out++;
     t.out_cycle = c;
     out_cycles.push_back(c);
-    aes_report::check(
-        comp == t.comp, $sformatf(
-        "cycle %0d: %s: companion field %h, expected %h", c, t.describe(), comp, t.comp));
+    tb_report::check(comp == t.comp, $sformatf(
+                     "cycle %0d: %s: companion field %h, expected %h", c, t.describe(), comp, t.comp
+                     ));
     if (t.cipher) begin
       n_cipher++;
       if (t.has_pub) n_pub++;
-      aes_report::check(blk == t.exp_block, $sformatf(
-                        "cycle %0d: %s: block %h, expected %h (key %h, input %h)",
-                        c,
-                        t.describe(),
-                        blk,
-                        t.exp_block,
-                        t.key,
-                        t.block
-                        ));
+      tb_report::check(blk == t.exp_block, $sformatf(
+                       "cycle %0d: %s: block %h, expected %h (key %h, input %h)",
+                       c,
+                       t.describe(),
+                       blk,
+                       t.exp_block,
+                       t.key,
+                       t.block
+                       ));
     end
-    aes_report::check(lat >= int'(cfg.lat_min(t.cipher, t.ks)) && lat <= int'(cfg.lat_max(t.cipher
-                      )), $sformatf(
-                      "cycle %0d: %s: latency %0d outside %0d .. %0d",
-                      c,
-                      t.describe(),
-                      lat,
-                      cfg.lat_min(
-                          t.cipher, t.ks
-                      ),
-                      cfg.lat_max(
-                          t.cipher
-                      )
-                      ));
+    tb_report::check(lat >= int'(cfg.lat_min(t.cipher, t.ks)) && lat <= int'(cfg.lat_max(t.cipher)),
+                     $sformatf(
+                     "cycle %0d: %s: latency %0d outside %0d .. %0d",
+                     c,
+                     t.describe(),
+                     lat,
+                     cfg.lat_min(
+                         t.cipher, t.ks
+                     ),
+                     cfg.lat_max(
+                         t.cipher
+                     )
+                     ));
     if (lat < lat_lo[t.cipher]) lat_lo[t.cipher] = lat;
     if (lat > lat_hi[t.cipher]) lat_hi[t.cipher] = lat;
     return t;
@@ -101,16 +101,16 @@ class aes_scoreboard;
   endfunction
 
   function void report();
-    aes_report::info($sformatf(
-                     "tokens: %0d (%0d cipher, %0d published); latency %0d..%0d, bypass %0d..%0d",
-                     n_out,
-                     n_cipher,
-                     n_pub,
-                     lat_lo[1],
-                     lat_hi[1],
-                     lat_lo[0],
-                     lat_hi[0]
-                     ));
+    tb_report::info($sformatf(
+                    "tokens: %0d (%0d cipher, %0d published); latency %0d..%0d, bypass %0d..%0d",
+                    n_out,
+                    n_cipher,
+                    n_pub,
+                    lat_lo[1],
+                    lat_hi[1],
+                    lat_lo[0],
+                    lat_hi[0]
+                    ));
   endfunction
 
 endclass : aes_scoreboard

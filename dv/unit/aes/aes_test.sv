@@ -58,13 +58,13 @@ virtual class aes_test;
       t = sb.sample(cyc, vif.out_valid, vif.out_block, vif.out_comp);
       if (sb.pending() > occ_hi) occ_hi = sb.pending();
       if (cfg.unrolled) begin
-        aes_report::check(
+        tb_report::check(
             vif.in_ready === 1'b1, $sformatf(
             "cycle %0d: in_ready_o %b, constant 1 in the unrolled unit", cyc, vif.in_ready));
         check_hold(t);
       end
     end else begin
-      aes_report::check(!vif.out_valid, $sformatf("cycle %0d: out_valid_o during reset", cyc));
+      tb_report::check(!vif.out_valid, $sformatf("cycle %0d: out_valid_o during reset", cyc));
       blk_prev_ok = 1'b0;
     end
     cyc++;
@@ -91,12 +91,12 @@ virtual class aes_test;
     cipher_out = vif.out_valid && (t != null) && t.cipher;
     if (blk_prev_ok && !cipher_out) begin
       n_hold++;
-      aes_report::check(vif.out_block === blk_prev, $sformatf(
-                        "cycle %0d: out_block_o changed to %h without a cipher token leaving%s",
-                        cyc,
-                        vif.out_block,
-                        vif.out_valid ? " (a bypass token left)" : ""
-                        ));
+      tb_report::check(vif.out_block === blk_prev, $sformatf(
+                       "cycle %0d: out_block_o changed to %h without a cipher token leaving%s",
+                       cyc,
+                       vif.out_block,
+                       vif.out_valid ? " (a bypass token left)" : ""
+                       ));
     end
     blk_prev    = vif.out_block;
     blk_prev_ok = 1'b1;
@@ -131,7 +131,7 @@ virtual class aes_test;
       cycle();
       n++;
       if (n > timeout) begin
-        aes_report::error(
+        tb_report::error(
             $sformatf(
             "drain: %0d tokens not out after %0d cycles", sb.pending() + drv.q.size(), timeout));
         return;
@@ -153,40 +153,40 @@ virtual class aes_test;
     @(negedge vif.clk);
     vif.rst_n = 1'b1;
     in_reset  = 1'b0;
-    aes_report::info($sformatf(
-                     "tb_aes: test %s, %s, key sizes%s%s%s",
-                     cfg.test,
-                     cfg.unrolled ? "unrolled" : "iterative",
-                     cfg.supports(
-                         KS_128
-                     ) ? " 128" : "",
-                     cfg.supports(
-                         KS_192
-                     ) ? " 192" : "",
-                     cfg.supports(
-                         KS_256
-                     ) ? " 256" : ""
-                     ));
+    tb_report::info($sformatf(
+                    "tb_aes: test %s, %s, key sizes%s%s%s",
+                    cfg.test,
+                    cfg.unrolled ? "unrolled" : "iterative",
+                    cfg.supports(
+                        KS_128
+                    ) ? " 128" : "",
+                    cfg.supports(
+                        KS_192
+                    ) ? " 192" : "",
+                    cfg.supports(
+                        KS_256
+                    ) ? " 256" : ""
+                    ));
     body();
     drain(100000);
     final_checks();
     sb.report();
-    aes_report::info($sformatf(
-                     "driver: %0d tokens in %0d cycles, %0d not ready, at most %0d in the unit",
-                     drv.n_acc,
-                     cyc,
-                     drv.n_not_ready,
-                     occ_hi
-                     ));
+    tb_report::info($sformatf(
+                    "driver: %0d tokens in %0d cycles, %0d not ready, at most %0d in the unit",
+                    drv.n_acc,
+                    cyc,
+                    drv.n_not_ready,
+                    occ_hi
+                    ));
     if (cfg.unrolled) begin
-      aes_report::info($sformatf("out_block_o hold checked in %0d cycles", n_hold));
-      aes_report::check(n_hold > 0, "out_block_o hold never checked");
+      tb_report::info($sformatf("out_block_o hold checked in %0d cycles", n_hold));
+      tb_report::check(n_hold > 0, "out_block_o hold never checked");
     end
-    if (aes_report::n_errors == 0 && aes_report::n_checks > 0) begin
-      $display("TEST PASSED: %s, %0d checks", cfg.test, aes_report::n_checks);
+    if (tb_report::n_errors == 0 && tb_report::n_checks > 0) begin
+      $display("TEST PASSED: %s, %0d checks", cfg.test, tb_report::n_checks);
     end else begin
-      $display("TEST FAILED: %s, %0d errors in %0d checks", cfg.test, aes_report::n_errors,
-               aes_report::n_checks);
+      $display("TEST FAILED: %s, %0d errors in %0d checks", cfg.test, tb_report::n_errors,
+               tb_report::n_checks);
     end
   endtask
 

@@ -34,7 +34,7 @@ class aes_test_fips extends aes_test;
     v.ct   = ct;
     if (cfg.supports(ks)) vecs.push_back(v);
     else
-      aes_report::info(
+      tb_report::info(
           $sformatf("%s skipped: %s not supported by this configuration", name, aes_cfg::ks_name(ks)
           ));
   endfunction
@@ -57,15 +57,15 @@ class aes_test_fips extends aes_test;
   task alone(aes_tok t);
     drv.push(t);
     drain(1000);
-    aes_report::check(int'(t.out_cycle - t.acc_cycle) == int'(cfg.lat_min(t.cipher, t.ks)),
-                      $sformatf(
-                      "%s alone: latency %0d, expected %0d",
-                      t.describe(),
-                      t.out_cycle - t.acc_cycle,
-                      cfg.lat_min(
-                          t.cipher, t.ks
-                      )
-                      ));
+    tb_report::check(int'(t.out_cycle - t.acc_cycle) == int'(cfg.lat_min(t.cipher, t.ks)),
+                     $sformatf(
+                     "%s alone: latency %0d, expected %0d",
+                     t.describe(),
+                     t.out_cycle - t.acc_cycle,
+                     cfg.lat_min(
+                         t.cipher, t.ks
+                     )
+                     ));
   endtask
 
   task body();
@@ -82,11 +82,11 @@ class aes_test_fips extends aes_test;
     add("FIPS-197 appendix C.3", KS_256,
         256'h000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f,
         128'h00112233445566778899aabbccddeeff, 128'h8ea2b7ca516745bfeafc49904b496089);
-    aes_report::check(vecs.size() != 0, "no vector for the supported key sizes");
+    tb_report::check(vecs.size() != 0, "no vector for the supported key sizes");
     // 1. The model against the typed-in values.
     foreach (vecs[k]) begin
-      aes_report::check(jice_aes_ref::encrypt(vecs[k].key, vecs[k].ks, vecs[k].pt) == vecs[k].ct,
-                        $sformatf("reference model disagrees with %s", vecs[k].name));
+      tb_report::check(jice_aes_ref::encrypt(vecs[k].key, vecs[k].ks, vecs[k].pt) == vecs[k].ct,
+                       $sformatf("reference model disagrees with %s", vecs[k].name));
     end
     // 2. Alone, unused key bits zero and noise; a lone bypass token.
     foreach (vecs[k]) begin
@@ -108,9 +108,8 @@ class aes_test_fips extends aes_test;
       end
     end
     drain(10000);
-    aes_report::check(sb.n_pub == 2 * vecs.size() + n, $sformatf(
-                      "%0d published vectors checked, expected %0d", sb.n_pub, 2 * vecs.size() + n
-                      ));
+    tb_report::check(sb.n_pub == 2 * vecs.size() + n, $sformatf(
+                     "%0d published vectors checked, expected %0d", sb.n_pub, 2 * vecs.size() + n));
   endtask
 
 endclass : aes_test_fips

@@ -41,14 +41,14 @@ class aes_test_random extends aes_test;
       if (toks[k].acc_cycle != toks[k-1].acc_cycle + 1) gaps_in++;
       if (toks[k].out_cycle != toks[k-1].out_cycle + 1) gaps_out++;
     end
-    aes_report::info($sformatf(
-                     "%s: %0d tokens in %0d cycles, out in %0d cycles",
-                     what,
-                     toks.size(),
-                     toks[$].acc_cycle - toks[0].acc_cycle + 1,
-                     toks[$].out_cycle - toks[0].out_cycle + 1
-                     ));
-    aes_report::check(
+    tb_report::info($sformatf(
+                    "%s: %0d tokens in %0d cycles, out in %0d cycles",
+                    what,
+                    toks.size(),
+                    toks[$].acc_cycle - toks[0].acc_cycle + 1,
+                    toks[$].out_cycle - toks[0].out_cycle + 1
+                    ));
+    tb_report::check(
         gaps_in == 0 && gaps_out == 0, $sformatf(
         "%s: %0d input and %0d output gaps, expected one token per cycle", what, gaps_in, gaps_out
         ));
@@ -70,22 +70,22 @@ class aes_test_random extends aes_test;
         worst_out = toks[k+4].out_cycle - toks[k].out_cycle;
       end
     end
-    aes_report::info($sformatf(
-                     "%s: %0d blocks in %0d cycles; 4 blocks in <= %0d, out <= %0d (4*Nr %0d)",
+    tb_report::info($sformatf(
+                    "%s: %0d blocks in %0d cycles; 4 blocks in <= %0d, out <= %0d (4*Nr %0d)",
+                    what,
+                    toks.size(),
+                    toks[$].acc_cycle - toks[0].acc_cycle + 1,
+                    worst_in,
+                    worst_out,
+                    4 * nr
+                    ));
+    tb_report::check(worst_in <= 4 * nr && worst_out <= 4 * nr, $sformatf(
+                     "%s: four blocks in %0d cycles in, %0d out; the specification gives %0d",
                      what,
-                     toks.size(),
-                     toks[$].acc_cycle - toks[0].acc_cycle + 1,
                      worst_in,
                      worst_out,
                      4 * nr
                      ));
-    aes_report::check(worst_in <= 4 * nr && worst_out <= 4 * nr, $sformatf(
-                      "%s: four blocks in %0d cycles in, %0d out; the specification gives %0d",
-                      what,
-                      worst_in,
-                      worst_out,
-                      4 * nr
-                      ));
   endfunction
 
   task body();
@@ -110,11 +110,11 @@ class aes_test_random extends aes_test;
     if (cfg.unrolled) begin
       check_rate1("mixed key sizes and bypass tokens", toks);
     end else begin
-      aes_report::info($sformatf(
-                       "mixed key sizes and bypass tokens: %0d tokens in %0d cycles",
-                       toks.size(),
-                       toks[$].acc_cycle - toks[0].acc_cycle + 1
-                       ));
+      tb_report::info($sformatf(
+                      "mixed key sizes and bypass tokens: %0d tokens in %0d cycles",
+                      toks.size(),
+                      toks[$].acc_cycle - toks[0].acc_cycle + 1
+                      ));
     end
     // 3. Random gaps and bypass rates.
     for (int unsigned p = 0; p < 4; p++) begin
@@ -131,7 +131,7 @@ class aes_test_random extends aes_test;
     foreach (toks[k]) begin
       if (toks[k].out_cycle - toks[k].acc_cycle != longint'(cfg.lat_min(1'b0, KS_128))) n++;
     end
-    aes_report::check(
+    tb_report::check(
         n == 0, $sformatf(
         "bypass burst: %0d tokens not at the least latency %0d", n, cfg.lat_min(1'b0, KS_128)));
     check_rate1("bypass burst", toks);
@@ -148,24 +148,24 @@ class aes_test_random extends aes_test;
         drv.push(t);
         make(20, 500, 1'b0, KS_128, toks2);
         drain(10000);
-        aes_report::info($sformatf(
-                         "five %s blocks, then a bypass token: taken %0d cycles after the first",
+        tb_report::info($sformatf(
+                        "five %s blocks, then a bypass token: taken %0d cycles after the first",
+                        aes_cfg::ks_name(
+                            ks
+                        ),
+                        t.acc_cycle - toks[0].acc_cycle
+                        ));
+        tb_report::check(t.acc_cycle - toks[0].acc_cycle >= 4 * aes_rounds(ks), $sformatf(
+                         "bypass token behind a waiting block taken %0d after 5 %s blocks, < %0d",
+                         t.acc_cycle - toks[0].acc_cycle,
                          aes_cfg::ks_name(
                              ks
                          ),
-                         t.acc_cycle - toks[0].acc_cycle
+                         4 * aes_rounds(
+                             ks
+                         )
                          ));
-        aes_report::check(t.acc_cycle - toks[0].acc_cycle >= 4 * aes_rounds(ks), $sformatf(
-                          "bypass token behind a waiting block taken %0d after 5 %s blocks, < %0d",
-                          t.acc_cycle - toks[0].acc_cycle,
-                          aes_cfg::ks_name(
-                              ks
-                          ),
-                          4 * aes_rounds(
-                              ks
-                          )
-                          ));
-        aes_report::check(drv.n_not_ready > n, "five blocks: in_ready_o never low");
+        tb_report::check(drv.n_not_ready > n, "five blocks: in_ready_o never low");
       end
     end
   endtask

@@ -26,8 +26,8 @@ class aes_test_reset extends aes_test;
       // so that the reset always finds tokens in flight.
       n_run = $urandom_range(cfg.unrolled ? 300 : 1500, 20);
       for (int unsigned k = 0; k < n_run && drv.q.size() != 0; k++) cycle();
-      aes_report::check(sb.pending() != 0 || drv.valid, $sformatf("reset %0d: no token in flight", r
-                        ));
+      tb_report::check(sb.pending() != 0 || drv.valid, $sformatf("reset %0d: no token in flight", r
+                       ));
       apply_reset($urandom_range(6, 1));
       drv.q = {};
     end
@@ -41,12 +41,12 @@ class aes_test_reset extends aes_test;
       toks.push_back(t);
     end
     drain(100000);
-    aes_report::check(sb.n_out - n_out0 == 100, $sformatf(
-                      "after the resets: %0d of 100 tokens out", sb.n_out - n_out0));
+    tb_report::check(sb.n_out - n_out0 == 100, $sformatf(
+                     "after the resets: %0d of 100 tokens out", sb.n_out - n_out0));
     if (cfg.unrolled) begin
       for (int unsigned k = 1; k < toks.size(); k++) begin
-        aes_report::check(toks[k].acc_cycle == toks[k-1].acc_cycle + 1,
-                          "after the resets: not one token per cycle");
+        tb_report::check(toks[k].acc_cycle == toks[k-1].acc_cycle + 1,
+                         "after the resets: not one token per cycle");
       end
     end
     for (int k = 0; k < 3; k++) begin
@@ -54,19 +54,19 @@ class aes_test_reset extends aes_test;
       t = aes_tok::rand_cipher(key_size_e'(k));
       drv.push(t);
       drain(1000);
-      aes_report::check(t.out_cycle - t.acc_cycle == longint'(cfg.lat_min(1'b1, t.ks)), $sformatf(
-                        "after the resets: %s alone, latency %0d, expected %0d",
-                        t.describe(),
-                        t.out_cycle - t.acc_cycle,
-                        cfg.lat_min(
-                            1'b1, t.ks
-                        )
-                        ));
+      tb_report::check(t.out_cycle - t.acc_cycle == longint'(cfg.lat_min(1'b1, t.ks)), $sformatf(
+                       "after the resets: %s alone, latency %0d, expected %0d",
+                       t.describe(),
+                       t.out_cycle - t.acc_cycle,
+                       cfg.lat_min(
+                           1'b1, t.ks
+                       )
+                       ));
     end
   endtask
 
   function void final_checks();
-    aes_report::check(n_resets == 8, $sformatf("%0d resets applied", n_resets));
+    tb_report::check(n_resets == 8, $sformatf("%0d resets applied", n_resets));
   endfunction
 
 endclass : aes_test_reset

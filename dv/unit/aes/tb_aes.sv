@@ -31,7 +31,6 @@ module tb_aes #(
   localparam logic [2:0] KS_MASK = AES_KS_MASK[2:0];
 
   logic        clk;
-  longint      n_cycles;
   int unsigned max_cycles;
 
   initial begin
@@ -90,17 +89,10 @@ module tb_aes #(
     $finish;
   end
 
-  // Watchdog.
-  initial begin
-    n_cycles = 0;
-    forever begin
-      @(posedge clk);
-      n_cycles++;
-      if (max_cycles != 0 && n_cycles > longint'(max_cycles)) begin
-        $display("TEST FAILED: watchdog, not finished after %0d cycles", max_cycles);
-        $fatal(1, "watchdog");
-      end
-    end
-  end
+  // Cycle watchdog: TEST FAILED past +max_cycles cycles.
+  jice_unit_watchdog u_watchdog (
+      .clk_i       (clk),
+      .max_cycles_i(max_cycles)
+  );
 
 endmodule : tb_aes

@@ -4,7 +4,7 @@ package tb_aes_pkg;
   import jice_pkg::*;
   import jice_model_pkg::*;
 
-  `include "aes_report.sv"
+  `include "tb_report.sv"
   `include "aes_cfg.sv"
   `include "aes_tok.sv"
   `include "aes_scoreboard.sv"

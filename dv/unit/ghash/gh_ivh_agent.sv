@@ -62,7 +62,7 @@ class gh_ivh_agent;
   function void sample (longint c, bit ready, bit done, logic [127:0] j0);
     int lat;
     if (state == IVH_WAIT && !done && int'(c - t_first) > int'(cfg.ivh_lat_max(blks.size()))) begin
-      gh_report::error(
+      tb_report::error(
           $sformatf(
           "cycle %0d: %s: no J0 %0d cycles after the first IV block", c, cur.describe(), c - t_first
           ));
@@ -76,12 +76,12 @@ class gh_ivh_agent;
     end
     if (done) begin
       if (state != IVH_WAIT) begin
-        gh_report::error($sformatf("cycle %0d: ivh_done_o with no IV hash waiting", c));
+        tb_report::error($sformatf("cycle %0d: ivh_done_o with no IV hash waiting", c));
       end else begin
         lat = int'(c - t_first);
-        gh_report::check(j0 == cur.exp_j0, $sformatf(
+        tb_report::check(j0 == cur.exp_j0, $sformatf(
                          "cycle %0d: %s: J0 %h, expected %h", c, cur.describe(), j0, cur.exp_j0));
-        gh_report::check(lat <= int'(cfg.ivh_lat_max(blks.size())), $sformatf(
+        tb_report::check(lat <= int'(cfg.ivh_lat_max(blks.size())), $sformatf(
                          "cycle %0d: %s: IV hash of %0d blocks took %0d cycles, bound %0d",
                          c,
                          cur.describe(),

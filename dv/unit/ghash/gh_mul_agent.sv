@@ -59,7 +59,7 @@ class gh_mul_agent;
     int lat;
     if (valid) begin
       if (int'(c - offer_cycle) > int'(cfg.mul_lat_max())) begin
-        gh_report::error(
+        tb_report::error(
             $sformatf(
             "cycle %0d: side-port request waits %0d cycles for mul_ready_o", c, c - offer_cycle));
       end
@@ -74,7 +74,7 @@ class gh_mul_agent;
     end
     if (!rsp_valid && exp_q.size() != 0 && int'(c - exp_q[0].acc_cycle) > int'(cfg.mul_lat_max()))
     begin
-      gh_report::error(
+      tb_report::error(
           $sformatf(
           "cycle %0d: no side-port product %0d cycles after its request", c, c - exp_q[0].acc_cycle
           ));
@@ -82,14 +82,14 @@ class gh_mul_agent;
     end
     if (rsp_valid) begin
       if (exp_q.size() == 0) begin
-        gh_report::error($sformatf("cycle %0d: mul_rsp_valid_o with no request waiting", c));
+        tb_report::error($sformatf("cycle %0d: mul_rsp_valid_o with no request waiting", c));
       end else begin
         r   = exp_q.pop_front();
         exp = jice_gf128_ref::mul(r.a, r.b);
         lat = int'(c - r.acc_cycle);
-        gh_report::check(rsp == exp, $sformatf(
+        tb_report::check(rsp == exp, $sformatf(
                          "cycle %0d: side port %h * %h = %h, expected %h", c, r.a, r.b, rsp, exp));
-        gh_report::check(lat >= int'(cfg.mul_stages + 2) && lat <= int'(cfg.mul_lat_max()),
+        tb_report::check(lat >= int'(cfg.mul_stages + 2) && lat <= int'(cfg.mul_lat_max()),
                          $sformatf(
                          "cycle %0d: side-port product after %0d cycles, not in %0d .. %0d",
                          c,

@@ -43,11 +43,11 @@ class gh_scoreboard;
     check_overdue(c, valid ? int'(s.chan) : -1);
     if (!valid) return;
     if ($isunknown(s)) begin
-      gh_report::error($sformatf("cycle %0d: sum_o has unknown bits with sum_valid_o", c));
+      tb_report::error($sformatf("cycle %0d: sum_o has unknown bits with sum_valid_o", c));
       return;
     end
     if (exp_q[s.chan].size() == 0) begin
-      gh_report::error(
+      tb_report::error(
           $sformatf("cycle %0d: sum on channel %0d slot %0d with no job waiting", c, s.chan, s.slot
           ));
       return;
@@ -57,14 +57,14 @@ class gh_scoreboard;
     lat = int'(c - j.end_cycle);
     n_sums++;
     if (j.exp_aborted) n_aborted++;
-    gh_report::check(s.slot == j.slot, $sformatf(
+    tb_report::check(s.slot == j.slot, $sformatf(
                      "cycle %0d: %s: sum slot %0d, expected %0d", c, j.describe(), s.slot, j.slot));
-    gh_report::check(
+    tb_report::check(
         s.aborted == j.exp_aborted, $sformatf(
         "cycle %0d: %s: aborted %0b, expected %0b", c, j.describe(), s.aborted, j.exp_aborted));
-    gh_report::check(s.sum == j.exp_sum, $sformatf(
+    tb_report::check(s.sum == j.exp_sum, $sformatf(
                      "cycle %0d: %s: sum %h, expected %h", c, j.describe(), s.sum, j.exp_sum));
-    gh_report::check(lat >= int'(cfg.lat_min()) && lat <= int'(cfg.lat_max()), $sformatf(
+    tb_report::check(lat >= int'(cfg.lat_min()) && lat <= int'(cfg.lat_max()), $sformatf(
                      "cycle %0d: %s: latency %0d outside %0d .. %0d",
                      c,
                      j.describe(),
@@ -74,7 +74,7 @@ class gh_scoreboard;
                      ));
     if (j.exp_lat >= 0) begin
       n_exact++;
-      gh_report::check(
+      tb_report::check(
           lat == j.exp_lat, $sformatf(
           "cycle %0d: %s: latency %0d, the specification gives %0d", c, j.describe(), lat, j.exp_lat
           ));
@@ -91,7 +91,7 @@ class gh_scoreboard;
       if (exp_q[ch].size() == 0) continue;
       if (ch == out_chan) continue;
       if (c - exp_q[ch][0].end_cycle > longint'(cfg.lat_max())) begin
-        gh_report::error($sformatf(
+        tb_report::error($sformatf(
                          "cycle %0d: %s: no sum %0d cycles after its last token",
                          c,
                          exp_q[ch][0].describe(),
@@ -108,7 +108,7 @@ class gh_scoreboard;
   endfunction
 
   function void report();
-    gh_report::info($sformatf(
+    tb_report::info($sformatf(
                     "sums: %0d checked (%0d aborted, %0d at an exact latency), latency %0d .. %0d",
                     n_sums,
                     n_aborted,

@@ -30,7 +30,7 @@ virtual class gh_test;
 
   pure virtual task body();
 
-  // Checks particular to a test, after the drain; report errors through gh_report.
+  // Checks particular to a test, after the drain; report errors through tb_report.
   virtual function void final_checks();
   endfunction
 
@@ -51,7 +51,7 @@ virtual class gh_test;
       ivh.sample(cyc, vif.ivh_ready, vif.ivh_done, vif.ivh_j0);
       mul.sample(cyc, vif.mul_ready, vif.mul_rsp_valid, vif.mul_rsp);
     end else begin
-      gh_report::check(!vif.sum_valid && !vif.ivh_done && !vif.mul_rsp_valid, $sformatf(
+      tb_report::check(!vif.sum_valid && !vif.ivh_done && !vif.mul_rsp_valid, $sformatf(
                        "cycle %0d: output valid during reset (sum %0b, J0 %0b, product %0b)",
                        cyc,
                        vif.sum_valid,
@@ -115,7 +115,7 @@ virtual class gh_test;
       cycle();
       n++;
       if (n > 200000) begin
-        gh_report::error("stream did not finish");
+        tb_report::error("stream did not finish");
         return;
       end
     end
@@ -129,7 +129,7 @@ virtual class gh_test;
       cycle();
       n++;
       if (n > timeout) begin
-        gh_report::error($sformatf(
+        tb_report::error($sformatf(
                          "drain: not done in %0d cycles (stream %0b, %0d sums, IV %0b, side %0b)",
                          timeout,
                          str.busy(),
@@ -221,7 +221,7 @@ virtual class gh_test;
     @(negedge vif.clk);
     vif.rst_n = 1'b1;
     in_reset  = 1'b0;
-    gh_report::info($sformatf(
+    tb_report::info($sformatf(
                     "tb_ghash: test %s, LANES %0d, MUL_STAGES %0d, %0d + %0d slots",
                     cfg.test,
                     cfg.lanes,
@@ -233,14 +233,14 @@ virtual class gh_test;
     drain(20000);
     final_checks();
     sb.report();
-    gh_report::info($sformatf(
+    tb_report::info($sformatf(
                     "stream: %0d jobs, %0d tokens in %0d cycles, %0d idle for the spacing rule",
                     str.n_ended,
                     str.n_tok,
                     cyc,
                     str.n_idle_rule
                     ));
-    gh_report::info($sformatf(
+    tb_report::info($sformatf(
                     "IV hashes %0d, longest %0d; side port %0d, latency %0d .. %0d, wait <= %0d",
                     ivh.n_done,
                     ivh.lat_hi,
@@ -249,17 +249,17 @@ virtual class gh_test;
                     mul.lat_hi,
                     mul.wait_hi
                     ));
-    gh_report::check(str.n_started == str.n_ended + str.n_dropped, $sformatf(
+    tb_report::check(str.n_started == str.n_ended + str.n_dropped, $sformatf(
                      "%0d jobs started, %0d ended, %0d dropped by a reset",
                      str.n_started,
                      str.n_ended,
                      str.n_dropped
                      ));
-    if (gh_report::n_errors == 0 && gh_report::n_checks > 0) begin
-      $display("TEST PASSED: %s, %0d checks", cfg.test, gh_report::n_checks);
+    if (tb_report::n_errors == 0 && tb_report::n_checks > 0) begin
+      $display("TEST PASSED: %s, %0d checks", cfg.test, tb_report::n_checks);
     end else begin
-      $display("TEST FAILED: %s, %0d errors in %0d checks", cfg.test, gh_report::n_errors,
-               gh_report::n_checks);
+      $display("TEST FAILED: %s, %0d errors in %0d checks", cfg.test, tb_report::n_errors,
+               tb_report::n_checks);
     end
   endtask
 

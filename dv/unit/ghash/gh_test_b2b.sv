@@ -65,7 +65,7 @@ class gh_test_b2b extends gh_test;
     t1 = (str.last_tok_cycle[0] > str.last_tok_cycle[1]) ? str.last_tok_cycle[0] :
         str.last_tok_cycle[1];
     drain(20000);
-    gh_report::info($sformatf(
+    tb_report::info($sformatf(
                     "phase %s: %0d jobs, %0d tokens/%0d cycles (%0d %%), %0d gap idle, %0d exact",
                     name,
                     str.n_ended - ended0,
@@ -79,7 +79,7 @@ class gh_test_b2b extends gh_test;
     // have jobs (at the end of the phase one channel runs alone, and its short jobs may
     // need idle cycles for the spacing rule).
     if (must_be_full && mix != gh_stream::MIX_ALT) begin
-      gh_report::check((str.n_tok - tok0) == (t1 - t0 + 1), $sformatf(
+      tb_report::check((str.n_tok - tok0) == (t1 - t0 + 1), $sformatf(
                        "phase %s: %0d tokens in %0d cycles, expected one token every cycle",
                        name,
                        str.n_tok - tok0,
@@ -87,12 +87,12 @@ class gh_test_b2b extends gh_test;
                        ));
     end
     if (must_be_full) begin
-      gh_report::check(
+      tb_report::check(
           str.n_idle_both == both0, $sformatf(
           "phase %s: %0d idle cycles while both channels had jobs", name, str.n_idle_both - both0));
     end
     if (str.exact) begin
-      gh_report::check(
+      tb_report::check(
           (sb.n_exact - exact0) == n, $sformatf(
           "phase %s: %0d of %0d jobs checked at their exact latency", name, sb.n_exact - exact0, n
           ));

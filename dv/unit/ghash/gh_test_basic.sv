@@ -37,7 +37,7 @@ class gh_test_basic extends gh_test;
       end
       run_until_idle();
     end
-    gh_report::info($sformatf("block counts done: %0d jobs", str.n_ended));
+    tb_report::info($sformatf("block counts done: %0d jobs", str.n_ended));
     // 2. NULL-ended jobs.
     str.prep_depth = 1;
     str.idle_pm    = 200;
@@ -54,7 +54,7 @@ class gh_test_basic extends gh_test;
       end
     end
     run_until_idle();
-    gh_report::info($sformatf("NULL-ended jobs done: %0d", n));
+    tb_report::info($sformatf("NULL-ended jobs done: %0d", n));
     // 3. Random jobs.
     str.prep_depth = 2;
     str.idle_pm    = 150;
@@ -65,7 +65,7 @@ class gh_test_basic extends gh_test;
   endtask
 
   function void final_checks();
-    gh_report::check(sb.n_aborted > 0 && sb.n_sums > sb.n_aborted,
+    tb_report::check(sb.n_aborted > 0 && sb.n_sums > sb.n_aborted,
                      "no aborted or no complete job checked");
   endfunction
 

@@ -35,13 +35,13 @@ class gh_test_ivh_side extends gh_test;
     end
     run_until_idle();
     drain(20000);
-    gh_report::check(ivh.n_done == 63, $sformatf("%0d of 63 IV hashes done", ivh.n_done));
+    tb_report::check(ivh.n_done == 63, $sformatf("%0d of 63 IV hashes done", ivh.n_done));
     mul.rate_pm = 1000;
     for (int unsigned k = 0; k < 20; k++) begin
       mul.n_left = 1;
       drain(1000);
     end
-    gh_report::info($sformatf("side port alone: latency %0d .. %0d", mul.lat_lo, mul.lat_hi));
+    tb_report::info($sformatf("side port alone: latency %0d .. %0d", mul.lat_lo, mul.lat_hi));
     mul.n_left = 200;
     drain(20000);
     // 2. Full load: whole groups on both channels, IVs, side port every cycle.
@@ -59,9 +59,9 @@ class gh_test_ivh_side extends gh_test;
     run_until_idle();
     mul.n_left = 0;
     drain(20000);
-    gh_report::check(mul.n_rsp - side0 > cfg.jobs, $sformatf(
+    tb_report::check(mul.n_rsp - side0 > cfg.jobs, $sformatf(
                      "only %0d side-port products under full load", mul.n_rsp - side0));
-    gh_report::info(
+    tb_report::info(
         $sformatf("full load: %0d side-port products, IV hashes %0d", mul.n_rsp - side0, ivh.n_done
         ));
     // 3. Random sizes, gaps on the IV-hash port, side port at 70 %.

@@ -42,8 +42,8 @@ class gh_test_reset extends gh_test;
   endtask
 
   function void final_checks();
-    gh_report::check(n_resets == 8, $sformatf("%0d resets applied", n_resets));
-    gh_report::check(str.n_dropped > 0, "no reset hit a job in flight");
+    tb_report::check(n_resets == 8, $sformatf("%0d resets applied", n_resets));
+    tb_report::check(str.n_dropped > 0, "no reset hit a job in flight");
   endfunction
 
 endclass : gh_test_reset

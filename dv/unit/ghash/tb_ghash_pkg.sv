@@ -4,7 +4,7 @@ package tb_ghash_pkg;
   import jice_pkg::*;
   import jice_model_pkg::*;
 
-  `include "gh_report.sv"
+  `include "tb_report.sv"
   `include "gh_cfg.sv"
   `include "gh_job.sv"
   `include "gh_scoreboard.sv"

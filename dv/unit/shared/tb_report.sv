@@ -1,7 +1,8 @@
-// gh_report: error counting and messages of the GHASH unit testbench.
-// Every check of the bench reports through error(); a run with an error ends in TEST FAILED.
-// After max_errors errors the run stops at once with TEST FAILED and $fatal.
-class gh_report;
+// tb_report: error counting and messages of the AES and GHASH unit testbenches.
+// Every check of a bench reports through check() or error(); a run with an error ends in
+// TEST FAILED. After max_errors errors the run stops at once with TEST FAILED and $fatal.
+// Included into each bench's package, so every bench has its own counters.
+class tb_report;
 
   static int unsigned n_errors   = 0;
   static int unsigned n_checks   = 0;
@@ -25,4 +26,4 @@ class gh_report;
     $display("[%0t] %s", $time, msg);
   endfunction
 
-endclass : gh_report
+endclass : tb_report
