@@ -28,4 +28,5 @@ registers, configured by parameters (zonal-gateway and body-controller configura
    verification
    testplan
    coverage
+   synthesis
    build

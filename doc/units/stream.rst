@@ -1,0 +1,972 @@
+Inline stream unit: ``jice_stream``
+===================================
+
+``rtl/stream`` is the inline MACsec port of the engine: the AXI4-Stream ingress and egress,
+the sideband decode, the split of each frame into the GCM strings A and P (C on receive)
+with the confidentiality offset, the realignment of those strings into 128-bit blocks, the
+inline token generator feeding the formatter's token arbiter, the MACsec state of each
+frame (transmit PN check-and-store and threshold event, receive replay check and update in
+order with forwarding), the egress re-pack with ICV insertion or removal, the status on the
+last beat, the zeroed egress of frames that fail a check, and the inline statistics events.
+The frame semantics are those of :doc:`../formats` (sections "Inline stream sideband" and
+the egress status) and of the reference model (:doc:`../model`, "Inline frame semantics");
+this section fixes the microarchitecture, the ports and the timing.
+
+Standards: IEEE Std 802.1AE-2018, "IEEE Standard for Local and Metropolitan Area
+Networks: Media Access Control (MAC) Security", and NIST SP 800-38D, "Recommendation for
+Block Cipher Modes of Operation: Galois/Counter Mode (GCM) and GMAC". The MACsec frame (DA,
+SA, SecTAG with TCI/AN, SL, PN and optional SCI, secure data, ICV) is that of IEEE Std
+802.1AE-2018, clause 9 (MACsec frame format); transmit PN use and receive replay protection
+follow its clause 10 (secure frame generation, 10.5, and verification, 10.6); the GCM-AES
+cipher suites with a 64-bit SCI and 32-bit PN as the IV and a 16-octet ICV are those of its
+clause 14 (Cipher Suites: GCM-AES-128, GCM-AES-256). GCM, J0 for a 96-bit IV, inc32, GHASH
+and the length block are those of NIST SP 800-38D, sections 6.2 to 6.5 and 7.1 to 7.2.
+
+.. contents::
+   :local:
+
+Function and data flow
+----------------------
+
+.. code-block:: text
+
+   s_axis --> jice_stream_in --beats--> jice_stream_split --A/P/ICV items--> jice_stream_tok
+                  | first beat                                    ^ check result  | il_tok_*
+                  v                                               | (key, SCI)    v
+              jice_stream_admit --ctx read--> jice_ctx --rsp--> jice_stream_state  jice_fmt
+                  | frame admitted (slot)        ^ PN updates     | frame table,   (arbiter)
+                  +------------------------------+--------------> | TX/RX logs,
+                                                                  | check, verdict
+   jice_outseq (IL) --items--> jice_stream_eg --> m_axis          ^
+                                   | end record: verdict request -+
+
+A frame passes, in order: the ingress register; the admission stage, which decodes the
+sideband, allocates the frame's inline job slot, waits while its context is held, and issues
+one context read; the field split, which cuts the frame into A blocks, P blocks and (on
+receive) the held-back ICV; the check stage at the context answer (validity, policy, key
+size, transmit PN); the token generator, which issues the frame's tokens on ``il_tok``; the
+AES, route stage, GHASH and tag unit as for any job; the inline output sequencer; and the
+egress, which packs the output blocks into stream beats, appends the ICV (transmit), asks
+the state unit for the frame's final status (receive: replay verdict) and puts it on the
+last beat.
+
+Frames leave in arrival order: every stage is in order, the inline channel of the token
+stream is in order, and the inline output sequencer and the tag unit's inline result FIFO
+are in order (:doc:`route`, :doc:`tag`).
+
+Modules
+-------
+
+One module per file, in ``rtl/stream/``, file list ``rtl/stream/stream.f``.
+
+=========================  ==================================================================
+File                       Function
+=========================  ==================================================================
+``jice_stream_pkg.sv``     unit-internal records: decoded frame, beat, block item, frame
+                           record, check result, log entry; the sideband decode function
+``jice_stream.sv``         unit top: connects the modules below; cross-module assertions
+``jice_stream_in.sv``      ingress register (``jice_skid``), lane to byte order, INLINE_EN
+                           gate at frame boundaries, stream protocol checks
+``jice_stream_admit.sv``   sideband decode, slot allocation, hold wait, context read request,
+                           read credits
+``jice_stream_state.sv``   frame table, context read pipeline, check stage, TX and RX logs,
+                           PN update master, PN event, receive verdict, drain answer, idle
+``jice_stream_log.sv``     one PN update log (pending writes, coalescing, forwarding lookup);
+                           instantiated for the TX PN and for the RX next PN
+``jice_stream_split.sv``   field split (A with header and offset, P, held-back ICV) and
+                           realignment into 16-byte blocks
+``jice_stream_tok.sv``     token generator (J0, AAD, TEXT, LEN, TAG, NULL), key register,
+                           check FIFO, token output register
+``jice_stream_eg.sv``      egress re-pack, ICV insertion, zero fill, status on the last beat,
+                           statistics events, egress output register
+=========================  ==================================================================
+
+Parameters
+----------
+
+=================  =======  ==============================================================
+Parameter          Default  Meaning and elaboration checks
+=================  =======  ==============================================================
+``STRM_DATA_W``    128      stream data width: 64 or 128
+``NUM_CTX``        256      contexts: 1 .. ``MAX_CTX``
+``JOB_SLOTS``      16       look-aside slots; the inline slots follow them
+``INLINE_FRAMES``  8        frames in flight: 1 .. 8, ``JOB_SLOTS + INLINE_FRAMES`` at most
+                            ``MAX_SLOTS``
+``KS_MASK``        3'b111   key sizes of the configuration (``AES_KS_MASK``), not zero
+=================  =======  ==============================================================
+
+Unit constants (``jice_stream_pkg``): ``IL_LEN_W`` = 14 and ``IL_MAX_FRAME`` = 16,383, the
+largest ingress frame in bytes (a jumbo frame of 9,216 bytes with SecTAG and ICV fits);
+``IL_CHK_DEPTH`` = 2, the check FIFO; ``IL_LOG_DEPTH`` = 4, each PN update log;
+``IL_ICV_BYTES`` = 16.
+
+Stream formats
+--------------
+
+The ingress carries one frame per AXI4-Stream packet (``tlast`` on its last beat), as the
+MAC passes it: DA, SA, SecTAG and secure data, with the ICV at the end on receive, without
+FCS. ``B`` = ``STRM_DATA_W/8``.
+
+* Byte order: frame byte *k* is in beat *k* div *B*, lane *k* mod *B*, that is
+  ``tdata[8j+7:8j]`` with *j* = *k* mod *B* (the AXI4-Stream byte lane order). Inside the
+  unit a 16-byte block holds its byte 0 in bits ``[127:120]`` (:doc:`../formats`); the
+  ingress and the egress convert.
+* ``tkeep``: all ones on every beat but the last; on the last beat lanes ``0 .. n-1`` set,
+  ``n`` = 1 .. *B* (contiguous from lane 0). Anything else is a protocol violation
+  (asserted, not otherwise detected).
+* ``tuser`` of the first beat is the sideband ``il_sideband_t``; ``tuser`` of later beats is
+  ignored. Reserved sideband bits [63:59] are ignored.
+* A frame has 1 .. ``IL_MAX_FRAME`` bytes; a longer frame is a protocol violation (asserted).
+* Egress: the same byte order; ``tkeep`` all ones but on the last beat, which has lanes
+  ``0 .. n-1``, ``n`` = 1 .. *B*, or none at all for a frame of zero bytes (a receive frame
+  of 16 bytes or fewer, which has no body); ``tuser`` = ``il_egress_t`` {reserved 0, context
+  index [15:8], status [7:0]} on the last beat and zero on every other beat.
+
+Frame fields. Let *L* be the ingress length, *H* = AAD_LEN (the header: DA, SA and SecTAG,
+20 bytes without and 28 with the SCI), *O* = CONF_OFS in mode 3 and 0 otherwise.
+
+=====================  =========================================================  ========
+Mode (direction)       Strings (byte ranges of the frame)                         Egress
+=====================  =========================================================  ========
+bypass (either)        none: the frame passes unchanged                           *L*
+integrity, transmit    A = [0, *L*), P empty                                      *L* + 16
+integrity, receive     body *N* = *L* - 16; A = [0, *N*), ICV = [*N*, *L*)        *N*
+confidentiality,       A = [0, min(*H* + *O*, *L*)), P = the rest up to *L*       *L* + 16
+transmit
+confidentiality,       *N* = *L* - 16; A = [0, min(*H* + *O*, *N*)), C = the      *N*
+receive                rest up to *N*, ICV = [*N*, *L*)
+=====================  =========================================================  ========
+
+On receive a frame of fewer than 16 bytes has *N* = 0 and no complete ICV; it fails
+(``AUTH_FAIL``, below). IV = SCI || PN: SCI from the context state word (its bits [63:56]
+first), PN from the sideband (most significant byte first); J0 = IV || 0^31 || 1
+(NIST SP 800-38D, section 7.1, step 2). The egress of a protected transmit frame is
+A || C || ICV; of a receive frame A || P (the ICV stripped); A and the offset bytes leave
+unchanged. A secure data shorter than the offset is authenticated only (all of it in A).
+
+Egress of a frame failing a check made before the crypto (``CTX_INVALID``,
+``POLICY_DENIED``, ``PN_INVALID``): bytes [0, min(*H*, *N*)) unchanged, where *N* is *L* on
+transmit, then zeros up to *N*, then on transmit 16 zero bytes in place of the ICV.
+
+Unit-internal records (``jice_stream_pkg``)
+-------------------------------------------
+
+===============  =============================================================================
+Record           Fields
+===============  =============================================================================
+``il_dec_t``     decoded sideband: ctx, pn, aad_len (*H*), conf_ofs (*O*, 0 unless mode 3),
+                 mode, dir, ``alen`` = *H* + *O* (9 bits; all of the frame in integrity and
+                 bypass mode, flag ``a_all``), ``bypass``
+``il_beat_t``    one ingress beat in internal order: ``data[127:0]`` (beat byte *k* at
+                 ``[127-8k -: 8]``; a 64-bit stream uses bytes 0..7), ``nbytes`` 1..16,
+                 ``first``, ``last``, ``sb`` (``il_sideband_t``, meaningful with ``first``)
+``il_item_t``    one split item: ``kind`` (``IT_A``, ``IT_P``, ``IT_ICV``), ``data[127:0]``
+                 (block order, zero beyond ``nbytes``), ``nbytes`` 0..16, ``fin`` (the
+                 frame's last item), ``a_bytes`` and ``p_bytes`` (``IL_LEN_W`` bits, with
+                 ``fin``)
+``il_frame_t``   frame record (frame table entry): slot, ctx, dir, bypass, aad_len, pn,
+                 ``pn_inc`` = PN + 1, ``ctx_ok``, ``chk_done``, ``pre_status``, ``exhaust``,
+                 ``rx_next`` (copy), ``rep_sum`` = PN + window (33 bits), ``replay_en``,
+                 ``len_done``, ``eg_len`` (egress bytes before any zero fill), ``fill``
+                 (zero bytes to append)
+``il_chk_t``     check result, check stage to token generator: slot, dir, bypass, status
+                 (``ST_OK`` or the pre-check failure), aad_len, key, key size, J0 high 96
+                 bits (SCI || PN)
+``il_upd_t``     PN update: ctx, value, ``issued``, ``done``, retire count
+===============  =============================================================================
+
+Ports
+-----
+
+Unit top
+~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream #(
+     parameter int unsigned STRM_DATA_W   = 128,
+     parameter int unsigned NUM_CTX       = 256,
+     parameter int unsigned JOB_SLOTS     = 16,
+     parameter int unsigned INLINE_FRAMES = 8,
+     parameter logic [2:0]  KS_MASK       = 3'b111
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // AXI4-Stream ingress (slave)
+     input  logic                         s_axis_tvalid_i,
+     output logic                         s_axis_tready_o,
+     input  logic [STRM_DATA_W-1:0]       s_axis_tdata_i,
+     input  logic [STRM_DATA_W/8-1:0]     s_axis_tkeep_i,
+     input  logic                         s_axis_tlast_i,
+     input  logic [jice_pkg::TUSER_W-1:0] s_axis_tuser_i,    // il_sideband_t, first beat
+     // AXI4-Stream egress (master)
+     output logic                         m_axis_tvalid_o,
+     input  logic                         m_axis_tready_i,
+     output logic [STRM_DATA_W-1:0]       m_axis_tdata_o,
+     output logic [STRM_DATA_W/8-1:0]     m_axis_tkeep_o,
+     output logic                         m_axis_tlast_o,
+     output logic [jice_pkg::TUSER_W-1:0] m_axis_tuser_o,    // il_egress_t, last beat
+     // register file
+     input  logic                         il_enable_i,       // CTRL.INLINE_EN
+     output logic                         pn_evt_valid_o,    // pulse: threshold crossed
+     output logic [jice_pkg::CTX_W-1:0]   pn_evt_ctx_o,
+     output logic [6:0]                   il_stat_inc_o,     // pulse per frame, one bit
+                                                             // per counter, register order
+     output logic                         idle_o,            // nothing in flight or due
+     // context store: interlock flops and drain answer
+     input  logic [NUM_CTX-1:0]           ctx_valid_i,
+     input  logic [NUM_CTX-1:0]           ctx_hold_i,
+     input  logic [jice_pkg::CTX_W-1:0]   drain_ctx_i,
+     output logic                         drain_busy_o,      // registered, one cycle behind
+     // context store: reads (answer exactly two cycles after acceptance)
+     output logic                         ctx_rd_valid_o,
+     input  logic                         ctx_rd_ready_i,
+     output logic [jice_pkg::CTX_W-1:0]   ctx_rd_idx_o,
+     input  logic                         ctx_rsp_valid_i,   // jice_ctx il_rsp_valid_o
+     input  jice_pkg::ctx_rsp_t           ctx_rsp_i,         // jice_ctx rd_rsp_o
+     // context store: PN updates (read-modify-write of one state field)
+     output logic                         upd_valid_o,
+     input  logic                         upd_ready_i,
+     output logic [jice_pkg::CTX_W-1:0]   upd_idx_o,
+     output logic                         upd_rx_o,          // 0 TX PN, 1 RX next PN
+     output logic [jice_pkg::PN_W-1:0]    upd_pn_o,
+     input  logic                         upd_done_i,        // pulse: word written
+     // GHASH job-slot H-power RAM write at the context answer (data: ctx_rsp_i.hpow)
+     output logic                         hp_we_o,
+     output logic [jice_pkg::SLOT_W-1:0]  hp_slot_o,
+     // inline tokens to the formatter's token arbiter
+     output logic                         il_tok_valid_o,
+     input  logic                         il_tok_ready_i,
+     output jice_pkg::tok_t               il_tok_o,
+     // inline output sequencer (jice_outseq, inline channel)
+     input  logic                         il_out_valid_i,
+     output logic                         il_out_ready_o,
+     input  jice_pkg::out_item_t          il_out_i
+   );
+
+Every output is a flop except ``s_axis_tready_o`` (the skid buffer's registered ready ANDed
+with the registered INLINE_EN gate), ``il_out_ready_o`` (the egress queue's room, decoded
+from its fill register) and ``hp_we_o``, ``hp_slot_o`` (``ctx_rsp_valid_i`` and the slot
+register of the read pipeline).
+
+Ingress (``jice_stream_in``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_in #(
+     parameter int unsigned STRM_DATA_W = 128
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic                         s_axis_tvalid_i,
+     output logic                         s_axis_tready_o,
+     input  logic [STRM_DATA_W-1:0]       s_axis_tdata_i,
+     input  logic [STRM_DATA_W/8-1:0]     s_axis_tkeep_i,
+     input  logic                         s_axis_tlast_i,
+     input  logic [jice_pkg::TUSER_W-1:0] s_axis_tuser_i,
+     input  logic                         il_enable_i,
+     // head beat: the admission stage takes a first beat together with the split
+     output logic                         beat_valid_o,
+     input  logic                         beat_ready_i,
+     output jice_stream_pkg::il_beat_t    beat_o,
+     output logic                         in_frame_o      // a frame is partly taken
+   );
+
+* A ``jice_skid`` of one ``il_beat_t``: ``beat_o`` is a register; ``s_axis_tready_o`` is the
+  skid's registered ready AND a gate register that is set while ``il_enable_i`` is high or a
+  frame is partly taken on ``s_axis`` (the port takes no new frame with INLINE_EN low; a
+  frame already started is taken to its end).
+* Per beat: byte *k* of the beat = lane *k*; ``nbytes`` = the number of set ``tkeep`` bits
+  from lane 0; ``first`` when no frame is in progress; ``last`` = ``tlast``; ``sb`` =
+  ``tuser`` (used only with ``first``).
+* Latency 1: a beat accepted in cycle *t* is on ``beat_o`` in *t* + 1. One beat per cycle.
+* Assertions: ``tkeep`` contiguous from lane 0 and all ones before the last beat; no beat
+  with ``tkeep`` zero; frame length at most ``IL_MAX_FRAME`` (a 14-bit count); the AXI4-Stream
+  handshake (payload stable while valid and not ready).
+
+Admission (``jice_stream_admit``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_admit #(
+     parameter int unsigned NUM_CTX       = 256,
+     parameter int unsigned JOB_SLOTS     = 16,
+     parameter int unsigned INLINE_FRAMES = 8
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // first beat at the ingress head
+     input  logic                         first_valid_i,   // beat_valid_o && beat_o.first
+     input  jice_pkg::il_sideband_t       first_sb_i,
+     output logic                         first_ok_o,      // the frame may start this cycle
+     // interlock flops of the context store
+     input  logic [NUM_CTX-1:0]           ctx_valid_i,
+     input  logic [NUM_CTX-1:0]           ctx_hold_i,
+     // room: a free inline slot, a check FIFO credit (from jice_stream_state)
+     input  logic                         slot_free_i,
+     input  logic                         chk_credit_i,
+     // context read request (to jice_ctx through jice_stream_state's pipeline)
+     output logic                         rd_valid_o,
+     input  logic                         rd_ready_i,
+     output logic [jice_pkg::CTX_W-1:0]   rd_idx_o,
+     // admitted frame, one-cycle pulse, to the frame table
+     output logic                         adm_valid_o,
+     output jice_stream_pkg::il_dec_t     adm_o,
+     output logic [jice_pkg::SLOT_W-1:0]  adm_slot_o,
+     output logic                         adm_ctx_ok_o     // index in range and valid flop
+   );
+
+* Read index: the sideband context, or 0 for a bypass frame and for an index at or above
+  ``NUM_CTX``.
+* ``first_ok_o`` = ``first_valid_i`` and a free slot and a check credit and the read request
+  register free (or being taken), and ``ctx_hold_i`` clear for the read index, so that no
+  inline read ever touches a context between its drain and the end of its install or
+  zeroize. A frame whose read index is held waits here with its first beat in the ingress
+  register (head-of-line: later frames wait behind it, which keeps the arrival order).
+* In the cycle of ``first_ok_o``: the read request register loads (``rd_valid_o``,
+  ``rd_idx_o`` = the read index), the slot pointer advances, and ``adm_*`` pulses with the
+  decoded frame, the slot ``JOB_SLOTS`` + pointer, and ``adm_ctx_ok_o`` = index below
+  ``NUM_CTX`` and ``ctx_valid_i[index]`` sampled in this cycle.
+* The slot pointer counts ``0 .. INLINE_FRAMES-1`` and wraps by compare and reset (no
+  modulo). Slots are freed in the same order by the egress.
+* Every frame, bypass included, makes exactly one context read, so that answers pair with
+  frames by order and every inline slot's H-power entry is written before its frame's first
+  GHASH token (a bypass frame's AAD tokens pass GHASH too).
+* Hold and the drain interlock: the hold flop is read in the admitting cycle and the frame
+  counts as in flight from the next cycle (frame table valid), the same timing the
+  scheduler has for a dispatch, so ``DRAIN_SETTLE`` = 2 of :doc:`ctx` covers both.
+
+Frame state (``jice_stream_state``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_state #(
+     parameter int unsigned NUM_CTX       = 256,
+     parameter int unsigned JOB_SLOTS     = 16,
+     parameter int unsigned INLINE_FRAMES = 8,
+     parameter logic [2:0]  KS_MASK       = 3'b111
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // admission
+     input  logic                         adm_valid_i,
+     input  jice_stream_pkg::il_dec_t     adm_i,
+     input  logic [jice_pkg::SLOT_W-1:0]  adm_slot_i,
+     input  logic                         adm_ctx_ok_i,
+     output logic                         slot_free_o,
+     output logic                         chk_credit_o,
+     input  logic                         rd_valid_i,      // request register of admit
+     input  logic                         rd_ready_i,      // jice_ctx il_rd_ready_o
+     input  logic [jice_pkg::CTX_W-1:0]   rd_idx_i,
+     // context answer, GHASH H-power write
+     input  logic                         ctx_rsp_valid_i,
+     input  jice_pkg::ctx_rsp_t           ctx_rsp_i,
+     output logic                         hp_we_o,
+     output logic [jice_pkg::SLOT_W-1:0]  hp_slot_o,
+     // check result to the token generator (one per frame, in order)
+     output logic                         chk_valid_o,
+     input  logic                         chk_ready_i,
+     output jice_stream_pkg::il_chk_t     chk_o,
+     // frame length from the split, at the frame's last item
+     input  logic                         len_valid_i,
+     input  logic [jice_pkg::SLOT_W-1:0]  len_slot_i,
+     input  logic [jice_stream_pkg::IL_LEN_W-1:0] len_bytes_i,   // L
+     // egress: head frame, verdict, release
+     output logic                         head_valid_o,
+     output jice_stream_pkg::il_frame_t   head_o,
+     input  logic                         vd_valid_i,      // end record of the head frame
+     input  jice_pkg::status_e            vd_status_i,     // its tag or NULL status
+     output logic                         vd_done_o,       // next cycle
+     output jice_pkg::status_e            vd_final_o,
+     output logic [6:0]                   vd_stat_o,
+     input  logic                         release_i,       // head frame's last beat taken
+     // PN updates to the context store
+     output logic                         upd_valid_o,
+     input  logic                         upd_ready_i,
+     output logic [jice_pkg::CTX_W-1:0]   upd_idx_o,
+     output logic                         upd_rx_o,
+     output logic [jice_pkg::PN_W-1:0]    upd_pn_o,
+     input  logic                         upd_done_i,
+     // events, interlock, idle
+     output logic                         pn_evt_valid_o,
+     output logic [jice_pkg::CTX_W-1:0]   pn_evt_ctx_o,
+     input  logic [jice_pkg::CTX_W-1:0]   drain_ctx_i,
+     output logic                         drain_busy_o,
+     output logic                         idle_o
+   );
+
+PN update log (``jice_stream_log``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_log #(
+     parameter int unsigned DEPTH = 4
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // push: a new value of the field for a context (at most one per cycle)
+     input  logic                         push_i,
+     input  logic [jice_pkg::CTX_W-1:0]   push_ctx_i,
+     input  logic [jice_pkg::PN_W-1:0]    push_val_i,
+     output logic                         full_o,          // no room for a push next cycle
+     // forwarding lookup: newest value of a context still in the log
+     input  logic [jice_pkg::CTX_W-1:0]   look_ctx_i,
+     output logic                         look_hit_o,
+     output logic [jice_pkg::PN_W-1:0]    look_val_o,
+     // oldest pending entry to the context store
+     output logic                         wr_valid_o,
+     input  logic                         wr_take_i,       // issued on the update port
+     output logic [jice_pkg::CTX_W-1:0]   wr_ctx_o,
+     output logic [jice_pkg::PN_W-1:0]    wr_val_o,
+     input  logic                         wr_done_i,       // the issued entry was written
+     // drain answer and idle
+     input  logic [jice_pkg::CTX_W-1:0]   drain_ctx_i,
+     output logic                         drain_hit_o,     // an entry of drain_ctx_i
+     output logic                         empty_o
+   );
+
+Split (``jice_stream_split``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_split #(
+     parameter int unsigned STRM_DATA_W = 128
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // beats of the ingress head; a first beat only with the admission's first_ok
+     input  logic                         beat_valid_i,
+     output logic                         beat_ready_o,
+     input  jice_stream_pkg::il_beat_t    beat_i,
+     input  logic [jice_pkg::SLOT_W-1:0]  beat_slot_i,     // slot of the frame being split
+     // items to the token generator
+     output logic                         item_valid_o,
+     input  logic                         item_ready_i,
+     output jice_stream_pkg::il_item_t    item_o,
+     // frame length to the frame table, at the frame's last beat
+     output logic                         len_valid_o,
+     output logic [jice_pkg::SLOT_W-1:0]  len_slot_o,
+     output logic [jice_stream_pkg::IL_LEN_W-1:0] len_bytes_o
+   );
+
+Token generator (``jice_stream_tok``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_tok (
+     input  logic clk_i, input logic rst_ni,
+     input  logic                         chk_valid_i,
+     output logic                         chk_ready_o,     // pops at the frame's start
+     input  jice_stream_pkg::il_chk_t     chk_i,
+     input  logic                         item_valid_i,
+     output logic                         item_ready_o,
+     input  jice_stream_pkg::il_item_t    item_i,
+     output logic                         il_tok_valid_o,
+     input  logic                         il_tok_ready_i,
+     output jice_pkg::tok_t               il_tok_o,
+     output logic                         busy_o           // a frame is being tokenized
+   );
+
+Egress (``jice_stream_eg``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_eg #(
+     parameter int unsigned STRM_DATA_W = 128
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic                         il_out_valid_i,
+     output logic                         il_out_ready_o,
+     input  jice_pkg::out_item_t          il_out_i,
+     input  logic                         head_valid_i,
+     input  jice_stream_pkg::il_frame_t   head_i,
+     output logic                         vd_valid_o,
+     output jice_pkg::status_e            vd_status_o,
+     input  logic                         vd_done_i,
+     input  jice_pkg::status_e            vd_final_i,
+     input  logic [6:0]                   vd_stat_i,
+     output logic                         release_o,
+     output logic [6:0]                   il_stat_inc_o,
+     output logic                         m_axis_tvalid_o,
+     input  logic                         m_axis_tready_i,
+     output logic [STRM_DATA_W-1:0]       m_axis_tdata_o,
+     output logic [STRM_DATA_W/8-1:0]     m_axis_tkeep_o,
+     output logic                         m_axis_tlast_o,
+     output logic [jice_pkg::TUSER_W-1:0] m_axis_tuser_o
+   );
+
+Handshakes
+~~~~~~~~~~
+
+Valid/ready with the AXI rule (payload held while valid and not ready) on ``s_axis``,
+``m_axis``, ``ctx_rd``, ``upd``, ``il_tok``, ``il_out`` and the internal beat, item and check
+paths. No backpressure, one-cycle pulses: ``ctx_rsp_valid_i`` (the unit reserves room by
+credits), ``hp_we_o``, ``upd_done_i``, ``adm_valid_o``, ``len_valid_o``, ``pn_evt_valid_o``,
+``il_stat_inc_o``, ``release_o``. The verdict is a request and a registered answer:
+``vd_valid_o`` for one cycle, ``vd_done_i`` in the next; the egress sends no new request
+before the answer. ``first_ok_o`` is combinational from registers (the ingress head, the
+interlock flops, the credit counters) and moves the first beat into the split in the same
+cycle.
+
+Field split and realignment
+---------------------------
+
+The split takes the ingress beats of one frame at a time and produces the frame's items in
+order: the A blocks, then the P blocks, then on receive the ICV, the last item with ``fin``
+and the byte counts ``a_bytes`` = len(A) and ``p_bytes`` = len(P). A blocks are 16-byte
+pieces of A counted from frame byte 0; P blocks from the first byte of P; each region's last
+block may be partial; no block holds bytes of two regions.
+
+* Regions from the first beat's sideband: ``alen`` = *H* + *O* (mode 2: *O* = 0); A = all of
+  the body in integrity and bypass mode. The A region ends at ``alen`` or at the body's end,
+  whichever comes first.
+* Byte queue: ``BQ`` = 48 bytes (128-bit stream) or 40 bytes (64-bit): 16 for the block
+  being formed, 16 held back, one beat. A beat is taken when the queue has room for it; its
+  bytes are appended at the queue's write position (a byte shift by the fill level: two
+  levels of 4:1 multiplexers per byte lane at 128 bits).
+* Block release: the head block of the current region is released when its 16 bytes are in
+  the queue, or when the region ends inside the queue. On receive (not bypass) the last 16
+  bytes of the frame are the ICV and must not be released as A or P: a byte is released only
+  when 16 more bytes of the frame are in the queue, or when ``tlast`` has arrived and the
+  byte is not among the last 16. The ICV item is the last 16 bytes (fewer for a frame of
+  fewer than 16 bytes), ``kind`` = ``IT_ICV``, ``fin`` set.
+* A frame with no A or P bytes and no ICV cannot occur on transmit (*L* >= 1 byte). A
+  receive frame of at most 16 bytes yields only its ICV item.
+* ``len_valid_o`` pulses when the frame's last beat is taken, with *L*.
+* One item per cycle. At 128 bits the region boundary inside a beat and the ICV cost one
+  extra cycle each per frame, during which the queue absorbs the next beat; the ingress
+  stalls for about two cycles per receive frame and one per transmit frame.
+
+Items of a bypass frame: all bytes as A blocks (no hold-back, no ICV). Items of a frame whose
+check fails carry the frame as usual; the token generator uses only the header.
+
+Check stage and frame table
+---------------------------
+
+Frame table: ``INLINE_FRAMES`` records (flops, ``il_frame_t``), indexed by inline slot,
+written at admission (static fields), at the check (status, copies), at the frame's last
+beat (``len_done``, ``eg_len``, ``fill``), read in order by the egress (``head_o``: the record
+of the oldest frame, a registered pointer and an ``INLINE_FRAMES``:1 selection), freed by
+``release_i``. ``slot_free_o`` while fewer than ``INLINE_FRAMES`` frames are recorded.
+
+Context read pipeline. A read accepted in cycle *t* (``rd_valid_i && rd_ready_i``) enters a
+two-stage shift register {slot, ctx} aligned with the context store's read pipeline; stage 2
+meets ``ctx_rsp_valid_i`` in *t* + 2 (asserted: one answer per read, exactly two cycles
+after acceptance). In *t* + 1 the forwarding lookup of both logs for the frame's context is
+registered into stage 2 (the log contents and the pushes of cycle *t* + 1). ``hp_we_o`` =
+``ctx_rsp_valid_i``, ``hp_slot_o`` = stage 2's slot: the frame's H powers go into the GHASH
+job-slot RAM in the answer's cycle.
+
+Check, in the answer's cycle *t* + 2 (the order of :doc:`../model`, "Inline frame
+semantics"):
+
+#. Bypass: status ``ST_OK``, no other check, no state change.
+#. ``adm_ctx_ok`` clear (index at or above ``NUM_CTX``, or ``valid`` clear when admitted):
+   ``ST_CTX_INVALID``.
+#. ``policy.allow_il`` clear, or ``allow_enc`` clear on transmit, or ``allow_dec`` clear on
+   receive, or a key size that is 3 or outside ``KS_MASK``: ``ST_POLICY_DENIED``.
+#. Transmit: last transmitted PN *T* = the TX log's forwarded value if it hit, else the
+   answer's ``tx_pn``; PN <= *T*: ``ST_PN_INVALID``.
+#. Otherwise ``ST_OK``. Transmit: push (ctx, PN) into the TX log (check-and-store: the PN is
+   the context's last transmitted PN from this cycle on); ``exhaust`` = PN >= ``pn_thresh``;
+   when also *T* < ``pn_thresh`` (the threshold is crossed by this frame),
+   ``pn_evt_valid_o`` pulses in the next cycle with the context index. Receive: the record's
+   ``rx_next`` = the RX push of this cycle when it is for the same context, else the RX
+   log's forwarded value if it hit, else the answer's ``rx_next_pn``; ``rep_sum`` = PN +
+   ``replay_win`` (33 bits); ``replay_en`` from the answer.
+
+The check result (``il_chk_t``: status, key and key size from the answer, SCI || PN, slot,
+direction, bypass, *H*) goes into the check FIFO (``IL_CHK_DEPTH`` entries, first-word
+fall-through, bypassed when empty). Admission takes a check credit per frame, returned when
+the token generator pops the entry, so the answer, which has no backpressure, always finds
+room. Timing: the answer register, a 2:1 forwarding multiplexer, a 32-bit compare and the
+status priority; no add before a compare (PN + window and PN + 1 are added here and only
+registered).
+
+MACsec state: logs, forwarding and order
+----------------------------------------
+
+The context store holds the transmit PN and the receive next PN in the state word (:doc:`ctx`);
+the unit changes them only through its update port, which the context store carries out as a
+read-modify-write of that one field (operation ``IL_PN``, below), so APB attribute writes to
+other fields are never lost. Between a frame's read and the word's write, other frames of the
+same context may already be in flight; the logs and the per-frame copies keep every frame's
+view current:
+
+* Two logs (``jice_stream_log``, ``IL_LOG_DEPTH`` entries each): TX PN values and RX next-PN
+  values. A push appends (ctx, value); when the youngest entry has the same context and has
+  not yet been issued, the push replaces its value instead (coalescing: a run of frames of one
+  context costs one write). The oldest unissued entry of either log is offered on the update
+  port (the two logs alternate, one operation at a time); ``upd_done_i`` marks it written; an
+  entry leaves the log two cycles after its write, so every read accepted before the write
+  has made its lookup (lookups happen one cycle after acceptance) while the entry was there.
+* Lookup: the newest entry of the context (a compare per entry and a priority selection),
+  registered.
+* Per-frame copy (receive): ``rx_next`` of every recorded receive frame whose check is done
+  is overwritten by each RX push of the same context in the cycle of the push. Together with
+  the lookup at the read and the snoop of the pushes in the two cycles of the read pipeline,
+  a frame's copy always equals the value the state word will hold once every earlier update
+  has been written.
+* Transmit check-and-store is made at the check, in arrival order; a later frame of the
+  context checks against the forwarded PN, so two frames of one context can never both pass
+  with the same or a falling PN.
+* Receive verdict at frame end, in order (the egress asks for the head frame only), one per
+  cycle. In the verdict cycle, from the record of the head frame and ``vd_status_i``:
+
+  - bypass: ``ST_OK``, statistics bit IL_BYPASS;
+  - a pre-check failure: that status, IL_DROP;
+  - transmit: ``vd_status_i`` (``ST_OK``), IL_TX_FRAMES and, with ``exhaust``,
+    IL_PN_EXHAUST;
+  - receive: replay check passed = ``!replay_en`` or ``rep_sum`` >= ``rx_next`` (33-bit
+    compare; this equals PN >= max(next PN - window, 0), IEEE Std 802.1AE-2018, clause 10.6,
+    without a subtraction); failed: ``ST_REPLAY``, IL_REPLAY (ranks above the ICV result);
+    else ``vd_status_i``: ``ST_AUTH_FAIL`` (IL_AUTH_FAIL) or ``ST_OK`` (IL_RX_FRAMES), and
+    with ``ST_OK`` and PN >= ``rx_next`` (a 32-bit compare beside the first) the RX log gets
+    (ctx, ``pn_inc``) in the same cycle (modulo 2^32, as the inline frame semantics define
+    it), which also updates the copies of the later frames of that context.
+
+  ``vd_done_o``, ``vd_final_o`` and ``vd_stat_o`` are registered (next cycle).
+* Full logs: admission reserves a TX log entry for each transmit frame until its check
+  (``chk_credit_o`` is low while the free TX entries do not exceed the reservations), so the
+  check's push always finds room; the verdict of a receive frame waits while the RX log is
+  full (the egress holds the frame's last beat). The logs drain through the context store
+  independently of the stream, so a full log only delays.
+
+Drain answer: ``drain_busy_o`` (registered) is set while a frame whose read index is
+``drain_ctx_i`` is admitted and not yet answered, or a recorded frame uses that context (not
+bypass, index in range, from admission to release), or either log holds an entry of it.
+The top level ORs it with the scheduler's answer (:doc:`ctx`, "Drain interlock"). A zeroize
+therefore waits for the context's pending PN writes as well as its frames, so no PN write
+lands on a zeroed word. ``idle_o``: no recorded frame, the ingress not inside a frame, both
+logs empty.
+
+Token generation
+----------------
+
+The token generator works on one frame at a time, in order: it pops the head check result at
+the frame's start, loads the key register, and issues the frame's tokens from the items, one
+per cycle while ``il_tok_ready_i`` is high (the formatter's arbiter takes an inline token
+whenever it has the credit and the spacing rule allows; :doc:`fmt`). Every token has
+``comp.chan`` = ``CH_IL``, ``comp.slot`` = the frame's slot, ``comp.dir`` = the frame's
+direction (encryption on transmit), the key and key size of the frame (zero for frames that
+issue no J0 or TEXT), and ``comp.first`` on the frame's first GHASH-bound token.
+
+Protected frame (check ``ST_OK``, not bypass):
+
+=======  =================================================  =================================
+Token    ``block`` (AES input)                              companion (``comp``)
+=======  =================================================  =================================
+J0       SCI || PN || 32'h0000_0001                         ``nbytes`` = 16 (ICV length)
+AAD      unused (zero)                                      ``data`` = A block, ``nbytes``
+TEXT     SCI || PN || ctr, ctr = 2, 3, ... (inc32)          ``data`` = P (C) block, ``nbytes``
+LEN      unused                                             ``data`` = [8 len(A)]_64 ||
+                                                            [8 len(P)]_64; ``last`` on transmit
+TAG      unused                                             ``data`` = the ICV, ``nbytes`` =
+                                                            16; ``last`` (receive)
+=======  =================================================  =================================
+
+The items give AAD (``IT_A``) and TEXT (``IT_P``) one to one; after the item with ``fin`` the
+generator issues LEN (from ``a_bytes``, ``p_bytes``, shifted by three) and on receive TAG
+(from the ``IT_ICV`` item, which is the ``fin`` item). The counter is a 32-bit increment of
+the low word (inc32, NIST SP 800-38D, section 6.2); a frame of ``IL_MAX_FRAME`` bytes needs
+1,024 blocks, so the low word never wraps.
+
+Other frames:
+
+* Pre-check failure: AAD tokens for the header only (the A blocks that start below *H*,
+  ``nbytes`` cut at *H*), every other item dropped up to the ``fin`` item, then NULL with
+  ``data[7:0]`` = the status, ``data[11:8]`` = ``PH_DISPATCH``, ``last``. No J0 and no TEXT:
+  nothing is computed under the context's key and the frame's PN, so no ciphertext or tag of
+  the frame leaves the engine.
+* Bypass: an AAD token per item (the whole frame), then NULL with ``ST_OK``, ``PH_NONE``,
+  ``last``. The GHASH sum of a NULL-ended job is discarded (the tag unit gives the NULL's
+  status and a zero tag).
+* Receive frame of fewer than 16 bytes (its ``IT_ICV`` item short): J0 was issued; instead of
+  LEN and TAG the generator issues NULL with ``ST_AUTH_FAIL``, ``PH_NONE``, ``last``.
+
+The NULL has ``comp.first`` when no GHASH-bound token of the frame was issued (a header of
+zero bytes). The key register is loaded with the frame's key at its start and with zeros when
+its last token is issued, so no key stays in the unit after its frame. ``il_tok_o`` is a
+register loaded only with a token; the next frame's J0 can follow the previous frame's last
+token in the next cycle when its check result is there.
+
+Egress re-pack, ICV and status
+------------------------------
+
+The egress takes the inline output sequencer's items (the frame's AAD and TEXT output
+blocks, then its end record) for the head frame of the frame table, and packs their valid
+bytes into beats. Because the route stage zeroes bytes beyond ``nbytes`` and A, P and ICV
+are each counted from their own start, the egress needs only ``nbytes`` per item: byte *i*
+of the egress frame is the next unused byte in item order.
+
+* Egress queue: ``EQ`` = two beats plus 16 bytes. Items are appended at the write position;
+  a beat leaves from the queue's head into the output register (``m_axis_*`` from flops,
+  valid/ready, one beat per cycle).
+* A full beat may leave when the egress knows more bytes follow it: always on transmit (the
+  ICV, or the zero ICV, follows); on receive and bypass when the frame's egress length is
+  known (``len_done``, so the remaining count shows more) or a later item of the frame is
+  already in the queue. The frame's last beat waits for the verdict.
+* End record: ``vd_valid_o`` with its status; in the next cycle ``vd_final_i`` is the frame's
+  status. Then: transmit with ``ST_OK``: the 16 tag bytes of the end record (the ICV) are
+  appended; a pre-check failure: ``fill`` zero bytes are appended (on transmit the count
+  includes the 16-byte zero ICV); receive and bypass: nothing. The last beat carries
+  ``tlast``, its ``tkeep``, and ``tuser`` = {context index, ``vd_final_i``}.
+* A frame with no egress byte (receive, 16 bytes or fewer) leaves as one beat with
+  ``tkeep`` zero and ``tlast``.
+* ``release_o`` and ``il_stat_inc_o`` (= ``vd_stat_i``) pulse in the cycle after the last
+  beat's handshake; the frame table frees the slot.
+* Assertions: the item's slot equals the head frame's; data items only before the end
+  record; ``tkeep`` shape; handshake of ``m_axis``; an end record only with a head frame.
+
+Frames that fail on receive (``AUTH_FAIL``, ``REPLAY``) have already sent their decrypted
+payload when the verdict is known; only the last beat carries the failure, as the
+requirement states. The MAC must discard such a frame.
+
+Worked example
+--------------
+
+IEEE Std 802.1AE-2018, annex C, the 60-octet frame with confidentiality protection and
+GCM-AES-128 (the reference model's self-test uses it): transmit, mode 2, *H* = 28 (DA, SA,
+SecTAG with SCI), *L* = 76 (header and 48 bytes of secure data), zonal-gateway (16-byte
+beats).
+
+* Ingress: 5 beats; the last has ``tkeep`` = 16'h0fff (lanes 0..11, frame bytes 64..75).
+* Split items: A blocks [0, 16) and [16, 28) (``nbytes`` 16, 12); P blocks [28, 44),
+  [44, 60), [60, 76), the last with ``fin``, ``a_bytes`` = 28, ``p_bytes`` = 48.
+* Tokens: J0 (block = SCI 12153524c0895e81 || PN b2c28465 || 00000001), AAD, AAD, TEXT with
+  counters 2, 3, 4 in the low word, LEN = 00000000000000e0 || 0000000000000180 (224 and
+  384 bits): 7 tokens for 5 beats.
+* Egress, 92 bytes in 6 beats: beat 1 = A bytes 16..27 and C bytes 0..3; beat 4 = C bytes
+  36..47 and ICV bytes 0..3; beat 5 = ICV bytes 4..15 with ``tkeep`` = 16'h0fff, ``tlast``,
+  ``tuser`` = {context, ``ST_OK``}. The ICV is the annex's 4f8d55e7d3f06fd5a13c0c29b9d5b880.
+* Receive of the egress frame: *L* = 92, *N* = 76; the split holds the last 16 bytes back
+  and gives them as the ``IT_ICV`` item; tokens J0, AAD, AAD, TEXT x 3, LEN, TAG; egress
+  76 bytes in 5 beats (the last 12 bytes), status ``ST_OK``.
+
+Buffering
+---------
+
+==============================  ===========================  ================================
+Buffer                          Size                         Bounds
+==============================  ===========================  ================================
+ingress register                one beat (``jice_skid``)     the stream handshake
+split byte queue                48 / 40 bytes                ICV hold-back plus one beat
+frames in flight                ``INLINE_FRAMES`` (8 / 4)    admission to the last egress beat
+check FIFO                      ``IL_CHK_DEPTH`` = 2         key and check result ahead of the
+                                                             token generator
+context read pipeline           2 stages                     fixed by the context store
+TX and RX PN logs               ``IL_LOG_DEPTH`` = 4 each    pending and recent PN writes
+inline output buffer            ``IL_OBUF_DEPTH`` (64 / 16)  formatter credits (:doc:`fmt`)
+egress queue                    two beats plus 16 bytes      the egress handshake
+==============================  ===========================  ================================
+
+The frame table and the logs are flops (at most 8 x about 200 bits and 2 x 4 x 44 bits); the
+only RAM the inline path uses is the inline output buffer of :doc:`route`.
+
+Throughput: one ingress beat per cycle while tokens flow, less the split's boundary cycles
+(above) and the frame's own J0, LEN and TAG tokens: a transmit frame with a 1,500-byte
+payload (1,530 bytes with SecTAG and SCI) needs 98 tokens for 96 beats at 128 bits. Short
+frames are limited by ``INLINE_FRAMES`` over the first-beat-to-last-beat time (about 8
+frames per 75 cycles at zonal-gateway). The iterative AES of body-controller limits the
+inline channel to its cipher rate (4 blocks per 4*Nr cycles), which the look-aside channel
+shares at lower priority.
+
+Latency budget
+--------------
+
+Zonal-gateway, transmit, AES-256, egress ready, formatter credits available. Cycle 0 is the
+handshake of the frame's first ingress beat.
+
+=====  ===========================================================================  =======
+Cycle  Event                                                                        Stage
+=====  ===========================================================================  =======
+0      first beat accepted                                                          ingress
+1      beat in the ingress register; admission; read request register loads         admit
+2      context read accepted (``ctx_rd_valid_o``), RAM read                         ctx
+3      RAM output register; forwarding lookup                                       ctx
+4      answer; check; J0 (SCI || PN || 1) and key loaded into ``il_tok_o``          check
+5      J0 on ``il_tok``, taken into the formatter's output register; AAD block 0    fmt
+       loaded into ``il_tok_o``
+6, 7   J0, then AAD block 0 accepted by the AES                                     AES
+64     AAD block 0 at the AES output (57 cycles)                                    AES
+65     route stage register: output-buffer write                                    route
+67     inline output sequencer output (:doc:`route`: *t* + 2)                       outseq
+68     first egress beat valid (egress register)                                    egress
+=====  ===========================================================================  =======
+
+First ingress beat to first egress beat: 68 cycles against the requirement's 72. One more
+cycle each when the context store's port is granted to an internal operation in cycle 2
+(:doc:`ctx`, one cycle at most) or the spacing rule holds the frame's first GHASH-bound token
+for a FILL (back-to-back tiny frames): 70 at worst, with nothing else waiting. Receive adds
+the ICV hold-back (one beat at 128 bits) and the wait for a second item before a full beat
+may leave, about 70 cycles; the requirement sets no receive target.
+
+ICV after the last payload beat (transmit). *T*: the frame's last TEXT token in the route
+stage register (the GHASH input). The last TEXT output is at the egress input at *T* + 2.
+The tag result reaches the output sequencer at *T* + 7 to *T* + 9 (``MUL_STAGES`` = 2,
+:doc:`tag`, "Latency"), its end record is on the sequencer's output one cycle later, the
+verdict register adds one, and the egress register one: the beat with the ICV's first byte
+is valid at *T* + 10 to *T* + 12, and when the ICV spans two beats its last byte one cycle
+later. Measured from the cycle the egress takes the frame's last TEXT item (its last payload
+bytes) to the cycle the beat with the ICV's last byte is valid on ``m_axis``: at most 11
+cycles against the requirement's 16. Both figures are the design's count from the units' documented
+latencies; the test that measures them is listed below and does not exist yet.
+
+Context store and formatter: what they must add
+-----------------------------------------------
+
+``jice_ctx`` (:doc:`ctx`, :doc:`../interfaces`):
+
+.. code-block:: systemverilog
+
+     // inline unit context reads: strict priority over the formatter's reads
+     input  logic                         il_rd_valid_i,
+     output logic                         il_rd_ready_o,
+     input  logic [jice_pkg::CTX_W-1:0]   il_rd_idx_i,
+     output logic                         il_rsp_valid_o,   // data on rd_rsp_o
+     // inline unit PN updates: read-modify-write of one state field
+     input  logic                         il_upd_valid_i,
+     output logic                         il_upd_ready_o,
+     input  logic [jice_pkg::CTX_W-1:0]   il_upd_idx_i,
+     input  logic                         il_upd_rx_i,      // 0 tx_pn, 1 rx_next_pn
+     input  logic [jice_pkg::PN_W-1:0]    il_upd_pn_i,
+     output logic                         il_upd_done_o     // pulse in the write's cycle
+
+* Reads: ``il_rd_ready_o`` = ``!int_gnt_q``; ``rd_ready_o`` = ``!int_gnt_q &&
+  !il_rd_valid_i`` (the formatter's read waits one cycle for an inline read; inline reads
+  come at most one per frame, so at most every other cycle). The internal sequencer's grant
+  rule counts an inline request like a formatter request. An inline read has the formatter
+  read's pipeline: accepted in *t*, answer in *t* + 2 on the shared ``rd_rsp_o`` register
+  with ``il_rsp_valid_o`` instead of ``rd_rsp_valid_o`` (a one-bit requester flag through
+  the read pipeline). At most one answer per cycle, so the GHASH H-power write below never
+  meets the formatter's.
+* Updates: a new internal operation ``IL_PN``: read the state word; write it with
+  ``tx_pn`` (``il_upd_rx_i`` = 0) or ``rx_next_pn`` (1) replaced by ``il_upd_pn_i``;
+  ``il_upd_done_o`` in the write's cycle. Priority of operations: key commands, then
+  ``IL_PN``, then attribute accesses. ``il_upd_ready_o`` while the sequencer can take the
+  operation. An ``IL_PN`` may run during a drain wait (the drain wait issues no operation),
+  which the drain interlock needs (a zeroize waits for the context's pending PN writes).
+* The assertion "no formatter read of a context after its drain and before the end of its
+  install or zeroize" covers inline reads too (admission waits on the hold flop of the read
+  index, so it holds).
+* The limitation "the inline unit has no port to store the transmit PN or the receive
+  replay state" of :doc:`ctx` is removed by these ports.
+
+``jice_fmt``: no change. The inline channel stays the pass-through of :doc:`fmt`
+("Inline channel"): complete tokens from this unit, the formatter adds the inline credit
+check and the spacing rule. The formatter's order assertions apply to the look-aside channel
+only; an inline job may be AAD tokens ended by a NULL (no J0), which GHASH and the tag unit
+accept (:doc:`ghash`: a job's tokens may end early with a NULL; :doc:`tag`: a NULL-ended job
+may have no E(K,J0)).
+
+``jice_top``: instantiate ``jice_stream`` in place of the tie-offs; connect the ingress and
+egress ports, ``il_enable``, ``pn_evt_*`` and ``il_stat_inc`` to the register file, the
+inline output sequencer's ``out_*`` to ``il_out_*``; OR ``drain_busy_o`` with the scheduler's
+answer; include ``idle_o`` in the engine's idle; and merge the GHASH job-slot H-power write:
+``hp_we = fmt.hp_we_o | stream.hp_we_o``, ``hp_slot`` = the stream's slot when its write is
+set, else the formatter's, ``hp_data`` = ``ctx_rsp.hpow`` (both writers pass the same answer
+register), with an assertion that the two writes never coincide.
+
+Errors and special frames
+-------------------------
+
+=============================  ==============================================================
+Case                           Behavior
+=============================  ==============================================================
+context index >= ``NUM_CTX``   ``CTX_INVALID`` (an index out of range reads context 0; the
+or context not valid           answer only fills the H-power entry); header kept, rest
+                               zeroed; IL_DROP
+policy or key size             ``POLICY_DENIED``; zeroed as above; IL_DROP
+transmit PN not above the      ``PN_INVALID``; zeroed; no PN stored; IL_DROP
+last transmitted PN
+receive replay                 ``REPLAY``; decrypted payload already sent; next PN unchanged;
+                               IL_REPLAY
+receive ICV mismatch           ``AUTH_FAIL``; decrypted payload already sent; next PN
+                               unchanged; IL_AUTH_FAIL
+receive frame of fewer than    ``AUTH_FAIL`` (or ``REPLAY``); no payload
+16 bytes
+context held (install or       the frame waits at admission; the ingress stalls
+zeroize pending)
+INLINE_EN cleared              frames in progress finish; no new frame is taken
+stream protocol violation      asserted (``tkeep`` shape, frame length); not otherwise
+                               detected
+reset                          frames in flight are lost; ``s_axis_tready_o`` and
+                               ``m_axis_tvalid_o`` low until reset is released
+=============================  ==============================================================
+
+Software must change ``CTX_TX_PN`` or ``CTX_RX_PN`` of a context only while none of its frames
+is in flight (for instance with INLINE_EN cleared and STATUS.IDLE set): a frame in flight
+writes its own value later. The SCI of the context must be the SCI the frames' SecTAGs
+carry (or imply); the unit does not parse the SecTAG.
+
+Assertions
+----------
+
+* Handshakes (``JICE_ASSERT_HS``): ``s_axis``, ``m_axis``, the internal beat, item and check
+  paths, ``ctx_rd``, ``upd``, ``il_tok``, ``il_out``.
+* Ingress stream rules (above); reserved sideband bits are not checked.
+* Context answer only when the read pipeline's stage 2 is valid, and never without it; one
+  read per admitted frame.
+* Frames in flight at most ``INLINE_FRAMES``; slot pointers in range; a slot not reused while
+  recorded; the check FIFO never overflows (credits); the logs never overflow; at most one
+  ``IL_PN`` outstanding.
+* Token order per inline frame: J0 (if any) first, AAD before TEXT, TEXT before LEN, TAG after
+  LEN, ``last`` on the frame's final token only, one NULL at most and never with LEN; token
+  slot in ``JOB_SLOTS .. JOB_SLOTS+INLINE_FRAMES-1``; ``chan`` = ``CH_IL``.
+* Transmit check-and-store: a stored PN is above the forwarded last PN of its context.
+* Egress: items belong to the head frame; ``tuser`` zero except on the last beat.
+* Every module carries the assertion macros of ``rtl/common/jice_assert.svh``.
+
+Tests
+-----
+
+The test plan's section "Use case 2: inline frame protection" lists the features; the unit
+needs these top-level tests (none exists yet; expected values from ``jice_macsec_ref`` and
+the independent vectors, never from the design):
+
+* ``top_il_scapy``: every frame of ``dv/tests/cases/macsec_vectors.txt`` (generated by
+  ``dv/tests/gen_macsec.py`` with scapy's MACsec layer: both directions, integrity only,
+  confidentiality with offsets 0, 30 and 50, AES-128, -192 and -256, 2 to 1,502 bytes of
+  secure data, forged and replayed frames, transmit PN cases) driven through the port with
+  the contexts installed over the key-load port and their attributes set over APB; the
+  egress frame, status word, context state (APB read-back) and statistics compared with the
+  file and with the model (at body-controller the AES-192 frames are predicted by the model
+  as ``POLICY_DENIED``).
+* ``top_il_random``: random frames (lengths around block and beat boundaries, every mode,
+  offsets 0 to 64, both directions, all configured key sizes, tiny frames) with ingress
+  gaps, egress backpressure and look-aside traffic running; checks strict priority (frame
+  latency unaffected by a 4 KiB look-aside job) and arrival order.
+* ``top_il_state``: back-to-back frames of one context (TX and RX forwarding through the
+  read pipeline, the logs and the copies; coalescing), PN equal, below and above the last
+  transmitted PN, threshold reached and crossed (PN_EVT and its interrupt), replay window
+  edges, replay protection off, PN 2^32-1, a full log.
+* ``top_il_errors``: invalid and out-of-range contexts, every policy bit, unsupported key
+  sizes, runt receive frames; zeroed egress; statistics registers.
+* ``top_il_keys``: install and zeroize of a context under inline traffic (frames wait at
+  admission, the drain covers pending PN writes), zeroize-all.
+* ``top_il_perf``: zonal-gateway, AES-256 transmit: first ingress beat to first egress beat
+  (target 72) and last payload beat to ICV (target 16), measured in cycles and checked against
+  the requirement's figures.
+* ``top_il_reset``: core reset and INLINE_EN cleared with frames in flight.
+
+Cover points: every mode and direction per key size; offsets 0, 30, 50 and a secure data
+shorter than the offset; each residue of the frame length modulo the beat width and of A and
+P modulo 16; a forwarding hit on each log and in the read pipeline; a coalesced push; a full
+log; a held context at admission; egress backpressure on the last beat; a zero-byte egress
+frame.
+
+Limitations
+-----------
+
+* The transmit PN, the receive next PN and the replay window are 32-bit (no extended packet
+  numbers, which are for the next release). A received PN of 2^32-1 sets next PN to 0
+  (modulo 2^32, as the frame semantics define it), which reopens the window; IEEE Std
+  802.1AE requires the SA to be replaced before its PN is exhausted, and the PN threshold
+  event exists to prompt that.
+* The unit does not parse the SecTAG: AAD_LEN, PN and the mode come from the sideband, the
+  SCI from the context.
+* A held context stalls the whole port until its install or zeroize ends (zeroize-all: about
+  2,269 cycles at zonal-gateway, :doc:`ctx`).
+* A failed receive frame's payload leaves before its verdict; the MAC discards it on the
+  status of the last beat.
