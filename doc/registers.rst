@@ -33,7 +33,9 @@ Offset   Name           Access  Fields
 0x020    CTRL           RW      [0] ENABLE: look-aside dispatch on; [1] INLINE_EN: the inline
                                 port accepts frames. Reset 0.
 0x024    STATUS         RO      [0] IDLE: no job or frame in flight; [1] KEY_BUSY: a key-load
-                                command is in progress; [15:8] queue q halted
+                                command is in progress, or the context store's reset
+                                initialization (about 4 core cycles per context);
+                                [15:8] queue q halted
 0x030    IRQ_STATUS     RW1C    [7:0] queue q completion interrupt (after coalescing);
                                 [15:8] queue q halted; [16] PN threshold event FIFO not
                                 empty (clears only when the FIFO is empty); [17] a queue

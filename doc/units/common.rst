@@ -36,8 +36,12 @@ File                           Content
 ``jice_wrr_arb.sv``            weighted round-robin arbiter, registered grant
 ``jice_credit.sv``             credit counter
 ``common.f``                   file list (read by ``rtl/jice.f``)
-``asap7/``                     simulation models of the ASAP7 macros and of the clock gate
-                               cell (``asap7/asap7.f``); never read by synthesis
+``asap7/``                     simulation models, never read by synthesis: one generic
+                               model per macro family (``jice_asap7_sp_model``,
+                               ``jice_asap7_rf_model``) and the clock gate cell
+                               (``asap7/asap7.f``); models named after the macros of the
+                               body-controller netlist (``fakeregfile_64x64``,
+                               ``fakeregfile_32x46``), for netlist simulation only
 =============================  ==============================================================
 
 Synchronizers and CDC
@@ -90,15 +94,30 @@ Synchronizers and CDC
       level does not rise (the served access itself has taken effect). After the reset the
       source stays busy for ``SYNC_STAGES`` cycles, until its acknowledge synchronizer holds
       a real sample, and then until an acknowledge level left from before the reset has
-      fallen. The first request after the reset is therefore never answered by an earlier
-      one. Condition: the request level must stay low for longer than one destination clock
-      period plus the synchronizer's setup and hold window, so that the destination sees it
-      fall; in ``jice_regs`` it stays low for at least the reset synchronizer's release and
-      the ``SYNC_STAGES`` cycles of the source (at least three APB cycles, 30 ns at 100 MHz,
-      against 2 ns of the core clock).
+      fallen. With the rule below, the first request after the reset is never answered by
+      an earlier one.
+    - Source reset rule (for the integrator; asserted in simulation as ``src_low_time_a``):
+      the source clock must not be faster than the destination clock. The destination sees
+      the fall of the request level only after its synchronizer (``SYNC_STAGES`` edges); in
+      that time it may still raise the acknowledge of the abandoned request, and it lowers
+      it one edge later. A new request that rises before that can take the late
+      acknowledge: with equal phases (the phase restarts at reset) it gets the abandoned
+      request's response, with different phases it waits forever. The request level must
+      therefore stay low for ``SYNC_STAGES + 1`` destination edges after a source reset;
+      its shortest low time, through ``jice_rst_sync`` and the ``SYNC_STAGES`` cycles of
+      ``src_up``, is ``SYNC_STAGES + 1`` source periods. Normal operation keeps the rule by
+      itself (a new request waits for the acknowledge to fall). The assertion counts, in
+      the destination domain, the consecutive edges with the level low and checks the count
+      at every new request, found from a count of accepted requests that the source keeps
+      without reset. In ``jice_regs`` the source is ``pclk_i`` (100 MHz against 500 MHz):
+      ``pclk_i`` must not be faster than ``clk_i``.
     - Destination reset: the request in flight is served again once the destination leaves
       reset (its level is still high), so it is never lost; its effect may be applied twice,
-      the second time on the destination's reset state. An acknowledge of the first service
+      the second time on the destination's reset state. If the first service's acknowledge
+      was already on its way, the source may sample the response bus while the second
+      service rewrites it: a read answered across a destination reset returns the first
+      response, the second, or a mix of the two (the phase is the request's, so the answer
+      is still taken as this request's). An acknowledge of the first service
       that the source saw is answered by the source dropping its level; an acknowledge of a
       second service that reaches the source after it has accepted its next request carries
       the old phase and is ignored. A request in flight during the destination reset, or
@@ -141,7 +160,9 @@ RAM wrappers
   visible to reads from the next cycle.
 
 Neither wrapper has a reset; the contents after reset are unknown. Assertions: controls
-known, addresses below ``DEPTH``. The read data is the macro output (or the row
+known, addresses below ``DEPTH``, from the first clock edge on (a simulation from random
+initial state can hold the users' reset flops at random values until that edge, when the
+synchronized reset starts low and so has no falling edge). The read data is the macro output (or the row
 multiplexer after it, below): users register it before other logic.
 
 ASAP7 mapping
@@ -169,6 +190,15 @@ become flops.
   multiplexer after the macro outputs, so the output holds like the macros'.
 * Read-during-write on the register files: the wrapper's contract (old word) is that of the
   macro model; the platform's Liberty view does not state the collision behavior.
+* Simulation and synthesis: ``jice_ram_1p_macro`` and ``jice_ram_1r1w_macro`` instantiate
+  the platform macro by name only when ``SYNTHESIS`` is defined (the netlist needs the
+  names; the macros are black boxes from LEF and Liberty). Without ``SYNTHESIS`` they
+  instantiate the generic model of the family, ``jice_asap7_sp_model`` or
+  ``jice_asap7_rf_model``, at the chosen macro's depth and width. Simulation and lint check
+  the tiling and the choice; synthesis checks the named connections against the platform
+  views. Models named after a macro exist only for the simulation of a netlist that
+  instantiates it: ``fakeregfile_64x64`` and ``fakeregfile_32x46`` (the body-controller
+  netlist); a netlist with another macro needs its model added.
 
 Mapping of the arrays of the specification's memory table, as printed by the
 ``common_ram_asap7`` test (widths as the owning units define them; the context state is
@@ -246,8 +276,11 @@ FIFO and skid buffer
   * Assertions: no overflow (count at most ``DEPTH``, no push when full), no underflow (no
     pop when empty, ``out_valid_o`` only with words held), the count follows the transfers,
     valid/ready rules on both sides (valid held and data stable until taken, except across a
-    flush), controls known; ``RAM=1``: every word in exactly one place (RAM, in flight,
-    buffer), no read of an empty RAM, no arrival at a full buffer.
+    flush), controls known, ``in_ready_o`` exactly while not full, ``out_valid_o`` exactly
+    while not empty (flop storage), and order: every popped word is the oldest word held
+    (a shadow queue, simulation only, the run-time form of the proof's tracked word);
+    ``RAM=1``: every word in exactly one place (RAM, in flight, buffer), no read of an empty
+    RAM, no arrival at a full buffer.
 
 ``jice_skid #(WIDTH)``
   Ports: ``clk_i``, ``rst_ni``, ``in_valid_i``, ``in_ready_o``, ``in_data_i``,
@@ -264,6 +297,11 @@ Arbiters
 ``jice_rr_arb #(N)``
   Ports: ``clk_i``, ``rst_ni``, ``req_i[N]``, ``take_i``, ``gnt_o[N]``, ``gnt_idx_o``,
   ``gnt_valid_o``.
+
+  ``jice_wrr_arb`` with a one-bit weight of 1 for every requester: every take ends its run,
+  so the pointer always moves past the grant; the run counter and pointer holder of the
+  weighted arbiter are constant zero and vanish in synthesis. Its assertions are those of
+  ``jice_wrr_arb``.
 
   ``gnt_o`` (one-hot), ``gnt_idx_o`` and ``gnt_valid_o`` are registers loaded every cycle
   with the first requester at or after the priority pointer, from that cycle's ``req_i``.
@@ -295,9 +333,12 @@ Arbiters
   (0 taken as 1); the take that reaches the weight moves the pointer past it; a take of any
   other requester starts a new run for that requester. ``weight_i`` is quasi-static. Same
   take rule as ``jice_rr_arb``; requests may fall at any time. Fairness, for a requester whose
-  request stays high: at most the sum of the other requesters' weights, at most
-  ``(N-1) * (2^WEIGHT_W - 1)``, takes of others. Additional assertion: the run
-  counter is non-zero exactly while there is a pointer holder.
+  request stays high: at most the sum of the other requesters' weights (0 counted as 1), at
+  most ``(N-1) * (2^WEIGHT_W - 1)``, takes of others. The simulation assertion ``fair_a``
+  checks that sum per requester, each weight at its largest since the wait began (weights
+  are register settings and may change); with constant weights it is the bound that
+  ``dv/formal`` proves. Additional assertion: the run counter is non-zero exactly while
+  there is a pointer holder.
 
 Credit counter
 --------------
@@ -309,7 +350,8 @@ Credit counter
   the count unchanged. ``avail_o = count_o != 0``, from the register: a returned credit can
   be spent from the next cycle. Rules: ``take_i`` only while ``avail_o``; ``give_i`` never
   above ``MAX``. Assertions: no underflow, no overflow, count at most ``MAX``, the count
-  follows takes and returns, controls known.
+  follows takes and returns, ``avail_o`` exactly while the count is not zero, the count
+  ``MAX`` in the first cycle out of reset, controls known.
 
 Verification
 ------------
@@ -337,5 +379,6 @@ Verification
   checked to fail on planted faults in each cell.
 * ``jice_hs_cdc`` is checked by simulation only: metastability and the timing of the held
   buses are matters of the flow's constraints, not of RTL simulation. The ``cdc`` test of
-  the suite resets neither side; the reset behavior above has no test in the suite.
+  the suite resets neither side; the reset behavior above has no test in the suite (the
+  source reset rule is covered by its assertion only).
 

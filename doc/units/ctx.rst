@@ -208,6 +208,16 @@ operation, then releases every ``hold`` bit and becomes idle. The RAM contents a
 at power-up; after the initialization every word is zero, so an install keeps defined
 attributes and an attribute read never returns power-up contents. No response is given.
 
+Each context takes one RAM write through the store's sequencer: the request, the registered
+grant, the write and the done pulse, about four cycles (1,029 cycles for 256 contexts, 69 for
+16; see the table below). One word is written per access, so there is no loop over the RAM
+in a cycle. Until the walk ends ``kreq_ready_o`` is low, ``key_busy_o`` (STATUS.KEY_BUSY) is
+high, every context is held (no job is dispatched) and attribute accesses wait for the
+sequencer; nothing in the specification bounds this time, and software sees its end as
+STATUS.KEY_BUSY low (about 2.1 us at 500 MHz for 256 contexts). A zeroize-all walk takes
+about eight cycles per context: the drain wait (``DRAIN_SETTLE`` + ``DRAIN_STABLE`` = 4
+cycles when the context is idle) before each zero write.
+
 Timing and latencies
 --------------------
 
@@ -229,7 +239,8 @@ reset initialization            1,029 (256 contexts), 69 (16 contexts)
 
 An install spends about 15 cycles before the HKEY token (check, drain, state read and key
 write), the AES latency, about 12 cycles for the products and 5 for the H-power write.
-A zeroize-all walk takes about 8 cycles per context (drain wait and zero write).
+A zeroize-all walk takes about 8 cycles per context (drain wait and zero write); the reset
+initialization about 4 (zero write only).
 
 Every RAM input is driven by a register or by the formatter's request through one 2:1
 multiplexer; every RAM output goes into a register before any logic. The merge is an AND-OR

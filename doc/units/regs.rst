@@ -44,6 +44,14 @@ The APB side captures PADDR, PWDATA, PSTRB and PWRITE in the setup phase and hol
 the crossing's source register until the response; no other signal crosses, so the crossing
 is the one CDC path of the unit. ``pprot_i`` is not used.
 
+Clock rule: ``pclk_i`` must not be faster than ``clk_i``. After an APB reset alone the
+crossing's request level stays low for at least three APB periods; the core side needs it
+low for three core edges to retire an acknowledge still on its way for the abandoned
+access (:doc:`common`, ``jice_hs_cdc``, source reset rule; asserted in simulation). The
+shipped clocks, 100 MHz against 500 MHz, keep it with a wide margin. A core reset alone
+makes the core side serve the access in flight again; a read answered across it may return
+either service's data (:doc:`common`).
+
 APB side (``jice_apb_if``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -155,8 +163,6 @@ the coalescing counters in range.
 Limitations
 -----------
 
-* ``jice_regs`` has no ``test_en_i`` port: the APB reset synchronizer's scan bypass is tied
-  off (functional mode only) until the port exists.
 * The number of contexts comes from ``CFG1_VALUE[15:0]``; ``jice_regs`` has no ``NUM_CTX``
   parameter.
 * Q_JOBS depends on ``q_stat_i.cr_prod`` changing once per completion.

@@ -57,7 +57,18 @@ module jice_credit #(
   // No overflow: a credit is returned only below MAX (or with a take in the same cycle).
   `JICE_ASSERT(no_overflow_a, give_i && !take_i |-> count_q != COUNT_MAX)
   `JICE_ASSERT(count_max_a, int'(count_q) <= MAX)
+  `JICE_ASSERT(avail_a, avail_o == (count_q != '0))
 `ifndef SYNTHESIS
+  // The count starts at MAX: checked in the first cycle out of reset.
+  logic started_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+  `JICE_ASSERT(count_start_a, !started_q |-> (count_q == COUNT_MAX))
   // The count follows takes and returns: last count less the take plus the return.
   logic [CW-1:0] count_plus;
   assign count_plus = count_q - CW'(take_i) + CW'(give_i);

@@ -113,6 +113,8 @@ module jice_fifo #(
     end
 
     `JICE_ASSERT(ptr_range_a, (int'(wr_ptr_q) < DEPTH) && (int'(rd_ptr_q) < DEPTH))
+    // Flop storage has no read latency: a word is at the output whenever one is held.
+    `JICE_ASSERT(valid_count_eq_a, out_valid_o == (count_q != '0))
   end else begin : g_ram
     // -------------------------------------------------------------------------------------
     // RAM storage with a two-entry output buffer
@@ -220,6 +222,7 @@ module jice_fifo #(
   // No overflow: the count never exceeds DEPTH; a push never happens when full.
   `JICE_ASSERT(count_max_a, int'(count_q) <= DEPTH)
   `JICE_ASSERT(no_push_full_a, push |-> count_q != COUNT_FULL)
+  `JICE_ASSERT(ready_count_a, in_ready_o == (count_q != COUNT_FULL))
   // No underflow: a pop only with a word held.
   `JICE_ASSERT(no_pop_empty_a, pop |-> count_q != '0)
   `JICE_ASSERT(valid_count_a, out_valid_o |-> count_q != '0)
@@ -228,6 +231,33 @@ module jice_fifo #(
   logic [CW-1:0] count_plus;
   assign count_plus = count_q + CW'(push) - CW'(pop);
   `JICE_ASSERT(count_track_a, !flush_i |=> count_q == $past(count_plus))
+  // Order: every popped word is the oldest word pushed and not yet popped or flushed (the
+  // run-time form of the proof's tracked word; a shadow queue, simulation only).
+  logic        [WIDTH-1:0] shadow_q    [$];
+  logic        [WIDTH-1:0] shadow_head;
+  logic                    shadow_has;
+  int unsigned             shadow_cnt;
+  always_comb begin
+    shadow_cnt  = shadow_q.size();
+    shadow_has  = (shadow_cnt != 0);
+    shadow_head = shadow_has ? shadow_q[0] : '0;
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q.delete();
+    end else begin
+      if (pop && shadow_has) begin
+        void'(shadow_q.pop_front());
+      end
+      if (flush_i) begin
+        shadow_q.delete();
+      end else if (push) begin
+        shadow_q.push_back(in_data_i);
+      end
+    end
+  end
+  `JICE_ASSERT(order_a, pop |-> shadow_has && (out_data_o == shadow_head))
+  `JICE_ASSERT(order_count_a, shadow_cnt == int'(count_q))
 `endif
   // Valid/ready rules on both sides, except across a flush.
   `JICE_ASSERT(in_hold_a, in_valid_i && !in_ready_o && !flush_i |=> in_valid_i)

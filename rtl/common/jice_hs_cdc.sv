@@ -15,7 +15,8 @@
 //           destination drops the answer of a request whose level fell before dst_ack_i, and
 //           the source waits out its synchronizer. Destination reset: the request in flight
 //           is served again; an answer whose phase is not the current request's is ignored.
-//           A source reset must keep the request level low for over one destination period.
+//           Rule (asserted): the source clock must not be faster than the destination clock,
+//           so that the request level stays low SYNC_STAGES+1 destination edges after a reset.
 `include "jice_assert.svh"
 
 module jice_hs_cdc #(
@@ -224,5 +225,44 @@ module jice_hs_cdc #(
                dst_clk_i, dst_rst_ni)
   // A response dropped after a source reset.
   `JICE_COVER(dst_drop_c, dst_serve_q && dst_ack_i && !dst_keep, dst_clk_i, dst_rst_ni)
+
+`ifndef SYNTHESIS
+  // Source reset rule: before a new request the request level must have been low at
+  // SYNC_STAGES + 1 consecutive rising edges of the destination clock. The destination may
+  // still raise the acknowledge of a request whose level has fallen while the fall passes its
+  // synchronizer (SYNC_STAGES edges, dst_keep sees the old level), and lowers it at the next
+  // edge; a new request that rises earlier can take that late acknowledge, with the old
+  // response, when the phases agree. Normal operation keeps the rule by itself (a new request
+  // waits for the acknowledge to fall, three destination edges after the level fell); only a
+  // source reset can break it, when SYNC_STAGES + 1 source periods (the shortest low time
+  // after a reset through jice_rst_sync) are not longer than SYNC_STAGES + 1 destination
+  // periods, i.e. when the source clock is faster than the destination clock. The check uses
+  // a count of accepted requests kept by the source and not reset (a source reset must not
+  // hide a request; only changes of the count are compared, so its start value is free).
+  localparam int unsigned LOW_MIN = SYNC_STAGES + 1;
+  localparam int unsigned LOW_W = $clog2(LOW_MIN + 1);
+  logic [      7:0] src_acc_cnt_q;
+  logic [      7:0] rule_cnt_q;  // src_acc_cnt_q at the previous destination edge
+  logic [LOW_W-1:0] rule_low_q;  // consecutive destination edges with the level low
+  always_ff @(posedge src_clk_i) begin
+    if (src_accept) begin
+      src_acc_cnt_q <= src_acc_cnt_q + 1'b1;
+    end
+  end
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+    if (!dst_rst_ni) begin
+      rule_low_q <= LOW_W'(LOW_MIN);
+    end else if (src_req_q) begin
+      rule_low_q <= '0;
+    end else if (rule_low_q != LOW_W'(LOW_MIN)) begin
+      rule_low_q <= rule_low_q + 1'b1;
+    end
+  end
+  always_ff @(posedge dst_clk_i) begin
+    rule_cnt_q <= src_acc_cnt_q;
+  end
+  `JICE_ASSERT(src_low_time_a, (src_acc_cnt_q != rule_cnt_q) |-> (rule_low_q == LOW_W'(LOW_MIN)),
+               dst_clk_i, dst_rst_ni)
+`endif
 
 endmodule : jice_hs_cdc

@@ -112,7 +112,18 @@ module jice_ram_1p #(
     assign rdata_o = rdata_q;
   end
 
-  `JICE_ASSERT_KNOWN(req_known_a, req_i, clk_i, 1'b1)
-  `JICE_ASSERT(addr_range_a, req_i |-> int'(addr_i) < DEPTH, clk_i, 1'b1)
+  // The wrapper has no reset. Its users' controls come from flops with an asynchronous reset,
+  // which a simulation from random initial state may enter without a falling reset edge
+  // (the synchronized reset can start low); such flops hold random values until the first
+  // clock edge. The checks start after that edge: armed_q is a 2-state variable, 0 at time
+  // zero by the language's default (not an initializer), and 1 from the first edge on.
+`ifndef SYNTHESIS
+  bit armed_q;
+  always @(posedge clk_i) begin
+    armed_q <= 1'b1;
+  end
+`endif
+  `JICE_ASSERT_KNOWN(req_known_a, req_i, clk_i, armed_q)
+  `JICE_ASSERT(addr_range_a, req_i |-> int'(addr_i) < DEPTH, clk_i, armed_q)
 
 endmodule : jice_ram_1p

@@ -1,8 +1,8 @@
 // jice_ram_1p_macro: one ASAP7 single-port macro (fakeram7_*), chosen by index.
-// Function: instantiates the fakeram7_<MD>x<MW> macro of jice_ram_macro_pkg index MACRO with
-//           the wrapper's port names. Used only by jice_ram_1p's tiling, only with JICE_ASAP7
-//           defined; the macros themselves come from the platform (LEF and Liberty) in
-//           synthesis and from the models in rtl/common/asap7 in simulation.
+// Function: in synthesis, the fakeram7_<MD>x<MW> macro of jice_ram_macro_pkg index MACRO
+//           (a black box from the platform's LEF and Liberty); in simulation, the generic
+//           single-port model jice_asap7_sp_model at MD x MW. Used only by jice_ram_1p's
+//           tiling, only with JICE_ASAP7 defined.
 // Latency:  read data one cycle after a read (ce_i, !we_i); held while ce_i is low.
 // Handshakes: none.
 `ifdef JICE_ASAP7
@@ -27,6 +27,8 @@ module jice_ram_1p_macro #(
                       )) && (MW == jice_ram_macro_pkg::sp_width(MACRO)),
                       "jice_ram_1p_macro: MD and MW must be the dimensions of MACRO")
 
+`ifdef SYNTHESIS
+  // Synthesis: the platform macro by name, a black box from its LEF and Liberty views.
   case (MACRO)
     0: begin : g_256x256
       fakeram7_256x256 u_ram (
@@ -120,6 +122,21 @@ module jice_ram_1p_macro #(
       );
     end
   endcase
+`else
+  // Simulation: one model for every macro of the family, at the chosen macro's size. The
+  // macro names are needed only by the netlist that synthesis writes.
+  jice_asap7_sp_model #(
+      .DEPTH(MD),
+      .WIDTH(MW)
+  ) u_model (
+      .clk_i  (clk_i),
+      .ce_i   (ce_i),
+      .we_i   (we_i),
+      .addr_i (addr_i),
+      .wdata_i(wdata_i),
+      .rdata_o(rdata_o)
+  );
+`endif
 
   `JICE_ASSERT_KNOWN(ce_known_a, ce_i, clk_i, 1'b1)
 

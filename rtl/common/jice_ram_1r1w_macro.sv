@@ -1,8 +1,8 @@
 // jice_ram_1r1w_macro: one ASAP7 register-file macro (fakeregfile_*), chosen by index.
-// Function: instantiates the fakeregfile_<MD>x<MW> macro of jice_ram_macro_pkg index MACRO,
-//           both port clocks on clk_i and the write mask all ones. Used only by
-//           jice_ram_1r1w's tiling, only with JICE_ASAP7 defined; the macros come from the
-//           platform in synthesis and from the models in rtl/common/asap7 in simulation.
+// Function: in synthesis, the fakeregfile_<MD>x<MW> macro of jice_ram_macro_pkg index MACRO
+//           (a black box from the platform's LEF and Liberty); in simulation, the generic
+//           register-file model jice_asap7_rf_model at MD x MW. Both port clocks on clk_i,
+//           the write mask all ones. Used only by jice_ram_1r1w's tiling, with JICE_ASAP7.
 // Latency:  read data one cycle after re_i; held while re_i is low.
 // Handshakes: none.
 `ifdef JICE_ASAP7
@@ -31,6 +31,8 @@ module jice_ram_1r1w_macro #(
   // The macros have a per-bit write mask; whole words are always written.
   localparam logic [MW-1:0] WMASK_ALL = '1;
 
+`ifdef SYNTHESIS
+  // Synthesis: the platform macro by name, a black box from its LEF and Liberty views.
   case (MACRO)
     0: begin : g_128x64
       fakeregfile_128x64 u_rf (
@@ -73,6 +75,24 @@ module jice_ram_1r1w_macro #(
       );
     end
   endcase
+`else
+  // Simulation: one model for every macro of the family, at the chosen macro's size. The
+  // macro names are needed only by the netlist that synthesis writes.
+  jice_asap7_rf_model #(
+      .DEPTH(MD),
+      .WIDTH(MW)
+  ) u_model (
+      .wclk_i (clk_i),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i),
+      .wmask_i(WMASK_ALL),
+      .rclk_i (clk_i),
+      .re_i   (re_i),
+      .raddr_i(raddr_i),
+      .rdata_o(rdata_o)
+  );
+`endif
 
   `JICE_ASSERT_KNOWN(we_known_a, we_i, clk_i, 1'b1)
   `JICE_ASSERT_KNOWN(re_known_a, re_i, clk_i, 1'b1)

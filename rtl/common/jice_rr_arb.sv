@@ -1,18 +1,17 @@
 // jice_rr_arb: round-robin arbiter with a registered grant.
-// Function: gnt_o is a register: each cycle it is loaded with the first requester of req_i at
-//           or after the priority pointer (wrapping around). take_i consumes the current
-//           grant: the pointer moves to the requester after gnt_idx_o, and the grant loaded at
-//           the end of that cycle already uses the moved pointer, so a requester that keeps
-//           requesting is granted again only after every other requester has had a turn.
-//           Without take_i the pointer stays and the grant may change to another requester.
+// Function: jice_wrr_arb with every weight 1: gnt_o is a register, loaded each cycle with the
+//           first requester of req_i at or after the priority pointer (wrapping around).
+//           take_i consumes the current grant and moves the pointer past gnt_idx_o; the grant
+//           loaded at the end of that cycle already uses the moved pointer, so a requester
+//           that keeps requesting is granted again only after every other requester has had
+//           a turn. Without take_i the pointer stays and the grant may change.
 // Latency:  a request is visible in gnt_o one cycle after it is raised.
 // Handshakes: take_i may be asserted only in a cycle where gnt_valid_o is high and the granted
-//           requester still requests (req_i[gnt_idx_o] high): the grant was computed from the
-//           previous cycle's requests. A request may fall at any time, taken or not; a grant
-//           to a request that has fallen is simply not taken.
+//           requester still requests (req_i[gnt_idx_o] high). A request may fall at any time;
+//           a grant to a request that has fallen is simply not taken.
 // Fairness: a requester whose request stays high sees at most N-1 takes of other requesters
-//           before its own, whatever the other requests do; a requester that lowers its
-//           request before it is taken has no bound (the count restarts when it asks again).
+//           before its own (the weighted bound with every weight 1); the assertions are those
+//           of jice_wrr_arb.
 `include "jice_assert.svh"
 
 module jice_rr_arb #(
@@ -33,118 +32,26 @@ module jice_rr_arb #(
 
   `JICE_STATIC_ASSERT(g_n_chk, N >= 1, "jice_rr_arb: N must be at least 1")
 
-  logic [ N-1:0] prio_mask_q;  // requesters at or after the pointer
-  logic [ N-1:0] prio_mask_d;
-  logic [ N-1:0] gnt_q;
-  logic [ N-1:0] gnt_d;
-  logic [IW-1:0] gnt_idx_q;
-  logic [IW-1:0] gnt_idx_d;
-  logic          gnt_vld_q;
+  // A one-bit weight of 1: every take ends its run, so the pointer always moves past the
+  // grant, and the run counter and pointer holder of the weighted arbiter stay zero.
+  localparam int unsigned RR_WEIGHT_W = 1;
+  localparam logic [N-1:0][RR_WEIGHT_W-1:0] RR_WEIGHTS = '1;
 
-  // First set bit of a vector, as one-hot.
-  function automatic logic [N-1:0] first_one(logic [N-1:0] v);
-    logic [N-1:0] f;
-    logic         seen;
-    f    = '0;
-    seen = 1'b0;
-    for (int unsigned i = 0; i < N; i++) begin
-      f[i] = v[i] && !seen;
-      seen = seen || v[i];
-    end
-    return f;
-  endfunction
+  jice_wrr_arb #(
+      .N       (N),
+      .WEIGHT_W(RR_WEIGHT_W)
+  ) u_wrr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (req_i),
+      .weight_i   (RR_WEIGHTS),
+      .take_i     (take_i),
+      .gnt_o      (gnt_o),
+      .gnt_idx_o  (gnt_idx_o),
+      .gnt_valid_o(gnt_valid_o)
+  );
 
-  // Bits strictly above the set bit of a one-hot vector.
-  function automatic logic [N-1:0] above(logic [N-1:0] onehot);
-    logic [N-1:0] m;
-    logic         seen;
-    m    = '0;
-    seen = 1'b0;
-    for (int unsigned i = 0; i < N; i++) begin
-      m[i] = seen;
-      seen = seen || onehot[i];
-    end
-    return m;
-  endfunction
-
-  // Index of the set bit of a one-hot vector.
-  function automatic logic [IW-1:0] index_of(logic [N-1:0] onehot);
-    logic [IW-1:0] idx;
-    idx = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (onehot[i]) begin
-        idx = idx | IW'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Pointer: moves past the taken grant.
-  always_comb begin
-    prio_mask_d = prio_mask_q;
-    if (take_i) begin
-      prio_mask_d = above(gnt_q);
-    end
-  end
-
-  // Next grant: first request at or after the pointer, else the first request overall.
-  always_comb begin
-    logic [N-1:0] masked;
-    masked    = req_i & prio_mask_d;
-    gnt_d     = (masked != '0) ? first_one(masked) : first_one(req_i);
-    gnt_idx_d = index_of(gnt_d);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prio_mask_q <= '1;
-      gnt_q       <= '0;
-      gnt_idx_q   <= '0;
-      gnt_vld_q   <= 1'b0;
-    end else begin
-      prio_mask_q <= prio_mask_d;
-      gnt_q       <= gnt_d;
-      gnt_idx_q   <= gnt_idx_d;
-      gnt_vld_q   <= (req_i != '0);
-    end
-  end
-
-  assign gnt_o       = gnt_q;
-  assign gnt_idx_o   = gnt_idx_q;
-  assign gnt_valid_o = gnt_vld_q;
-
-  // ---------------------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------------------
-  `JICE_ASSERT_KNOWN(req_known_a, req_i)
-  `JICE_ASSERT_KNOWN(take_known_a, take_i)
-  `JICE_ASSERT_ONEHOT0(gnt_onehot_a, gnt_o)
-  `JICE_ASSERT(gnt_valid_a, gnt_valid_o == (gnt_o != '0))
-  `JICE_ASSERT(gnt_idx_a, gnt_valid_o |-> gnt_o[gnt_idx_o])
-  // A grant only goes to a requester of the previous cycle, and some grant is given then.
-  `JICE_ASSERT(gnt_requested_a, (gnt_o & ~$past(req_i)) == '0)
-  `JICE_ASSERT(gnt_work_a, (req_i != '0) |=> gnt_valid_o)
-  // take_i only for a valid grant whose requester still requests.
+  // take_i only for a valid grant whose requester still requests (also checked inside).
   `JICE_ASSERT(take_valid_a, take_i |-> gnt_valid_o && ((gnt_o & req_i) != '0))
-  // A grant whose request has fallen (allowed: it is not taken).
-  `JICE_COVER(gnt_fallen_c, gnt_valid_o && !req_i[gnt_idx_o])
-
-`ifndef SYNTHESIS
-  // Fairness: takes of others seen by each requester while it holds its request.
-  localparam int unsigned WAITW = $clog2(N + 1) + 1;
-  for (genvar i = 0; i < N; i++) begin : g_fair
-    logic [WAITW-1:0] wait_q;
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q <= '0;
-      end else if (!req_i[i] || (take_i && gnt_o[i])) begin
-        wait_q <= '0;
-      end else if (take_i) begin
-        wait_q <= wait_q + 1'b1;
-      end
-    end
-    `JICE_ASSERT(fair_a, wait_q < WAITW'(N))
-  end
-`endif
 
 endmodule : jice_rr_arb

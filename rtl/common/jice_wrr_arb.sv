@@ -10,8 +10,9 @@
 //           requester still requests (req_i[gnt_idx_o] high); the grant was computed from the
 //           previous cycle's requests. A request may fall at any time, taken or not.
 //           weight_i is quasi-static (register settings).
-// Fairness: a requester whose request stays high sees at most (N-1) * (2^WEIGHT_W - 1) takes
-//           of other requesters before its own, whatever the other requests do.
+// Fairness: a requester whose request stays high sees at most the sum of the other
+//           requesters' weights (0 counted as 1) in takes of others before its own, whatever
+//           the other requests do; with changing weights, each at its largest during the wait.
 `include "jice_assert.svh"
 
 module jice_wrr_arb #(
@@ -156,22 +157,49 @@ module jice_wrr_arb #(
   `JICE_ASSERT(holder_run_a, (holder_q != '0) == (run_q != '0))
 
 `ifndef SYNTHESIS
-  // Fairness: takes of others seen by each requester while it holds its request.
+  // Fairness: takes of others seen by each requester while it holds its request, against the
+  // sum of the other requesters' weights, each the largest it had since the wait began (the
+  // weights are register settings and may change; with constant weights this is the bound
+  // proved in dv/formal).
   localparam int unsigned WMAX = (1 << WEIGHT_W) - 1;
-  localparam int unsigned FAIR_MAX = (N - 1) * WMAX;
-  localparam int unsigned WAITW = $clog2(FAIR_MAX + 2) + 1;
+  localparam int unsigned WAITW = $clog2((N - 1) * WMAX + 2) + 1;
+  logic [N-1:0][WEIGHT_W-1:0] weight_eff;  // 0 counted as 1
+  always_comb begin
+    for (int unsigned k = 0; k < N; k++) begin
+      weight_eff[k] = (weight_i[k] == '0) ? WEIGHT_W'(1) : weight_i[k];
+    end
+  end
   for (genvar i = 0; i < N; i++) begin : g_fair
-    logic [WAITW-1:0] wait_q;
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q <= '0;
-      end else if (!req_i[i] || (take_i && gnt_o[i])) begin
-        wait_q <= '0;
-      end else if (take_i) begin
-        wait_q <= wait_q + 1'b1;
+    logic [WAITW-1:0]               wait_q;
+    logic [WAITW-1:0]               bound;
+    logic [    N-1:0][WEIGHT_W-1:0] wpeak_q;  // largest weight of each other requester
+    logic [    N-1:0][WEIGHT_W-1:0] wpeak;
+    logic                           wait_start;
+    assign wait_start = !req_i[i] || (take_i && gnt_o[i]);
+    always_comb begin
+      bound = '0;
+      for (int unsigned k = 0; k < N; k++) begin
+        wpeak[k] = (wpeak_q[k] > weight_eff[k]) ? wpeak_q[k] : weight_eff[k];
+        if (k != i) begin
+          bound = bound + WAITW'(wpeak[k]);
+        end
       end
     end
-    `JICE_ASSERT(fair_a, wait_q <= WAITW'(FAIR_MAX))
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q  <= '0;
+        wpeak_q <= '0;
+      end else if (wait_start) begin
+        wait_q  <= '0;
+        wpeak_q <= '0;
+      end else begin
+        wpeak_q <= wpeak;
+        if (take_i) begin
+          wait_q <= wait_q + 1'b1;
+        end
+      end
+    end
+    `JICE_ASSERT(fair_a, wait_q <= bound)
   end
 `endif
 

@@ -1,7 +1,8 @@
-// fakeregfile_32x46: simulation model of the ASAP7 platform macro of this name (32 words of
-//           46 bits, one read and one write port, per-bit write mask). The port names are
-//           those of the macro's LEF and Liberty views. Simulation only; synthesis takes the
-//           macro as a black box.
+// fakeregfile_32x46: simulation model of the ASAP7 platform macro of this name (32 words of 46
+//           bits, one read and one write port, per-bit write mask), for the simulation of a
+//           synthesized netlist that instantiates the macro (the body-controller netlist).
+//           The RTL simulation does not use it: jice_ram_1r1w_macro instantiates
+//           jice_asap7_rf_model directly. Port names are those of the macro's LEF and Liberty.
 // Function, latency: see jice_asap7_rf_model.
 // Handshakes: none.
 `include "jice_assert.svh"
