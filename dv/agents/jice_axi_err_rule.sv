@@ -6,6 +6,9 @@
 //           the range when any of its byte lanes lies in it; a write burst when any byte with
 //           its strobe set does. shots: number of bursts the rule applies to, 0 for no limit;
 //           once used up the rule is disarmed. label names the job phase for messages.
+//           holding (reads only): while set, a read burst touching the range is not answered
+//           (its beats wait), so that a test can keep a job in flight until it clears the bit;
+//           the burst is answered normally once the bit is cleared.
 class jice_axi_err_rule;
 
   string                 label;
@@ -18,6 +21,7 @@ class jice_axi_err_rule;
   int unsigned           hits;  // bursts that touched the range while armed
   int unsigned           beat_hits;  // read beats that got resp (or were watched)
   longint unsigned       first_hit_cycle;
+  bit                    holding;
 
   function new(string label_i, bit write_i, longint unsigned lo_i, longint unsigned hi_i,
                logic [1:0] resp_i, int unsigned shots_i);
@@ -31,6 +35,7 @@ class jice_axi_err_rule;
     hits            = 0;
     beat_hits       = 0;
     first_hit_cycle = 0;
+    holding         = 1'b0;
   endfunction
 
   function bit overlaps(longint unsigned a, longint unsigned b);

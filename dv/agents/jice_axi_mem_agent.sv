@@ -7,7 +7,8 @@
 //           with random backpressure (W may come before its AW), bursts paired with AWs in
 //           order, the strobed bytes written when the burst is answered OKAY, B after 1..b_lat
 //           cycles, B of different IDs in any order. Error rules (jice_axi_err_rule) answer
-//           chosen address ranges with SLVERR or DECERR, or only count accesses. Read beats
+//           chosen address ranges with SLVERR or DECERR, only count accesses, or hold the
+//           read bursts that touch them until the test releases them. Read beats
 //           answered with an error carry random data. The agent reports protocol violations
 //           of the master it can see (WLAST position, WSTRB outside the burst's first address,
 //           a burst type other than INCR) besides the SVA of dv/sva.
@@ -96,6 +97,14 @@ class jice_axi_mem_agent;
     jice_axi_err_rule r;
     r = new(label, write, lo, hi, resp, shots);
     rules.push_back(r);
+    return r;
+  endfunction
+
+  // A read rule that holds every read burst touching lo..hi until holding is cleared.
+  function jice_axi_err_rule add_hold(string label, longint unsigned lo, longint unsigned hi);
+    jice_axi_err_rule r;
+    r = add_rule(label, 1'b0, lo, hi, AXI_OKAY, 0);
+    r.holding = 1'b1;
     return r;
   endfunction
 
@@ -236,11 +245,18 @@ class jice_axi_mem_agent;
     end
   endfunction
 
-  // A burst may send its next beat when its latency has passed and no older burst of the
-  // same ID is waiting.
+  // A burst may send its next beat when its latency has passed, no older burst of the same ID
+  // is waiting and no holding rule touches it.
   function bit rd_eligible(int unsigned k);
     if (rd_q[k].ready_cycle > cyc) return 1'b0;
     for (int unsigned j = 0; j < k; j++) if (rd_q[j].id == rd_q[k].id) return 1'b0;
+    foreach (rules[r]) begin
+      if (rules[r].holding && !rules[r].write && rules[r].overlaps(
+              rd_q[k].beat_addr(0), rd_q[k].last_addr()
+          )) begin
+        return 1'b0;
+      end
+    end
     return 1'b1;
   endfunction
 

@@ -3,11 +3,14 @@
 //           valid until accepted, then the response is taken with random backpressure on its
 //           ready (rsp_rate percent of the cycles high). command() returns the response and
 //           the cycle the request was accepted; accepted is set in that cycle so that a test
-//           can act while the command is in progress. The response is checked: one response
-//           per request, the request's context index, and the status the specification
-//           gives ("Memory and record formats", key-load port): BAD_CMD for the reserved
-//           command, BAD_INDEX for a context at or above NUM_CTX (install, zeroize),
-//           BAD_KEY_SIZE for a key size outside AES_KS_MASK (install), else DONE.
+//           can act while the command is in progress. command_pair() presents a second
+//           request while the first command runs and checks that it is accepted only after
+//           the first response. The response is checked: the request's context index, and
+//           the status the specification gives ("Memory and record formats", key-load port):
+//           BAD_CMD for the reserved command, BAD_INDEX for a context at or above NUM_CTX
+//           (install, zeroize), BAD_KEY_SIZE for a key size outside AES_KS_MASK (install),
+//           else DONE. A monitor follows the port's handshakes by itself: one response per
+//           request, none outside a command, no request accepted during one.
 class jice_key_driver;
 
   virtual jice_tb_key_if vif;
@@ -22,6 +25,8 @@ class jice_key_driver;
   longint unsigned       n_started;
   longint unsigned       last_activity;
   longint unsigned       cyc;
+  longint unsigned       n_req_seen;
+  longint unsigned       n_rsp_seen;
 
   function new(jice_tb_cfg c, virtual jice_tb_key_if v);
     cfg            = c;
@@ -35,6 +40,8 @@ class jice_key_driver;
     n_started      = 0;
     last_activity  = 0;
     cyc            = 0;
+    n_req_seen     = 0;
+    n_rsp_seen     = 0;
     vif.req_valid  = 1'b0;
     vif.req_cmd    = '0;
     vif.req_ctx    = '0;
@@ -53,33 +60,54 @@ class jice_key_driver;
     return KRSP_DONE;
   endfunction
 
-  // Watches the response channel outside commands: a response without a request is an
-  // error. Also keeps rsp_ready random while idle.
+  // Watches the port on its own, from the handshakes it samples at each clock edge (so the
+  // result never depends on the order in which the driver and this monitor run at an edge):
+  // a command is in progress from its request handshake to its response handshake; a valid
+  // response outside a command, a request accepted during one, and a count of responses
+  // taken that differs from the requests accepted are errors.
   task monitor();
+    bit in_prog;
+    in_prog = 1'b0;
     forever begin
       @(posedge vif.clk);
       cyc++;
-      if (!vif.rst_n) continue;
-      if (!busy && vif.rsp_valid === 1'b1) begin
+      if (vif.rst_n !== 1'b1) begin
+        in_prog = 1'b0;
+        continue;
+      end
+      if (vif.rsp_valid === 1'b1 && !in_prog) begin
         jice_tb_log::error("key-load port: response valid with no command in progress");
+      end
+      if (vif.req_valid === 1'b1 && vif.req_ready === 1'b1) begin
+        if (in_prog) jice_tb_log::error("key-load port: request accepted during a command");
+        in_prog = 1'b1;
+        n_req_seen++;
+      end else if (vif.rsp_valid === 1'b1 && vif.rsp_ready === 1'b1 && in_prog) begin
+        in_prog = 1'b0;
+        n_rsp_seen++;
       end
     end
   endtask
 
-  task command(kcmd_e cmd, int unsigned ctx, key_size_e ks, logic [255:0] key, policy_t pol,
-               output krsp_t rsp, output longint unsigned acc_cycle);
-    int unsigned n;
-    lock.get(1);
-    busy     = 1'b1;
-    accepted = 1'b0;
-    n_started++;
-    @(posedge vif.clk);
+  // Requests accepted and responses taken as the monitor counted them: equal between
+  // commands.
+  function bit counts_match();
+    return n_req_seen == n_rsp_seen;
+  endfunction
+
+  // Drives a request (held valid by the caller until accepted).
+  task drive_req(kcmd_e cmd, int unsigned ctx, key_size_e ks, logic [255:0] key, policy_t pol);
     vif.req_valid  <= 1'b1;
     vif.req_cmd    <= 2'(cmd);
     vif.req_ctx    <= 8'(ctx);
     vif.req_size   <= 2'(ks);
     vif.req_key    <= key;
     vif.req_policy <= 16'(pol);
+  endtask
+
+  // Waits for the acceptance of the request driven before the next edge, then drops it.
+  task wait_accept(kcmd_e cmd, output longint unsigned acc_cycle);
+    int unsigned n;
     n = 0;
     do begin
       @(posedge vif.clk);
@@ -89,12 +117,15 @@ class jice_key_driver;
       jice_tb_log::error(
           $sformatf("key-load port: command %s not accepted in %0d cycles", cmd.name(), timeout));
     end
-    accept_cycle  = cyc;
     acc_cycle     = cyc;
-    accepted      = 1'b1;
     last_activity = cyc;
     vif.req_valid <= 1'b0;
     vif.req_key   <= '0;
+  endtask
+
+  // Takes one response with random backpressure on its ready.
+  task take_rsp(kcmd_e cmd, int unsigned ctx, output krsp_t rsp);
+    int unsigned n;
     n = 0;
     forever begin
       vif.rsp_ready <= ($urandom_range(99, 0) < rsp_rate);
@@ -115,18 +146,105 @@ class jice_key_driver;
     end
     last_activity = cyc;
     n_cmds++;
+  endtask
+
+  task command(kcmd_e cmd, int unsigned ctx, key_size_e ks, logic [255:0] key, policy_t pol,
+               output krsp_t rsp, output longint unsigned acc_cycle);
+    lock.get(1);
+    busy     = 1'b1;
+    accepted = 1'b0;
+    n_started++;
+    @(posedge vif.clk);
+    drive_req(cmd, ctx, ks, key, pol);
+    wait_accept(cmd, acc_cycle);
+    accept_cycle = acc_cycle;
+    accepted     = 1'b1;
+    take_rsp(cmd, ctx, rsp);
     busy = 1'b0;
     lock.put(1);
   endtask
 
-  // A command whose response is checked against the specification. Returns the status.
-  task run_cmd(kcmd_e cmd, int unsigned ctx, key_size_e ks, logic [255:0] key, policy_t pol,
-               output krsp_e st, output longint unsigned acc_cycle);
-    krsp_t rsp;
+  // Two commands back to back, the second presented gap cycles after the first was
+  // accepted and held valid while the first is in progress. The specification's rule: the
+  // second is accepted only after the first one's response has been taken (kreq_ready_o
+  // low from acceptance until the response). overlapped: the second request was waiting
+  // when the first response was taken.
+  task command_pair(kcmd_e cmd1, int unsigned ctx1, key_size_e ks1, logic [255:0] key1,
+                    policy_t pol1, kcmd_e cmd2, int unsigned ctx2, key_size_e ks2,
+                    logic [255:0] key2, policy_t pol2, int unsigned gap, output krsp_t rsp1,
+                    output longint unsigned acc1, output krsp_t rsp2, output longint unsigned acc2,
+                    output bit overlapped);
+    int unsigned n;
+    bit          got1;
+    bit          shown;
+    lock.get(1);
+    busy       = 1'b1;
+    accepted   = 1'b0;
+    overlapped = 1'b0;
+    n_started++;
+    @(posedge vif.clk);
+    drive_req(cmd1, ctx1, ks1, key1, pol1);
+    wait_accept(cmd1, acc1);
+    accept_cycle = acc1;
+    accepted     = 1'b1;
+    got1         = 1'b0;
+    shown        = 1'b0;
+    rsp1         = '0;
+    acc2         = 0;
+    n            = 0;
+    forever begin
+      if (!got1) vif.rsp_ready <= ($urandom_range(99, 0) < rsp_rate);
+      if (!shown && n >= gap) begin
+        drive_req(cmd2, ctx2, ks2, key2, pol2);
+        shown = 1'b1;
+      end
+      @(posedge vif.clk);
+      n++;
+      // The second request was valid at this edge when shown is set.
+      if (shown && vif.req_ready === 1'b1) begin
+        if (!got1) begin
+          jice_tb_log::error($sformatf(
+                             {
+                               "key-load port: %s ctx %0d accepted at %0d before the response to ",
+                               "the %s accepted at %0d was taken"
+                             },
+                             cmd2.name(),
+                             ctx2,
+                             cyc,
+                             cmd1.name(),
+                             acc1
+                             ));
+        end
+        acc2          = cyc;
+        last_activity = cyc;
+        vif.req_valid <= 1'b0;
+        vif.req_key   <= '0;
+        break;
+      end
+      if (!got1 && vif.rsp_valid === 1'b1 && vif.rsp_ready === 1'b1) begin
+        got1          = 1'b1;
+        overlapped    = shown;
+        rsp1.status   = krsp_e'(vif.rsp_status);
+        rsp1.ctx      = vif.rsp_ctx;
+        last_activity = cyc;
+        n_cmds++;
+        vif.rsp_ready <= 1'b0;
+      end
+      if (n >= 2 * timeout) begin
+        jice_tb_log::error($sformatf("key-load port: command pair stuck at %0d", cyc));
+        break;
+      end
+    end
+    if (!got1) take_rsp(cmd1, ctx1, rsp1);
+    take_rsp(cmd2, ctx2, rsp2);
+    busy = 1'b0;
+    lock.put(1);
+  endtask
+
+  // The response expected from the specification for a command, compared with rsp.
+  function void check_rsp(kcmd_e cmd, int unsigned ctx, key_size_e ks, krsp_t rsp);
     krsp_e exp;
-    command(cmd, ctx, ks, key, pol, rsp, acc_cycle);
     exp = expected(cmd, ctx, ks);
-    st  = rsp.status;
     if (rsp.status != exp) begin
       jice_tb_log::error($sformatf(
                          "key-load port: %s ctx %0d size %0d answered %s, expected %s",
@@ -142,6 +260,15 @@ class jice_key_driver;
           $sformatf(
           "key-load port: %s response context %0d, expected %0d", cmd.name(), rsp.ctx, 8'(ctx)));
     end
+  endfunction
+
+  // A command whose response is checked against the specification. Returns the status.
+  task run_cmd(kcmd_e cmd, int unsigned ctx, key_size_e ks, logic [255:0] key, policy_t pol,
+               output krsp_e st, output longint unsigned acc_cycle);
+    krsp_t rsp;
+    command(cmd, ctx, ks, key, pol, rsp, acc_cycle);
+    check_rsp(cmd, ctx, ks, rsp);
+    st = rsp.status;
   endtask
 
 endclass : jice_key_driver

@@ -2,8 +2,9 @@
 // Function: APB accesses by register name (jice_reg_pkg) with their PSLVERR checked: rd()
 //           and wr() expect no error, rd_exp() and wr_exp() the error given. Helpers for the
 //           per-queue registers, the engine enable, queue control (enable, stop, flush, weight,
-//           AxPROT, AxCACHE), status reads and waits, coalescing, and the context attribute
-//           window.
+//           AxPROT, AxCACHE), status reads and waits, coalescing, the context attribute
+//           window, the check of the inline registers while the inline port is idle, and
+//           the register map (access type of every address).
 class jice_reg_seq;
 
   jice_apb_master        apb;
@@ -14,6 +15,50 @@ class jice_reg_seq;
     cfg = c;
     apb = a;
     ctl = v;
+  endfunction
+
+  // The register map of the specification ("Registers"): access type of a byte address
+  // for this configuration (per-queue registers of missing queues and addresses with
+  // PADDR[1:0] not zero are unmapped).
+  localparam int unsigned ACC_NONE = 0;
+  localparam int unsigned ACC_RO = 1;
+  localparam int unsigned ACC_RW = 2;
+  localparam int unsigned ACC_W1C = 3;
+  localparam int unsigned ACC_WO = 4;
+  localparam int unsigned ACC_RC = 5;
+
+  function int unsigned access_of(int unsigned a);
+    int unsigned q;
+    int unsigned o;
+    if (a[1:0] != 2'b00) return ACC_NONE;
+    case (a)
+      32'(REG_ID), 32'(REG_VERSION), 32'(REG_CFG0), 32'(REG_CFG1), 32'(REG_CFG2),
+      32'(REG_STATUS), 32'(REG_PN_EVT), 32'(REG_PN_EVT_CNT), 32'(REG_CTX_STATUS):
+      return ACC_RO;
+      32'(REG_CTRL), 32'(REG_IRQ_ENABLE), 32'(REG_CTX_SEL), 32'(REG_CTX_WMASK),
+      32'(REG_CTX_SCI_LO), 32'(REG_CTX_SCI_HI), 32'(REG_CTX_TX_PN), 32'(REG_CTX_PN_THR),
+      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW), 32'(REG_CTX_REPLAY):
+      return ACC_RW;
+      32'(REG_IRQ_STATUS): return ACC_W1C;
+      32'(REG_CTX_CMD): return ACC_WO;
+      default: ;
+    endcase
+    if (a >= 32'(REG_IL_TX_FRAMES) && a <= 32'(REG_IL_PN_EXHAUST)) return ACC_RC;
+    if (a >= 32'(REG_Q_BASE) && a < 32'(REG_Q_BASE) + 8 * 32'(REG_Q_STRIDE)) begin
+      q = (a - 32'(REG_Q_BASE)) / 32'(REG_Q_STRIDE);
+      o = (a - 32'(REG_Q_BASE)) % 32'(REG_Q_STRIDE);
+      if (q >= cfg.num_queues) return ACC_NONE;
+      case (o)
+        32'(Q_STATUS), 32'(Q_DR_CONS), 32'(Q_CR_PROD): return ACC_RO;
+        32'(Q_JOBS): return ACC_RC;
+        32'(Q_CTRL), 32'(Q_DR_BASE_LO), 32'(Q_DR_BASE_HI), 32'(Q_DR_SIZE), 32'(Q_DR_PROD),
+        32'(Q_CR_BASE_LO), 32'(Q_CR_BASE_HI), 32'(Q_CR_SIZE), 32'(Q_CR_CONS),
+        32'(Q_COAL_CNT), 32'(Q_COAL_TIMER):
+        return ACC_RW;
+        default: return ACC_NONE;
+      endcase
+    end
+    return ACC_NONE;
   endfunction
 
   static function logic [11:0] qaddr(int unsigned q, logic [11:0] off);
@@ -135,6 +180,31 @@ class jice_reg_seq;
     wr(REG_CTX_SEL, 32'(c));
     wr(REG_CTX_CMD, 32'h1 << CTXCMD_READ_BIT);
     rd(REG_CTX_STATUS, st);
+  endtask
+
+  // With no frame on the inline port since reset ("Registers": PN_EVT, PN_EVT_CNT, inline
+  // statistics, IRQ_STATUS[16]): the event FIFO is empty (count 0, no overflow) and stays so
+  // over PN_EVT reads, each of which returns VALID = 0; IRQ_STATUS[16] is clear and a write
+  // of 1 to it leaves it clear; every statistics counter reads 0, and 0 again after a write
+  // (RC: the write clears and is not an error).
+  task inline_idle_check(string what);
+    logic [31:0] v;
+    rd_check(REG_PN_EVT_CNT, 32'h0, 32'h0000_011F, {"PN_EVT_CNT ", what});
+    for (int k = 0; k < 3; k++) begin
+      rd(REG_PN_EVT, v);
+      if (v[PN_EVT_VALID_BIT] || $isunknown(v)) begin
+        jice_tb_log::error($sformatf("PN_EVT %s reads %h with no inline frame", what, v));
+      end
+    end
+    rd_check(REG_PN_EVT_CNT, 32'h0, 32'h0000_011F, {"PN_EVT_CNT after PN_EVT reads ", what});
+    rd_check(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_PN_BIT, {"IRQ_STATUS[16] ", what});
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_PN_BIT);
+    rd_check(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_PN_BIT, {"IRQ_STATUS[16] after W1C ", what});
+    for (int unsigned a = 32'(REG_IL_TX_FRAMES); a <= 32'(REG_IL_PN_EXHAUST); a += 4) begin
+      rd_check(12'(a), 32'h0, '1, {"inline statistics counter ", what});
+      wr(12'(a), $urandom);
+      rd_check(12'(a), 32'h0, '1, {"inline statistics counter after a write ", what});
+    end
   endtask
 
 endclass : jice_reg_seq

@@ -25,8 +25,12 @@ package jice_test_pkg;
   `include "jice_test_regs.sv"
   `include "jice_test_rotation.sv"
   `include "jice_test_install_hpow.sv"
+  `include "jice_test_reinstall.sv"
+  `include "jice_test_key_readback.sv"
   `include "jice_test_irq.sv"
   `include "jice_test_err_last_beat.sv"
+  `include "jice_test_iv_steal.sv"
+  `include "jice_test_sg_mismatch.sv"
 
   // The test of a name, or null.
   function automatic jice_test_base create(string name, jice_env env);
@@ -116,8 +120,28 @@ package jice_test_pkg;
         t = new(name, env);
         return t;
       end
+      "reinstall": begin
+        jice_test_reinstall t;
+        t = new(name, env);
+        return t;
+      end
+      "key_readback": begin
+        jice_test_key_readback t;
+        t = new(name, env);
+        return t;
+      end
       "irq": begin
         jice_test_irq t;
+        t = new(name, env);
+        return t;
+      end
+      "sg_mismatch": begin
+        jice_test_sg_mismatch t;
+        t = new(name, env);
+        return t;
+      end
+      "iv_steal": begin
+        jice_test_iv_steal t;
         t = new(name, env);
         return t;
       end

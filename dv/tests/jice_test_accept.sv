@@ -2,22 +2,118 @@
 //                   (+JOBS=N to change) across all queues, key sizes, IV lengths 1..64, AAD
 //                   and payload 0..9 KiB and every tag length, matched against the reference
 //                   model. Longer than the CI budget: run by the acceptance suite.
+// Function: at most 96 jobs outstanding; per job the queue, key size, IV length, tag length,
+//           direction, SG use and AAD and payload lengths are counted, and reported at the
+//           end. With at least MIN_SPAN jobs the test fails unless the jobs spanned every
+//           queue, every configured key size, every IV length 1..64, every tag length, both
+//           directions, SG lists on each field, and AAD and payload from 0 to over 8 KiB.
 class jice_test_accept extends jice_test_base;
+
+  localparam int unsigned MIN_SPAN = 2000;
+  localparam int unsigned IV_MAX = 64;
+  localparam int unsigned BIG = 8192;
+
+  int unsigned n_queue[int unsigned];
+  int unsigned n_ks[int unsigned];
+  int unsigned n_iv[int unsigned];
+  int unsigned n_tag[int unsigned];
+  int unsigned n_dir[int unsigned];
+  int unsigned n_sg                  [3];
+  int unsigned n_empty;
+  int unsigned max_aad_n;
+  int unsigned max_pld_n;
 
   function new(string n, jice_env e);
     super.new(n, e);
   endfunction
 
+  static function void count(ref int unsigned m[int unsigned], input int unsigned k);
+    if (m.exists(k)) m[k]++;
+    else m[k] = 1;
+  endfunction
+
+  function void record(jice_job j);
+    jice_job_spec s;
+    s = j.spec;
+    count(n_queue, s.qid);
+    count(n_ks, int'(j.cands[0].state.key_size));
+    count(n_iv, s.iv.size());
+    count(n_tag, s.tag_len);
+    count(n_dir, int'(s.dir));
+    if (j.desc.ctrl.aad_sg) n_sg[0]++;
+    if (j.desc.ctrl.src_sg) n_sg[1]++;
+    if (j.desc.ctrl.dst_sg) n_sg[2]++;
+    if (s.aad.size() == 0 && s.pld.size() == 0) n_empty++;
+    if (s.aad.size() > max_aad_n) max_aad_n = s.aad.size();
+    if (s.pld.size() > max_pld_n) max_pld_n = s.pld.size();
+  endfunction
+
+  function void check_span(int unsigned n);
+    string miss;
+    miss = "";
+    for (int unsigned k = 0; k < cfg.num_queues; k++) begin
+      if (!n_queue.exists(k)) miss = {miss, " queue"};
+    end
+    for (int k = 0; k < 3; k++) begin
+      if (cfg.ks_ok(key_size_e'(k)) && !n_ks.exists(k)) miss = {miss, " key size"};
+    end
+    for (int unsigned k = 1; k <= IV_MAX; k++) begin
+      if (!n_iv.exists(k)) miss = {miss, $sformatf(" IV length %0d", k)};
+    end
+    for (int unsigned k = 0; k < 7; k++) begin
+      if (!n_tag.exists(jice_job_gen::TAG_LENS[k])) miss = {miss, " tag length"};
+    end
+    if (n_dir.size() < 2) miss = {miss, " direction"};
+    foreach (n_sg[k]) if (n_sg[k] == 0) miss = {miss, " SG list"};
+    if (n_empty == 0) miss = {miss, " empty job"};
+    if (max_aad_n < BIG || max_pld_n < BIG) miss = {miss, " AAD or payload over 8 KiB"};
+    jice_tb_log::info($sformatf(
+                      {
+                        "acceptance span: %0d jobs, %0d queues, %0d key sizes, %0d IV lengths, ",
+                        "%0d tag lengths, %0d directions, SG lists %0d/%0d/%0d, %0d empty, ",
+                        "largest AAD %0d and payload %0d bytes"
+                      },
+                      n,
+                      n_queue.size(),
+                      n_ks.size(),
+                      n_iv.size(),
+                      n_tag.size(),
+                      n_dir.size(),
+                      n_sg[0],
+                      n_sg[1],
+                      n_sg[2],
+                      n_empty,
+                      max_aad_n,
+                      max_pld_n
+                      ));
+    if (n >= MIN_SPAN && miss != "") begin
+      jice_tb_log::error({"the acceptance jobs did not span:", miss});
+    end
+  endfunction
+
   virtual task body();
     int unsigned n;
+    jice_job     j;
     n = cfg.jobs_given ? cfg.jobs : 10_000;
     bringup((cfg.num_ctx < 64) ? cfg.num_ctx : 64);
     random_coalescing();
     env.gen.max_aad = 9216;
     env.gen.max_pld = 9216;
     env.gen.big_pct = 5;
-    run_random(n, 96);
+    n_sg = '{0, 0, 0};
+    n_empty = 0;
+    max_aad_n = 0;
+    max_pld_n = 0;
+    for (int unsigned k = 0; k < n; k++) begin
+      while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
+      j = env.gen.build(env.gen.rand_spec());
+      record(j);
+      env.submit(j);
+      if ((k + 1) % 500 == 0) jice_tb_log::info($sformatf("%0d of %0d jobs submitted", k + 1, n));
+    end
     env.wait_all(20_000_000);
+    expect_checked(n);
+    check_span(n);
   endtask
 
 endclass : jice_test_accept

@@ -34,6 +34,7 @@ class jice_test_backpressure extends jice_test_base;
     random_coalescing();
     run_random(n, 48);
     env.wait_all(4_000_000);
+    expect_checked(n);
   endtask
 
 endclass : jice_test_backpressure

@@ -110,6 +110,14 @@ class jice_test_base;
     end
   endtask
 
+  // Fails unless at least n jobs were checked by the scoreboard (a random test that ran no
+  // job would otherwise pass with nothing compared).
+  function void expect_checked(int unsigned n);
+    if (env.sb.n_checked < longint'(n)) begin
+      jice_tb_log::error($sformatf("%0d jobs checked, %0d expected", env.sb.n_checked, n));
+    end
+  endfunction
+
   task run();
     env.start();
     env.power_up();

@@ -7,8 +7,10 @@
 //           halt status and phase, the halt interrupt, DR_CONS stopped at the failed
 //           descriptor (descriptor error) or CR_PROD frozen at the failed entry (completion
 //           error), the other queues completing meanwhile; then software recovery and restart
-//           (ENABLE low, then high) and the rest of the queue's jobs correct. The read error
-//           on the last beat of a job is jice_test_err_last_beat.
+//           (ENABLE low, then high) and the rest of the queue's jobs correct. After all
+//           errors: random jobs, then tiny jobs back to back on one queue (both accumulator
+//           slots in turn), all correct. The read error on the last beat of a job is
+//           jice_test_err_last_beat.
 class jice_test_errors extends jice_test_base;
 
   function new(string n, jice_env e);
@@ -323,6 +325,25 @@ class jice_test_errors extends jice_test_base;
     env.phase_name = "errors: good jobs after the errors";
     good_jobs(40);
     env.wait_all();
+    // Tiny jobs back to back on one queue: both accumulator slots of the look-aside channel
+    // in turn, which a slot left busy by an error would stall or corrupt.
+    env.phase_name = "errors: back-to-back tiny jobs after the errors";
+    tiny_jobs(24);
+    env.wait_all();
+  endtask
+
+  task tiny_jobs(int unsigned n);
+    jice_job_spec s;
+    int unsigned  q;
+    q = $urandom_range(cfg.num_queues - 1, 0);
+    for (int unsigned k = 0; k < n; k++) begin
+      s = env.gen.rand_spec(q);
+      s.aad = jice_job_gen::rand_bytes((k % 3 == 0) ? 0 : $urandom_range(20, 1));
+      if (s.dir == DIR_DEC) env.gen.make_dec(s, jice_job_gen::rand_bytes((k % 2) * 16));
+      else s.pld = jice_job_gen::rand_bytes((k % 2) * $urandom_range(16, 1));
+      s.label = "tiny, after the errors";
+      void'(env.build_submit(s));
+    end
   endtask
 
 endclass : jice_test_errors

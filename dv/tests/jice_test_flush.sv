@@ -1,12 +1,14 @@
 // jice_test_flush: stop and flush one queue while the other queues keep running.
-// Function: the flushed queue holds long jobs (4..8 KiB, slower memory) so that some are in
-//           flight; STOP, then FLUSH: FLUSH reads 1 until done, the flush interrupt follows,
-//           DR_CONS equals DR_PROD, every job in flight completes in order either clean or
-//           ABORTED (phase NONE, any bytes up to its total), every job never dispatched has no
-//           completion and an untouched destination, CR_PROD counts exactly the completions;
-//           at least one job must have been aborted. Random jobs run on the other queues
-//           throughout and are checked as usual. After the flush the queue runs new jobs
-//           correctly. Done twice, on two queues.
+// Function: the flushed queue holds long jobs (4..8 KiB, slower memory); the memory holds
+//           back the read burst of one payload byte of the queue's first job until FLUSH is
+//           written, so the job is in flight at the flush at every seed. STOP, then FLUSH:
+//           FLUSH reads 1 until done, the flush interrupt follows, DR_CONS equals DR_PROD,
+//           every job in flight completes in order either clean or ABORTED (phase NONE, any
+//           bytes up to its total), the held job ABORTED, every job never dispatched has no
+//           completion and an untouched destination, CR_PROD counts exactly the completions.
+//           Random jobs run on the other queues throughout and are checked as usual; with the
+//           queue still stopped after the flush they must complete more jobs. Then the queue
+//           runs new jobs correctly. Done twice, on two queues.
 class jice_test_flush extends jice_test_base;
 
   bit gen_stop;
@@ -29,19 +31,25 @@ class jice_test_flush extends jice_test_base;
   endtask
 
   task flush_one(int unsigned qf);
-    jice_queue_seq          qs;
-    jice_job_spec           s;
-    jice_job                j;
-    logic            [31:0] v;
-    longint unsigned        t0;
-    longint unsigned        flushes;
-    longint unsigned        aborted0;
-    int unsigned            p;
-    int unsigned            dropped;
+    jice_queue_seq           qs;
+    jice_job_spec            s;
+    jice_job                 j;
+    logic             [31:0] v;
+    longint unsigned         t0;
+    longint unsigned         flushes;
+    longint unsigned         aborted0;
+    int unsigned             p;
+    int unsigned             dropped;
+    longint unsigned         a;
+    jice_axi_err_rule        hold;
+    jice_job                 held;
+    longint unsigned         checked0;
     qs = env.q[qf];
     flushes = env.irq.n_flush;
     aborted0 = env.sb.n_status.exists(int'(ST_ABORTED)) ? env.sb.n_status[int'(ST_ABORTED)] : 0;
-    // Long jobs on the queue to flush.
+    // Long jobs on the queue to flush; the read of one payload byte of the first one is held
+    // back by the memory until the flush has been written.
+    hold = null;
     for (int unsigned k = 0; k < 12; k++) begin
       s = env.gen.rand_spec(qf);
       s.aad = jice_job_gen::rand_bytes($urandom_range(64, 0));
@@ -49,10 +57,24 @@ class jice_test_flush extends jice_test_base;
         env.gen.make_dec(s, jice_job_gen::rand_bytes(4096 + $urandom_range(4096, 0)));
       else s.pld = jice_job_gen::rand_bytes(4096 + $urandom_range(4096, 0));
       s.label = "flushed queue";
-      void'(env.build_submit(s));
+      j = env.build_submit(s);
+      if (k == 0) begin
+        held = j;
+        a = jice_env::seg_addr(j.src_segs, $urandom_range(s.pld.size() - 1, s.pld.size() / 4));
+        hold = env.axi.add_hold($sformatf("job %0d payload, held until the flush", j.id), a, a);
+      end
     end
     while (qs.pending.size() > 0) @(posedge env.ctl.clk);
-    repeat ($urandom_range(1500, 600)) @(posedge env.ctl.clk);
+    // The held read has been issued: the first job is in flight and cannot finish.
+    t0 = env.ctl.cycle;
+    while (hold.hits == 0) begin
+      if (env.ctl.cycle - t0 > 400_000) begin
+        jice_tb_log::error($sformatf("queue %0d: the held payload read was never issued", qf));
+        break;
+      end
+      @(posedge env.ctl.clk);
+    end
+    repeat ($urandom_range(300, 0)) @(posedge env.ctl.clk);
     // Every job submitted to the queue may now end ABORTED.
     qs.hold_submit = 1'b1;
     while (qs.submit_busy) @(posedge env.ctl.clk);
@@ -63,6 +85,9 @@ class jice_test_flush extends jice_test_base;
     env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b0));
     repeat ($urandom_range(100, 10)) @(posedge env.ctl.clk);
     env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b1));
+    // The flush is written: the held read may now be answered (its beats are discarded).
+    repeat ($urandom_range(200, 0)) @(posedge env.ctl.clk);
+    hold.holding = 1'b0;
     t0 = env.ctl.cycle;
     forever begin
       env.regs.rd(env.regs.qaddr(qf, Q_CTRL), v);
@@ -91,6 +116,7 @@ class jice_test_flush extends jice_test_base;
       @(posedge env.ctl.clk);
     end
     qs.quiesce();
+    env.axi.remove_rule(hold);
     if (qs.cr_idx != p) begin
       jice_tb_log::error(
           $sformatf("queue %0d: %0d completions after the flush, CR_PROD %0d", qf, qs.cr_idx, p));
@@ -125,7 +151,30 @@ class jice_test_flush extends jice_test_base;
         ) ? env.sb.n_status[int'(ST_ABORTED)] : 0) == aborted0) begin
       jice_tb_log::error($sformatf("queue %0d: the flush aborted no job (test precondition)", qf));
     end
+    if (!held.completed || held.cpl.status != ST_ABORTED) begin
+      jice_tb_log::error($sformatf(
+                         "%s: held in flight at the flush, but %s",
+                         held.describe(),
+                         held.completed ? $sformatf(
+                             "completed with %s", status_e'(held.cpl.status)
+                         ) : "no completion"
+                         ));
+    end
     jice_tb_log::info($sformatf("queue %0d flushed: %0d jobs never dispatched", qf, dropped));
+    // The other queues keep completing jobs while this one is stopped and flushed.
+    checked0 = env.sb.n_checked;
+    t0 = env.ctl.cycle;
+    while (env.sb.n_checked < checked0 + 8) begin
+      if (env.ctl.cycle - t0 > 200_000) begin
+        jice_tb_log::error($sformatf(
+                           "queue %0d stopped: the other queues completed %0d jobs in 200k cycles",
+                           qf,
+                           env.sb.n_checked - checked0
+                           ));
+        break;
+      end
+      repeat (16) @(posedge env.ctl.clk);
+    end
     qs.enable(1'b1);
     qs.resume();
     // New jobs on the flushed queue.

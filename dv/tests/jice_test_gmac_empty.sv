@@ -4,7 +4,7 @@
 //           count once whole and once with a partial last block; empty jobs (no AAD, no
 //           payload) back to back on one queue and spread over the queues; jobs with AAD and
 //           text of 0..q blocks each, both ending in partial blocks. Every job is checked
-//           against the reference model.
+//           against the reference model; the test fails unless every job submitted was.
 class jice_test_gmac_empty extends jice_test_base;
 
   function new(string n, jice_env e);
@@ -32,7 +32,9 @@ class jice_test_gmac_empty extends jice_test_base;
     int unsigned ql;
     int unsigned n;
     int unsigned q;
+    int unsigned n_sub;
     ql = cfg.lanes;
+    n_sub = 0;
     bringup((cfg.num_ctx < 8) ? cfg.num_ctx : 8);
     for (int d = 0; d < 2; d++) begin
       dir_e dir;
@@ -42,6 +44,7 @@ class jice_test_gmac_empty extends jice_test_base;
         for (int unsigned part = 0; part < 2; part++) begin
           n = 16 * b;
           if (part == 1) n = n + $urandom_range(15, 1);
+          n_sub++;
           void'(env.build_submit(
               spec(
                   $urandom_range(
@@ -58,9 +61,11 @@ class jice_test_gmac_empty extends jice_test_base;
       // Empty jobs back to back on one queue, then spread.
       q = $urandom_range(cfg.num_queues - 1, 0);
       for (int unsigned k = 0; k < 8; k++) begin
+        n_sub++;
         void'(env.build_submit(spec(q, dir, 0, 0, "empty, one queue")));
       end
       for (int unsigned k = 0; k < 8; k++) begin
+        n_sub++;
         void'(env.build_submit(spec(k % cfg.num_queues, dir, 0, 0, "empty, spread")));
       end
       // AAD and text of 0..q blocks each, both ending in partial blocks.
@@ -70,6 +75,7 @@ class jice_test_gmac_empty extends jice_test_base;
           int unsigned tn;
           an = (a == 0) ? 0 : 16 * (a - 1) + $urandom_range(15, 1);
           tn = (t == 0) ? 0 : 16 * (t - 1) + $urandom_range(15, 1);
+          n_sub++;
           void'(env.build_submit(
               spec(
                   $urandom_range(
@@ -82,6 +88,7 @@ class jice_test_gmac_empty extends jice_test_base;
                       "AAD %0d text %0d", an, tn))
           ));
           // The same block counts, whole blocks.
+          n_sub++;
           void'(env.build_submit(
               spec(
                   $urandom_range(
@@ -97,6 +104,7 @@ class jice_test_gmac_empty extends jice_test_base;
       end
     end
     env.wait_all();
+    expect_checked(n_sub);
   endtask
 
 endclass : jice_test_gmac_empty

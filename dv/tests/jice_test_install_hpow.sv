@@ -2,7 +2,10 @@
 //                         queue behind it.
 // Function: context c gets a new key in each round while jobs of other contexts run on
 //           every queue. A few jobs of c, rung just before the install and possibly in
-//           flight, may finish with either key (the drain); jobs of c rung 0 to 120 cycles
+//           flight, may finish with either key (the drain); jobs of c rung every 6 to 24
+//           cycles from 30 to 120 cycles before the install's request until after its
+//           acceptance reach dispatch while the install runs and may end with either key, the
+//           new one when rung after the acceptance; jobs of c rung 0 to 120 cycles
 //           after the install's acceptance, while the context is drained, its key written and
 //           H, H^2..H^q computed, are held behind the install and must match the new key
 //           only (they are built and predicted with it). The racing jobs follow the
@@ -47,6 +50,7 @@ class jice_test_install_hpow extends jice_test_key_base;
     jice_job                 early [$];
     int                      tag;
     longint unsigned         n0;
+    int unsigned             lead;
     ks = cfg.rand_ks();
     k  = jice_ctx_table::rand_key();
     nw = info_of(ks, k, jice_ctx_table::allow_all());
@@ -64,12 +68,24 @@ class jice_test_install_hpow extends jice_test_key_base;
     env.ctxs.info[c] = saved;
     tag = new_tag();
     race_all(c, nw, tag);
-    n0 = env.key.n_started;
+    n0   = env.key.n_started;
+    lead = $urandom_range(120, 30);
     fork
       begin
+        repeat (lead) @(posedge env.ctl.clk);
         env.key.run_cmd(KCMD_INSTALL, c, ks, k, jice_ctx_table::allow_all(), st, acc);
         t_rsp = env.ctl.cycle;
         env.cov.sample_key(KCMD_INSTALL, st);
+      end
+      begin
+        // Jobs rung from before the request until after the acceptance, so that their
+        // descriptors reach dispatch while the context is drained and its H powers are
+        // computed: the key before or the new one (the new one when rung after the
+        // acceptance), never a mixture.
+        for (int unsigned n = 0; n < 6; n++) begin
+          repeat ($urandom_range(24, 6)) @(posedge env.ctl.clk);
+          tracked.push_back(env.build_submit(spec_on(c, "rung around an install")));
+        end
       end
       begin
         wait (env.key.n_started > n0 && env.key.accepted == 1'b1);

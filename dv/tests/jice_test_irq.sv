@@ -14,7 +14,9 @@
 //             register stages), the timer counting from the first completion, not the last;
 //             with both, the count fires first and stops the timer; with no timer a pending
 //             count below the threshold never fires;
-//           - masks: two queues' bits set; irq_o follows IRQ_ENABLE and each W1C clear.
+//           - masks: two queues' bits set; irq_o follows IRQ_ENABLE and each W1C clear;
+//           - after the look-aside jobs, the PN event FIFO, IRQ_STATUS[16] and the inline
+//             statistics read as with the inline port idle (jice_reg_seq).
 class jice_test_irq extends jice_test_base;
 
   longint unsigned rises[$];  // cycles of irq_o rising edges
@@ -269,6 +271,9 @@ class jice_test_irq extends jice_test_base;
       env.regs.set_coalescing(k, 1, 0);
     end
     env.regs.wr(REG_IRQ_ENABLE, 32'h0);
+    // Look-aside traffic and key commands leave the inline registers as after reset.
+    env.phase_name = "irq: inline registers after look-aside traffic";
+    env.regs.inline_idle_check("after look-aside jobs, inline port idle");
   endtask
 
 endclass : jice_test_irq

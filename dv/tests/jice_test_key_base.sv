@@ -6,7 +6,8 @@
 //           held from the acceptance use the new one); and the checks over the tracked jobs:
 //           a job rung after a command's acceptance never uses the key before it, a job
 //           completed before the acceptance never uses the command's key, and per queue and
-//           context the keys used follow the commands' order.
+//           context the keys used follow the commands' order; a job whose result several
+//           candidates explain (no output, AUTH_FAIL) is checked over all of them.
 class jice_test_key_base extends jice_test_base;
 
   longint unsigned ev_accept   [$];  // acceptance cycle of each key event, by tag
@@ -73,6 +74,11 @@ class jice_test_key_base extends jice_test_base;
     env.gen.extra_tag[c]  = tag;
   endfunction
 
+  // Acceptance cycle of the key event of a tag (0 for the keys of the bring-up, tag -1).
+  function longint unsigned accept_of(int tag);
+    return (tag < 0) ? 0 : ev_accept[tag];
+  endfunction
+
   // A new event tag.
   function int new_tag();
     ev_accept.push_back(0);
@@ -111,16 +117,66 @@ class jice_test_key_base extends jice_test_base;
     env.gen.extra_tag.delete();
   endtask
 
-  // The ordering rules over the tracked jobs.
+  // Candidates of a completed job that explain its result: the scoreboard keeps the first
+  // match, but a job can leave the same trace under several keys (a decryption with no
+  // payload ends AUTH_FAIL, with nothing written, under every key but the one its tag was
+  // made with), so every candidate is compared with the completion record and the
+  // destination again (destination buffers are never reused within a test).
+  function void match_set(jice_job j, ref int unsigned m[$]);
+    string why;
+    string msgs[$];
+    m = {};
+    foreach (j.refs[k]) begin
+      msgs = {};
+      if (k == j.matched || (j.refs[k].check_cpl(
+              j.cpl, j.cpl.phase, why
+          ) && j.refs[k].check_dst(
+              env.mem, msgs, 0
+          ) == 0))
+        m.push_back(k);
+    end
+  endfunction
+
+  // Tags of the candidates in m, for the messages.
+  static function string tags_of(jice_job j, int unsigned m[$]);
+    string s;
+    s = "";
+    foreach (m[i]) s = {s, (i > 0) ? "," : "", $sformatf("%0d", j.cand_tag[m[i]])};
+    return {"{", s, "}"};
+  endfunction
+
+  // Jobs whose result only the key of a command (not the key before it) explains.
+  int unsigned n_sure_new;
+  int unsigned n_ambiguous;
+
+  // The ordering rules over the tracked jobs, with every candidate that explains a job's
+  // result taken into account (candidates are in the order of their commands):
+  //   - a job rung after command k was accepted used the key of k or of a later command;
+  //   - a job completed before command k was accepted used a key from before k;
+  //   - per queue and context, in completion order (ring order), the commands whose keys
+  //     the jobs used never go back: there is a non-decreasing choice of one explaining,
+  //     allowed candidate per job (the smallest tag not below the previous choice is taken,
+  //     which finds one whenever one exists).
+  // A job none of whose explaining candidates satisfies a rule is an error.
   function void check_tracked();
-    int          last_m[int unsigned];
-    jice_job     j;
-    int unsigned n_new;
-    int unsigned n_old;
-    bit          seen  [int unsigned];
-    jice_job     uniq  [$];
-    n_new = 0;
-    n_old = 0;
+    int              last_m[int unsigned];
+    jice_job         last_j[int unsigned];
+    jice_job         j;
+    int unsigned     n_new;
+    int unsigned     n_old;
+    bit              seen  [int unsigned];
+    jice_job         uniq  [$];
+    int unsigned     m     [$];
+    int unsigned     f     [$];
+    int unsigned     lo;
+    int unsigned     hi;
+    int unsigned     feas  [int unsigned] [$];  // by job id: allowed explaining candidates
+    longint unsigned a;
+    int              pick;
+    n_new       = 0;
+    n_old       = 0;
+    n_sure_new  = 0;
+    n_ambiguous = 0;
     foreach (tracked[i]) begin
       if (!seen.exists(tracked[i].id)) uniq.push_back(tracked[i]);
       seen[tracked[i].id] = 1'b1;
@@ -130,63 +186,123 @@ class jice_test_key_base extends jice_test_base;
     foreach (tracked[i]) begin
       j = tracked[i];
       if (!j.completed || j.matched < 0) continue;
+      match_set(j, m);
+      if (m.size() > 1) n_ambiguous++;
+      if (m[0] > 0) n_sure_new++;
       if (j.matched > 0) n_new++;
       else n_old++;
+      // Allowed window [lo, hi) of candidate indices from the acceptance cycles.
+      lo = 0;
+      hi = j.cands.size();
       for (int k = 1; k < j.cands.size(); k++) begin
-        longint unsigned a;
         a = ev_accept[j.cand_tag[k]];
-        if (j.doorbell_start > a && j.matched < k) begin
-          jice_tb_log::error($sformatf(
-                             {
-                               "%s: rung at %0d after key event %0d was accepted at %0d, ",
-                               "but used an older key"
-                             },
-                             j.describe(),
-                             j.doorbell_start,
-                             j.cand_tag[k],
-                             a
-                             ));
-        end
-        if (j.done_cycle < a && j.matched >= k) begin
-          jice_tb_log::error($sformatf(
-                             {
-                               "%s: completed at %0d before key event %0d was accepted at %0d, ",
-                               "but used its key"
-                             },
-                             j.describe(),
-                             j.done_cycle,
-                             j.cand_tag[k],
-                             a
-                             ));
-        end
+        if (j.doorbell_start > a) lo = k;
+        if (j.done_cycle < a && hi == j.cands.size()) hi = k;
       end
+      f = m.find(x) with (x >= lo && x < hi);
+      if (m.find(x) with (x >= lo).size() == 0) begin
+        jice_tb_log::error($sformatf(
+                           {
+                             "%s: rung at %0d after key event %0d was accepted at %0d, but only ",
+                             "older keys (events %s) explain its result"
+                           },
+                           j.describe(),
+                           j.doorbell_start,
+                           j.cand_tag[lo],
+                           ev_accept[j.cand_tag[lo]],
+                           tags_of(
+                               j, m
+                           )
+                           ));
+      end else if (f.size() == 0) begin
+        jice_tb_log::error($sformatf(
+                           {
+                             "%s: completed at %0d before key event %0d was accepted at %0d, ",
+                             "but only its key or later ones (events %s) explain its result"
+                           },
+                           j.describe(),
+                           j.done_cycle,
+                           j.cand_tag[hi],
+                           ev_accept[j.cand_tag[hi]],
+                           tags_of(
+                               j, m
+                           )
+                           ));
+      end
+      feas[j.id] = f;
     end
-    // Per queue and context, in completion order (which is ring order within a queue).
+    // Per queue and context, in completion order (which is ring order within a queue): the
+    // queue's completion sequence number, since several records can be seen in one cycle.
     foreach (env.q[k]) begin
+      jice_job in_q[$];
       last_m.delete();
-      foreach (tracked[i]) begin
-        j = tracked[i];
+      last_j.delete();
+      in_q = tracked.find(x) with (x.spec.qid == k && x.completed);
+      in_q.sort() with (item.cr_seq);
+      foreach (in_q[i]) begin
+        j = in_q[i];
         if (j.spec.qid != k || !j.completed || j.matched < 0) continue;
-        if (last_m.exists(j.spec.ctx) && j.cand_tag[j.matched] < last_m[j.spec.ctx]) begin
+        if (feas[j.id].size() == 0) continue;  // reported above
+        pick = -1;
+        foreach (feas[j.id][n]) begin
+          if (!last_m.exists(j.spec.ctx) || j.cand_tag[feas[j.id][n]] >= last_m[j.spec.ctx]) begin
+            pick = feas[j.id][n];
+            break;
+          end
+        end
+        if (pick < 0) begin
           jice_tb_log::error($sformatf(
                              {
-                               "%s: used the key of event %0d after an earlier job of queue %0d ",
-                               "used event %0d"
+                               "%s: its result is explained only by the keys of events %s, ",
+                               "older than event %0d used by an earlier job of queue %0d"
                              },
                              j.describe(),
-                             j.cand_tag[j.matched],
-                             k,
-                             last_m[j.spec.ctx]
+                             tags_of(
+                                 j, feas[j.id]
+                             ),
+                             last_m[j.spec.ctx],
+                             k
                              ));
+          jice_tb_log::info($sformatf(
+                            {
+                              "  job %0d: ring entry %0d, rung %0d, completed %0d; earlier job ",
+                              "%0d: ring entry %0d, rung %0d, completed %0d; event %0d accepted ",
+                              "%0d, event %0d accepted %0d"
+                            },
+                            j.id,
+                            j.dr_idx,
+                            j.doorbell_start,
+                            j.done_cycle,
+                            last_j[j.spec.ctx].id,
+                            last_j[j.spec.ctx].dr_idx,
+                            last_j[j.spec.ctx].doorbell_start,
+                            last_j[j.spec.ctx].done_cycle,
+                            j.cand_tag[feas[j.id][0]],
+                            accept_of(
+                                j.cand_tag[feas[j.id][0]]
+                            ),
+                            last_m[j.spec.ctx],
+                            accept_of(
+                                last_m[j.spec.ctx]
+                            )
+                            ));
+          pick = feas[j.id][feas[j.id].size()-1];
         end
-        last_m[j.spec.ctx] = j.cand_tag[j.matched];
+        last_m[j.spec.ctx] = j.cand_tag[pick];
+        last_j[j.spec.ctx] = j;
       end
     end
     jice_tb_log::info($sformatf(
-                      "%0d jobs raced a key command: %0d used the key before it, %0d the command's",
+                      {
+                        "%0d jobs raced a key command: %0d matched the key before it first, %0d ",
+                        "a command's key; %0d explained only by a command's key, %0d by ",
+                        "several keys"
+                      },
                       n_old + n_new,
                       n_old,
-                      n_new
+                      n_new,
+                      n_sure_new,
+                      n_ambiguous
                       ));
   endfunction
 

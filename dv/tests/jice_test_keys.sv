@@ -9,8 +9,11 @@
 //     CTX_INVALID; after the response CTX_STATUS is not valid and new jobs end CTX_INVALID
 //     with no data access; a re-install makes the context usable again;
 //   - zeroize of a context never installed answers DONE;
-//   - zeroize-all under traffic likewise for every context, then keys installed again and
-//     jobs on them; the key-command interrupt seen.
+//   - zeroize-all under traffic likewise: racing jobs end with their key or CTX_INVALID;
+//     afterwards CTX_STATUS of every context of the configuration reads not valid with key
+//     size and policy zero, and jobs on every context that was valid end CTX_INVALID with
+//     no data access; then keys installed again and jobs on them; the key-command interrupt
+//     seen.
 //   Key rotation under traffic is jice_test_rotation, an install during the H-power
 //   computation jice_test_install_hpow, policy violations jice_test_malformed, and the
 //   register read-back of key and H bits jice_test_regs.
@@ -89,6 +92,24 @@ class jice_test_keys extends jice_test_key_base;
     end
   endtask
 
+  // Every context of the configuration after a zeroize-all: CTX_STATUS not valid, not
+  // pending, key size and policy zero (the state word written with zeros).
+  task every_ctx_zero(string what);
+    logic [31:0] v;
+    int unsigned n_bad;
+    n_bad = 0;
+    for (int unsigned c = 0; c < cfg.num_ctx; c++) begin
+      env.regs.ctx_status(c, v);
+      if (v[CTXST_VALID_BIT] || v[CTXST_PENDING_BIT] || v[CTXST_KEYSIZE_LSB+:2] != 0 ||
+          v[CTXST_POLICY_LSB+:16] != 0) begin
+        n_bad++;
+        if (n_bad <= 8) jice_tb_log::error($sformatf("context %0d %s: CTX_STATUS %h", c, what, v));
+      end
+    end
+    jice_tb_log::info($sformatf(
+                      "%0d contexts read back %s, %0d not zeroed", cfg.num_ctx, what, n_bad));
+  endtask
+
   virtual task body();
     int unsigned vl[$];
     int unsigned never;
@@ -140,9 +161,8 @@ class jice_test_keys extends jice_test_key_base;
     repeat (800) @(posedge env.ctl.clk);
     key_event(KCMD_ZEROIZE_ALL, 0, KS_128, '0, '0);
     gen_stop = 1'b1;
-    foreach (vl[i]) ctx_valid_check(vl[i], 1'b0, "after zeroize-all");
-    invalid_jobs(vl[0], 2);
-    invalid_jobs(vl[3], 2);
+    every_ctx_zero("after zeroize-all");
+    foreach (vl[i]) invalid_jobs(vl[i], (i == 0 || i == 3) ? 2 : 1);
     env.wait_all();
     check_tracked();
     // Keys again, jobs on them.

@@ -18,6 +18,7 @@ class jice_test_random extends jice_test_base;
     env.gen.big_pct = 2;
     run_random(n);
     env.wait_all();
+    expect_checked(n);
   endtask
 
 endclass : jice_test_random

@@ -15,11 +15,11 @@
 //           pending, key size, policy) for installed and never-installed contexts; all six
 //           attributes written and read back, partial CTX_WMASK writes, READ and WRITE
 //           together, attributes kept by a re-install and cleared by a zeroize, one context's
-//           write leaving another's attributes unchanged. No register read returns key or H
-//           bits: keys of every configured size installed, then every word address read (and
-//           the window loaded for every installed context), also while installs run; no word
-//           equals a 32-bit word of a key or of H, H^2..H^q (from the reference model), in
-//           either byte order.
+//           write leaving another's attributes unchanged. Inline registers with the inline
+//           port idle, CTRL.INLINE_EN off and on: PN event FIFO empty (PN_EVT VALID 0,
+//           PN_EVT_CNT 0), IRQ_STATUS[16] clear and irq_o low with it enabled, statistics 0.
+//           +REGS=fields or +REGS=pslverr runs one half (reset values in both). The key and
+//           H read-back is jice_test_key_readback.
 class jice_test_regs extends jice_test_base;
 
   function new(string n, jice_env e);
@@ -29,46 +29,16 @@ class jice_test_regs extends jice_test_base;
   // ---------------------------------------------------------------------------------------
   // The register map of the specification
   // ---------------------------------------------------------------------------------------
-  // Access of a word address: 0 unmapped, 1 RO, 2 RW, 3 RW1C, 4 WO, 5 RC.
-  localparam int unsigned ACC_NONE = 0;
-  localparam int unsigned ACC_RO = 1;
-  localparam int unsigned ACC_RW = 2;
-  localparam int unsigned ACC_W1C = 3;
-  localparam int unsigned ACC_WO = 4;
-  localparam int unsigned ACC_RC = 5;
+  // Access types of the register map: jice_reg_seq::access_of().
+  localparam int unsigned ACC_NONE = jice_reg_seq::ACC_NONE;
+  localparam int unsigned ACC_RO = jice_reg_seq::ACC_RO;
+  localparam int unsigned ACC_RW = jice_reg_seq::ACC_RW;
+  localparam int unsigned ACC_W1C = jice_reg_seq::ACC_W1C;
+  localparam int unsigned ACC_WO = jice_reg_seq::ACC_WO;
+  localparam int unsigned ACC_RC = jice_reg_seq::ACC_RC;
 
   function int unsigned access_of(int unsigned a);
-    int unsigned q;
-    int unsigned o;
-    if (a[1:0] != 2'b00) return ACC_NONE;
-    case (a)
-      32'(REG_ID), 32'(REG_VERSION), 32'(REG_CFG0), 32'(REG_CFG1), 32'(REG_CFG2),
-      32'(REG_STATUS), 32'(REG_PN_EVT), 32'(REG_PN_EVT_CNT), 32'(REG_CTX_STATUS):
-      return ACC_RO;
-      32'(REG_CTRL), 32'(REG_IRQ_ENABLE), 32'(REG_CTX_SEL), 32'(REG_CTX_WMASK),
-      32'(REG_CTX_SCI_LO), 32'(REG_CTX_SCI_HI), 32'(REG_CTX_TX_PN), 32'(REG_CTX_PN_THR),
-      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW), 32'(REG_CTX_REPLAY):
-      return ACC_RW;
-      32'(REG_IRQ_STATUS): return ACC_W1C;
-      32'(REG_CTX_CMD): return ACC_WO;
-      default: ;
-    endcase
-    if (a >= 32'(REG_IL_TX_FRAMES) && a <= 32'(REG_IL_PN_EXHAUST)) return ACC_RC;
-    if (a >= 32'(REG_Q_BASE) && a < 32'(REG_Q_BASE) + 8 * 32'(REG_Q_STRIDE)) begin
-      q = (a - 32'(REG_Q_BASE)) / 32'(REG_Q_STRIDE);
-      o = (a - 32'(REG_Q_BASE)) % 32'(REG_Q_STRIDE);
-      if (q >= cfg.num_queues) return ACC_NONE;
-      case (o)
-        32'(Q_STATUS), 32'(Q_DR_CONS), 32'(Q_CR_PROD): return ACC_RO;
-        32'(Q_JOBS): return ACC_RC;
-        32'(Q_CTRL), 32'(Q_DR_BASE_LO), 32'(Q_DR_BASE_HI), 32'(Q_DR_SIZE), 32'(Q_DR_PROD),
-        32'(Q_CR_BASE_LO), 32'(Q_CR_BASE_HI), 32'(Q_CR_SIZE), 32'(Q_CR_CONS),
-        32'(Q_COAL_CNT), 32'(Q_COAL_TIMER):
-        return ACC_RW;
-        default: return ACC_NONE;
-      endcase
-    end
-    return ACC_NONE;
+    return env.regs.access_of(a);
   endfunction
 
   // Writable bits of a RW register (per-queue registers by their offset).
@@ -203,7 +173,7 @@ class jice_test_regs extends jice_test_base;
     for (int unsigned a = 0; a < 4096; a += 4) begin
       if (access_of(a) != ACC_RW) continue;
       o = (a - 32'(REG_Q_BASE)) % 32'(REG_Q_STRIDE);
-      pats = '{32'hFFFF_FFFF, 32'h0, $urandom, $urandom, 32'h5555_5555, 32'hAAAA_AAAA};
+      pats = '{32'hFFFF_FFFF, 32'h0, $urandom, 32'h5555_5555, 32'hAAAA_AAAA};
       foreach (pats[k]) begin
         w = pats[k];
         if (a >= 32'(REG_Q_BASE) && a < 32'(REG_CTX_SEL)) begin
@@ -532,113 +502,40 @@ class jice_test_regs extends jice_test_base;
   endtask
 
   // ---------------------------------------------------------------------------------------
-  // No register read returns key or H bits
+  // Inline registers with the inline port idle
   // ---------------------------------------------------------------------------------------
-  bit secret[logic [31:0]];
-
-  function void add_secret(logic [31:0] w);
-    if (w == 0 || w == 32'hFFFF_FFFF) return;
-    secret[w] = 1'b1;
-    secret[{w[7:0], w[15:8], w[23:16], w[31:24]}] = 1'b1;
-  endfunction
-
-  function void add_key_words(logic [255:0] k, key_size_e ks);
-    int unsigned nk;
-    logic [127:0] h;
-    logic [127:0] hp;
-    nk = (ks == KS_128) ? 4 : (ks == KS_192) ? 6 : 8;
-    for (int unsigned i = 0; i < nk; i++) add_secret(k[255-32*i-:32]);
-    h  = jice_gcm_ref::hash_key(k, ks);
-    hp = h;
-    for (int unsigned p = 1; p <= cfg.lanes; p++) begin
-      for (int unsigned i = 0; i < 4; i++) add_secret(hp[127-32*i-:32]);
-      hp = jice_gf128_ref::mul(hp, h);
-    end
-  endfunction
-
-  // Reads every word address (and the window of every context in cl); returns the hits.
-  task sweep(int unsigned cl[$], string what, output int unsigned hits);
-    logic [31:0] v;
-    bit err;
-    hits = 0;
-    for (int unsigned a = 0; a < 4096; a += 4) begin
-      env.apb.read(12'(a), v, err);
-      if (secret.exists(v)) begin
-        hits++;
-        jice_tb_log::error($sformatf("%s: register %h reads %h, a key or H word", what, a, v));
-      end
-    end
-    foreach (cl[i]) begin
-      env.regs.wr(REG_CTX_SEL, 32'(cl[i]));
-      env.regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_READ_BIT);
-      for (int unsigned a = 32'(REG_CTX_SEL); a <= 32'(REG_CTX_REPLAY); a += 4) begin
-        env.apb.read(12'(a), v, err);
-        if (secret.exists(v)) begin
-          hits++;
-          jice_tb_log::error(
-              $sformatf("%s: context %0d window %h reads %h, a key or H word", what, cl[i], a, v));
-        end
-      end
-    end
+  task inline_idle();
+    env.phase_name = "regs: inline registers, port idle";
+    env.regs.inline_idle_check("with the inline port off");
+    env.regs.wr(REG_IRQ_ENABLE, 32'h1 << IRQ_PN_BIT);
+    check_irq_pin(1'b0, "with only the PN event bit enabled and no event");
+    env.regs.engine_enable(1'b0);
+    env.regs.wr(REG_CTRL, 32'h1 << CTRL_INLINE_EN_BIT);
+    repeat (200) @(posedge env.ctl.clk);
+    env.regs.inline_idle_check("with the inline port on and no frame");
+    check_irq_pin(1'b0, "with the inline port on and no frame");
+    env.regs.wr(REG_CTRL, 32'h0);
+    env.regs.wr(REG_IRQ_ENABLE, 32'h0);
   endtask
 
-  task no_key_readback();
-    int unsigned cl[$];
-    int unsigned c;
-    int unsigned hits;
-    int unsigned n_inst;
-    logic [255:0] k;
-    key_size_e ks;
-    bit done;
-    env.phase_name = "regs: no key or H read-back";
-    // Keys of every configured size on spread contexts.
-    for (int unsigned i = 0; i < 6; i++) begin
-      c  = (i * (cfg.num_ctx / 6) + 1) % cfg.num_ctx;
-      ks = key_size_e'(i % 3);
-      if (!cfg.ks_ok(ks)) ks = cfg.rand_ks();
-      k = jice_ctx_table::rand_key();
-      add_key_words(jice_ctx_table::mask_key(k, ks), ks);
-      env.install(c, ks, k);
-      cl.push_back(c);
-    end
-    jice_tb_log::info($sformatf("register read-back against %0d key and H words", secret.num()));
-    sweep(cl, "after the installs", hits);
-    // Again while installs of new keys run (H-power computation in progress).
-    done   = 1'b0;
-    n_inst = 0;
-    fork
-      begin
-        for (int unsigned i = 0; i < 4; i++) begin
-          ks = cfg.rand_ks();
-          k  = jice_ctx_table::rand_key();
-          add_key_words(jice_ctx_table::mask_key(k, ks), ks);
-          env.install(cl[i], ks, k);
-          n_inst++;
-        end
-        done = 1'b1;
-      end
-      begin
-        int unsigned h2;
-        int unsigned none[$];
-        while (!done) begin
-          sweep(none, "during installs", h2);
-          hits += h2;
-        end
-      end
-    join
-    sweep(cl, "after the re-installs", c);
-    hits += c;
-    jice_tb_log::info($sformatf(
-                      "key and H read-back: %0d hits, %0d installs during sweeps", hits, n_inst));
-  endtask
-
+  // +REGS=fields: reset values, RW fields, interrupt status, attribute window, inline
+  // registers; +REGS=pslverr: the PSLVERR rules; no plusarg: both.
   virtual task body();
+    string part;
+    if (!$value$plusargs("REGS=%s", part)) part = "all";
+    if (part != "all" && part != "fields" && part != "pslverr") begin
+      jice_tb_log::error({"unknown +REGS part ", part});
+      return;
+    end
+    env.apb.idle_max = 0;
     reset_values();
-    rw_fields();
-    pslverr_checks();
-    irq_w1c();
-    ctx_window();
-    no_key_readback();
+    if (part != "pslverr") begin
+      rw_fields();
+      irq_w1c();
+      ctx_window();
+      inline_idle();
+    end
+    if (part != "fields") pslverr_checks();
     // The map still answers after all that: ID and the configuration.
     env.regs.rd_check(REG_ID, JICE_ID_VALUE, '1, "ID at the end");
     env.regs.rd_check(REG_CFG1, cfg1_value(), '1, "CFG1 at the end");

@@ -68,6 +68,7 @@ class jice_test_reset extends jice_test_base;
     end
     run_random(n, 48);
     env.wait_all();
+    expect_checked(n);
   endtask
 
 endclass : jice_test_reset

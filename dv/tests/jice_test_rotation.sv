@@ -4,8 +4,9 @@
 //           install must match one candidate key (the one before or the one installed) in
 //           its completion and in every output byte, never a mixture; the ordering rules of
 //           the specification ("Memory and record formats", key-load port) are checked over
-//           every racing job (jice_test_key_base). At least one job must have run with the
-//           key it raced, or the test did not exercise the rotation.
+//           every racing job (jice_test_key_base), with every candidate that explains a
+//           job's result considered. At least one job must have a result that only the key
+//           it raced explains, or the test did not exercise the rotation.
 class jice_test_rotation extends jice_test_key_base;
 
   function new(string n, jice_env e);
@@ -16,7 +17,6 @@ class jice_test_rotation extends jice_test_key_base;
     int unsigned vl[$];
     int unsigned busy[2];
     int unsigned n_ev;
-    int unsigned n_new;
     bringup((cfg.num_ctx < 8) ? cfg.num_ctx : 8);
     env.ctxs.valid_list(vl);
     busy[0] = vl[0];
@@ -38,9 +38,7 @@ class jice_test_rotation extends jice_test_key_base;
     gen_stop = 1'b1;
     env.wait_all();
     check_tracked();
-    n_new = 0;
-    foreach (tracked[i]) if (tracked[i].matched > 0) n_new++;
-    if (n_new == 0) begin
+    if (n_sure_new == 0) begin
       jice_tb_log::error("no job ran with the key installed while it was outstanding");
     end
     jice_tb_log::info($sformatf("%0d installs under traffic", n_ev));

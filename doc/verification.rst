@@ -1,0 +1,277 @@
+Verification
+============
+
+The design is checked by simulation with Verilator (:doc:`build`): unit benches for the
+common cells, the AES unit and the GHASH unit, a self-test of the reference model, and a
+class-based top-level bench that drives ``jice_top`` through its ports only. Expected values
+come from the transaction-level reference model (:doc:`model`) and from independent vectors,
+never from the design. This section describes the top-level environment, lists every
+top-level test with what it checks, maps the requirement's corner cases to the tests, and
+says what was run and what was not.
+
+.. contents::
+   :local:
+
+Top-level environment
+---------------------
+
+The bench is ``tb_top`` (``dv/tb/tb_top.sv``, file list ``dv/tb/top.f``). It generates the
+core clock (500 MHz) and the APB clock (100 MHz, asynchronous), instantiates ``jice_top``
+with the configuration's parameters, binds the protocol assertions, and runs the test named
+by ``+TEST=<name>``. The environment is plain SystemVerilog classes, one class a file
+(package ``jice_tb_pkg``, ``dv/env`` and ``dv/agents``); the tests are in ``dv/tests``
+(package ``jice_test_pkg``).
+
+Agents (``dv/agents``)
+  * ``jice_axi_mem_agent``: the AXI4 memory slave over a sparse byte memory. Reads: AR
+    accepted with random backpressure, each burst answered after the read latency
+    (``+rd_lat``, default 50 cycles) plus a random jitter (``+rd_jitter``), beats of
+    different IDs reordered and interleaved (``+reorder``), random gaps in RVALID. Writes: AW
+    and W accepted independently with random backpressure (W may lead its AW), strobed bytes
+    written when the burst is answered, B after 1..``+b_lat`` cycles, B of different IDs in
+    any order. Each channel's ready or valid has its own rate (``+bp`` sets all five). The
+    agent reports master protocol errors it sees (WLAST position, WSTRB lanes, burst type).
+  * ``jice_axi_err_rule``: an address range that the memory answers with SLVERR or DECERR
+    for a number of bursts, only watches (counts accesses; used for "no data access"
+    checks), or holds (read bursts touching it are not answered until the test releases
+    them, used to keep a job in flight).
+  * ``jice_apb_master``: APB4 transfers, one at a time, with a PREADY timeout.
+  * ``jice_key_driver``: the key-load port in place of the HSM; checks every response
+    (status as the specification gives it, context index, one response per request).
+  * ``jice_axis_master``, ``jice_axis_slave``: the two sides of the inline stream port
+    (frames with the sideband word on TUSER, random TVALID gaps and TREADY backpressure);
+    with ``expect_idle`` set they check that the port stays idle (TREADY and TVALID low)
+    while the inline unit is not built.
+
+Environment and sequences (``dv/env``)
+  * ``jice_env`` builds and connects everything, releases the resets, offers the operations
+    the tests use (install keys, set up queues, submit jobs, inject bus errors, core reset,
+    wait, final checks) and runs the watchdog.
+  * ``jice_job_gen`` draws random job specs (queue, context, direction, IV length 1..64
+    inline or by pointer, AAD and payload lengths with weight on block boundaries and
+    partial blocks, GMAC-only and empty jobs, every tag length, SG lists with random splits,
+    zero-length segments, junk address bits above ``AXI_ADDR_W``), lays each job out in
+    memory and predicts it with the model from the memory as it is before the job. A
+    decryption is made by encrypting a random plaintext with the model first.
+  * ``jice_queue_seq``: one queue as software drives it: rings, descriptor writes, doorbells,
+    completion polling by phase bit, ``Q_CR_CONS`` updates, ``Q_CR_PROD`` checks; descriptor
+    read and completion write errors are placed here.
+  * ``jice_reg_seq`` (register access by name, PSLVERR checked), ``jice_irq_seq`` (interrupt
+    handler: IRQ_STATUS read and cleared, counted per source), ``jice_ctx_table`` (the
+    contexts as software knows them), ``jice_addr_alloc`` (buffers in low memory, around
+    4 GiB and near the top of the address space), ``jice_gcm_vectors`` (reader of the vector
+    files), ``jice_coverage`` (covergroups of the test plan's cover points).
+
+Scoreboard (``jice_scoreboard``)
+  Every completion record (cookie, status, error phase, queue, context, bytes written,
+  phase bit) and every destination byte is compared with the job's prediction; a job that
+  raced a key command must match one candidate context entirely. Jobs with published
+  vectors are also compared with the published output and tag. Every byte the engine
+  writes must fall in the destination of a job not yet checked or in a completion ring.
+
+Final checks (every top test)
+  ``jice_test_base`` ends each test with: every submitted job completed and checked, the
+  engine idle (``STATUS.IDLE``) and no queue halted, every queue idle with its ring indices
+  as software counted them, no AXI transaction outstanding, and the coalesced interrupt
+  counts consistent with the IRQ-flagged completions. The random tests (``top_random``,
+  ``top_backpressure``, ``top_reset``, ``top_accept``) and ``top_gmac_empty`` and
+  ``top_iv_steal`` also fail unless the scoreboard checked as many jobs as they submitted,
+  so a run that compared nothing cannot pass. It prints ``TEST PASSED`` only with no error
+  logged; otherwise ``TEST FAILED`` with the first error, and ``$fatal``.
+
+Watchdog
+  ``+max_cycles`` bounds every test (the suite gives it on each line); ``+stall_cycles``
+  (default 50,000) fails a test with no progress (no AXI or key-port handshake, no checked
+  completion, no APB transfer while no job is outstanding). Both print ``TEST FAILED`` and
+  call ``$fatal``. The runner adds a wall-clock limit per test.
+
+Protocol assertions (``dv/sva``, bound to ``jice_top``'s ports by ``jice_sva_bind.sv``)
+  AXI4 master (``jice_axi_sva``): AW, W and AR stable until accepted, at most 16 beats,
+  full-width INCR bursts, no burst across 4 KB, WLAST and WSTRB placement, RREADY and BREADY
+  constant 1. APB4 (``jice_apb_sva``), AXI4-Stream (``jice_axis_sva``, ingress and egress)
+  and the key-load port (``jice_keyport_sva``). The RTL's own assertions (handshakes, FIFOs,
+  credits, one-hot selects) are compiled in as well (``--assert``).
+
+Random initial state
+  Every test runs with ``+verilator+rand+reset+2`` and a fixed ``+verilator+seed`` on a
+  bench built with ``--x-initial unique --x-assign unique``: every register without a reset
+  starts at a random value.
+
+Reference model and independent vectors
+---------------------------------------
+
+The model (:doc:`model`) is written from the standards and the specification and shares only
+``jice_pkg`` with the design. It is checked by ``model_selftest`` against FIPS-197, the GCM
+test cases of "The Galois/Counter Mode of Operation (GCM)" (McGrew and Viega, appendix B),
+IEEE Std 802.1AE-2018 annex C and ``dv/tests/cases/gcm_vectors.txt``.
+
+``dv/tests/gen_vectors.py`` writes ``dv/tests/cases/gcm_vectors.txt``: 200 vectors fixed by
+a seed from the Python cryptography package's AESGCM, with OpenSSL's libcrypto for IVs under
+8 bytes (which AESGCM refuses), every vector decrypted again by OpenSSL (see :doc:`model`,
+"Independent vectors"). ``top_vectors`` runs every vector of a supported key size as a
+look-aside job in both directions; ``top_gcm_spec`` runs the typed-in test cases of the GCM
+paper (``dv/tests/cases/gcm_spec_cases.txt``).
+
+Top-level tests
+---------------
+
+Every test below runs in both configurations unless noted; seeds and plusargs are those of
+``dv/tests/suite.txt``. Every job of every test is checked by the scoreboard against the
+model, and every test ends with the final checks above.
+
+``top_gcm_spec``
+  The GCM paper's test cases: encryption with full and truncated tags (through SG lists),
+  decryption of the published ciphertext; compared with the published values.
+``top_vectors``
+  The cryptography/OpenSSL vectors, both directions, IVs inline and by pointer, some SG
+  lists; compared with the vectors.
+``top_gmac_empty``
+  GMAC-only jobs with AAD of 0..2q+1 blocks, whole and partial; empty jobs back to back on
+  one queue and spread; AAD and text of 0..q blocks each, both ending in partial blocks
+  (every residue modulo q of each field and of the job's GHASH block count).
+``top_tag_fail``
+  Decryptions with a corrupted tag, ciphertext or AAD end ``AUTH_FAIL`` with the plaintext
+  written; the count of ``AUTH_FAIL`` must equal the count of corrupted jobs.
+``top_random``
+  Random jobs over every queue, key size, IV length, tag length, direction and SG use.
+``top_backpressure``
+  Random jobs with AR, R, AW, W and B each at their own 25..50 percent rate, R beats
+  interleaved on most beats, read jitter up to 40 cycles, B delayed up to 60 cycles, and
+  backpressure on the key-port response.
+``top_reset``
+  Core reset asserted twice with jobs in flight; after it the engine idle, CTRL, Q_CTRL and
+  ring indices zero, every context invalid, no write from a job of before the reset; then
+  keys and queues set up again and random jobs checked.
+``top_accept``
+  The acceptance test with 60 jobs (the full run is ``make accept``, below).
+``top_perf_la_4k``, ``top_perf_la_64b`` (zonal-gateway)
+  The look-aside throughput targets of the requirement against the 50-cycle memory:
+  0.92 output beats per cycle on 4 KiB AES-256 jobs with 32-byte AAD, and one completion
+  per 10 cycles on 64-byte jobs with 16-byte AAD and a new key each job over eight queues.
+``top_errors``
+  SLVERR and DECERR in every job phase (SG list, IV, AAD, payload, expected tag, data
+  write, tag write) among good jobs: status, phase and written output as the model gives,
+  the injected error must reach the bus; descriptor read and completion write errors halt
+  only their queue (halt status and phase, interrupt, ring indices frozen, other queues
+  complete), then software recovery and restart. After all errors, random jobs and tiny
+  jobs back to back on one queue (both accumulator slots of the channel in turn) must pass.
+``top_malformed``
+  Every descriptor check ends its job ``DESC_MALFORMED`` with no data access (watch rules);
+  jobs on an invalid context end ``CTX_INVALID``; policy violations end ``POLICY_DENIED``.
+``top_flush``
+  Stop and flush of one queue while the other queues run random jobs, twice. The memory
+  holds back one payload read of the flushed queue's first job until FLUSH is written, so
+  that job is in flight at the flush at every seed and must end ``ABORTED``; every job in
+  flight ends clean or ``ABORTED``, jobs never dispatched have no completion and an
+  untouched destination, DR_CONS equals DR_PROD, CR_PROD counts the completions, the flush
+  interrupt is raised, and the queue runs new jobs afterwards.
+``top_sg_mismatch``
+  AAD, source and destination SG lists adding up to less or more than the field's total, or
+  ending in a zero-length entry short of it, in both directions, among good jobs: each ends
+  ``SG_MISMATCH`` in phase SG as the model predicts (the model's prediction is checked
+  first); the count of ``SG_MISMATCH`` completions must equal the count of victims; random
+  jobs after them must pass.
+``top_err_last_beat``
+  A read error on the last beat of a job (payload, GMAC AAD, expected tag) while the next
+  job, of several GHASH groups, fills the other accumulator; every residue modulo q; the
+  victim's status and phase as the model gives, every other job correct.
+``top_keys``, ``top_rotation``, ``top_install_hpow``
+  Key install, zeroize and zeroize-all with bad commands; random rotation under traffic
+  never mixing keys within a job; an install landing during the H-power computation with
+  jobs held behind it.
+``top_reinstall``
+  A second install of a context presented while the first one drains or computes the H
+  powers: accepted only after the first response, jobs queued behind both use one of the new
+  keys as the ordering rules allow.
+``top_regs`` (``+REGS=fields``), ``top_regs_pslverr`` (``+REGS=pslverr``)
+  The register map: reset values, RW fields through their masks, the context attribute
+  window, RW1C interrupt status; and PSLVERR on unmapped, unaligned, read-only and
+  partial-strobe accesses.
+``top_key_readback``, ``top_key_readback_win0``, ``top_key_readback_win1``
+  ``+READBACK=map`` and the two halves of ``+READBACK=window``. No register read returns a
+  32-bit word of a key or of H, H^2..H^q (from the model), over the whole map, also while
+  installs run, and through the attribute window of every context.
+``top_irq``
+  Interrupt coalescing by count and by timer, RW1C and enable masks.
+``top_iv_steal``
+  Rounds of a streaming job (1.5..4 KiB, 96-bit IV) followed on its queue by eight short
+  jobs whose IVs are not 96 bits (every length 1..64 but 12 over the test), so their J0
+  hashes use GHASH cycles between the streaming job's groups; AAD and text of every residue
+  modulo q with partial blocks, GMAC-only and empty jobs among them. Fails when a short job
+  was rung only after its streaming job completed or an IV length was never used.
+
+Requirement corner cases
+------------------------
+
+Each corner case of the requirement's verification section, and each condition the
+requirement's look-aside and error use cases name, with the tests that check it:
+
+* Job lengths of every residue modulo q, AAD and text both ending in partial blocks:
+  ``top_gmac_empty``, ``top_iv_steal``, ``top_err_last_beat``.
+* GMAC-only jobs and empty jobs: ``top_gmac_empty``, ``top_iv_steal``.
+* A key install landing during the H-power computation while jobs queue behind it:
+  ``top_install_hpow``, ``top_reinstall``.
+* A non-96-bit IV stealing GHASH slots ahead of data: ``top_iv_steal``.
+* A read error on the last beat of one job while the next job's accumulator fills:
+  ``top_err_last_beat``.
+* Injected bus errors at every job phase (descriptor, SG list, IV, AAD, payload, expected
+  tag, data write, tag write, completion write) leave the engine ready and the GHASH
+  accumulators free: ``top_errors`` (a clean batch and back-to-back tiny jobs after the
+  errors), ``top_err_last_beat``; SG lists that do not add up: ``top_sg_mismatch``.
+* Stop and flush of one queue while the others run: ``top_flush``.
+* Backpressure on every AXI channel: ``top_backpressure``, and the random rates of every
+  other test.
+* Reset in the middle of traffic: ``top_reset``.
+* Random initial state: every test (``+verilator+rand+reset+2``).
+
+Acceptance run
+--------------
+
+``make accept`` runs the tests of ``dv/tests/accept.txt`` with the known failures of
+``dv/tests/accept_known_failures.txt``: ``top_accept_full``, the acceptance test of the
+requirement's look-aside use case with 10,000 random jobs per configuration (all queues,
+every key size of the configuration, IV lengths 1..64 bytes, AAD and payload 0..9 KiB,
+every tag length, both directions, SG lists), each matched against the reference model.
+
+What was run
+------------
+
+Figures are from the runs named here; a test or target not named was not run for this
+section.
+
+``make test BUILD=<folder> TESTS='^top_' JOBS=2`` (both configurations)
+  50 top-level test runs (24 tests in both configurations and the two performance tests at
+  zonal-gateway): 49 passed, 0 failed, 1 expected failure not counted. The expected failure
+  is ``top_perf_la_64b`` (zonal-gateway): 11.94 cycles per completion measured against the
+  requirement's 10. ``top_perf_la_4k`` measured 0.982 output beats per cycle (target at
+  least 0.92). ``top_flush`` exercised the abort path in both configurations. Each run took
+  under 17 s of wall time. An earlier run of the same command on a slightly older tree had
+  ``top_rotation`` failing at zonal-gateway (a job explained only by a key older than the
+  one an earlier job of its queue used); it passed in this run.
+
+``make accept BUILD=<folder> JOBS=1``, zonal-gateway
+  ``top_accept_full``: 10,000 jobs over 8 queues, 3 key sizes, all 64 IV lengths, all 7
+  tag lengths, both directions, SG lists on 2,507 AAD, 2,563 source and 2,578 destination
+  fields, 291 empty jobs, AAD up to 9,211 and payload up to 9,216 bytes; 10,000 checked
+  against the reference model, 0 mismatches, 0 stray writes, every completion ``OK``.
+  2.18 million core cycles, 1,180 s wall time on one core. Passed.
+
+``make accept BUILD=<folder> JOBS=1``, body-controller
+  ``top_accept_full``: 10,000 jobs over 2 queues, 2 key sizes, all 64 IV lengths, all 7
+  tag lengths, both directions, SG lists on 2,411 AAD, 2,485 source and 2,475 destination
+  fields, 305 empty jobs, AAD up to 9,212 and payload up to 9,209 bytes; 10,000 checked
+  against the reference model, 0 mismatches, 0 stray writes, every completion ``OK``.
+  12.28 million core cycles, 2,262 s wall time on one core. Passed.
+
+The two acceptance runs were one ``make accept`` (both configurations, one job at a time:
+4,567 s wall time with the two bench builds), on the design as last committed when it was
+run, with the environment and tests described here. The run's closing line was
+``2 passed, 0 failed``; ``dv/tests/accept_known_failures.txt`` lists no test.
+
+Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
+bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit
+benches (see :doc:`coverage` and :doc:`build` for their own figures). The requirement's
+vectors from the Python cryptography package were not regenerated; the committed
+``dv/tests/cases/gcm_vectors.txt`` was used as it is. The inline port is not built, so
+none of the inline tests of the requirement's frame-protection use case runs at the top
+level: only the model's MACsec self-test does.
