@@ -5,10 +5,11 @@ The APB4 port (``pclk_i``, 100 MHz) has a 12-bit byte address; every register is
 word aligned. Each access crosses to the core clock domain through one request/acknowledge
 handshake; ``PREADY`` is low until the core side has answered. ``PSLVERR`` is set for an
 unmapped address, a write to a read-only register, a per-queue register of a queue the
-configuration lacks, and a write with ``PSTRB`` other than ``4'b1111`` (sub-word writes are not
-supported). Reads of unmapped addresses return zero with ``PSLVERR``. No register returns key
-or H bits. Names and offsets are those of ``jice_reg_pkg``; the C header ``sw/jice_regs.h`` is
-generated from it.
+configuration lacks, a write with ``PSTRB`` other than ``4'b1111`` (sub-word writes are not
+supported), and a write to a ring base or size register of a queue that is not disabled and
+idle (see `Per-queue registers`_). Reads of unmapped addresses return zero with
+``PSLVERR``. No register returns key or H bits. Names and offsets are those of
+``jice_reg_pkg``; the C header ``sw/jice_regs.h`` is generated from it.
 
 Access types: RO read-only; RW read/write; RW1C read, write 1 to clear; WO write-only (reads
 return 0); RC read-only, any write clears to zero (the write is not an error).
@@ -83,6 +84,14 @@ Offset   Name           Access  Fields
                                 the interrupt is raised even below the count; 0: no timer
 +0x38    Q_JOBS         RC      completions written since the last clear
 =======  =============  ======  ==============================================================
+
+Ring base and size registers (Q_DR_BASE_LO, Q_DR_BASE_HI, Q_DR_SIZE, Q_CR_BASE_LO,
+Q_CR_BASE_HI, Q_CR_SIZE) accept a write only while the queue is disabled (Q_CTRL.ENABLE = 0),
+idle (Q_STATUS.IDLE = 1) and not flushing (Q_CTRL.FLUSH reads 0); any other write to them
+gets PSLVERR and has no effect. To move or resize a ring: clear ENABLE, wait for IDLE, write
+the ring registers, set DR_PROD to DR_CONS and CR_CONS to CR_PROD, then set ENABLE.
+Descriptors already prefetched when the queue was disabled stay and are dispatched from the
+old ring when ENABLE is set again; flush the queue first to drop them.
 
 Ring indices run modulo ``2^SIZE``: a ring is empty when producer equals consumer and full
 with ``2^SIZE - 1`` entries. A queue halted by a descriptor read error or a completion write

@@ -87,6 +87,13 @@ int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys
       weight < 1u || weight > 15u) {
     return JICE_EINVAL;
   }
+  /* The engine rejects ring base and size writes (PSLVERR, no effect) unless the queue is
+   * disabled, idle and not flushing: disable it first and give up while jobs remain. */
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL), 0u);
+  if ((reg_rd(dev, JICE_Q_REG(q, JICE_Q_STATUS)) & (1u << JICE_QSTAT_IDLE_BIT)) == 0u ||
+      (reg_rd(dev, JICE_Q_REG(q, JICE_Q_CTRL)) & (1u << JICE_QCTRL_FLUSH_BIT)) != 0u) {
+    return JICE_EBUSY;
+  }
   r = &dev->q[q];
   r->dr = (volatile uint8_t *)dr;
   r->cr = (volatile uint8_t *)cr;
@@ -101,7 +108,6 @@ int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys
     r->cr[i] = 0;
   }
   JICE_WMB();
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL), 0u);
   reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_LO), (uint32_t)dr_phys);
   reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_HI), (uint32_t)(dr_phys >> 32));
   reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_SIZE), dr_log2);

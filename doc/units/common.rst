@@ -142,6 +142,13 @@ Clock gate
   one in the design and the elaboration check waives it by its source file. ``en_i`` comes
   from a flop of the ``clk_i`` domain. Assertion: ``test_en_i`` known.
 
+  No module of the design instantiates ``jice_clk_gate``: no clock is gated in the RTL. The
+  datapath registers have valid-driven enables, which an integrator's flow can turn into
+  clock gates (clock-gating insertion from register enables); the wrapper is the one place
+  for an integrated clock gate cell that is placed in the RTL, so that a unit never
+  instantiates a technology cell itself. The cell and its behavioral model are linted and
+  tested on their own (``lint-common``, suite test ``common_misc``).
+
 RAM wrappers
 ------------
 
@@ -162,8 +169,8 @@ RAM wrappers
 Neither wrapper has a reset; the contents after reset are unknown. Assertions: controls
 known, addresses below ``DEPTH``, from the first clock edge on (a simulation from random
 initial state can hold the users' reset flops at random values until that edge, when the
-synchronized reset starts low and so has no falling edge). The read data is the macro output (or the row
-multiplexer after it, below): users register it before other logic.
+synchronized reset starts low and so has no falling edge). The read data is the macro
+output (or the row multiplexer after it, below): users register it before other logic.
 
 ASAP7 mapping
 ~~~~~~~~~~~~~

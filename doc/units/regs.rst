@@ -58,9 +58,10 @@ APB side (``jice_apb_if``)
 States: IDLE, REQ (request held until the crossing accepts it), WAIT (until ``src_done``),
 DONE (PREADY high for one cycle with PRDATA and PSLVERR). PREADY is low in the access phase
 until the response is back; PRDATA, PREADY and PSLVERR are registers. Latency at 100 MHz
-APB and 500 MHz core: about 9 APB cycles from the setup phase to PREADY (the request
-register, two synchronizer stages each way with their edge detection, four core cycles, the
-completion); a CTX_CMD READ measured 10 APB cycles (50 core cycles), the attribute access
+APB and 500 MHz core, estimated from the RTL (no make target measures it): about 9 APB
+cycles from the setup phase to PREADY (the request register, two synchronizer stages each
+way with their edge detection, four core cycles, the completion); a CTX_CMD access one or
+two APB cycles more, the attribute access (six to eight core cycles, see :doc:`ctx`)
 included.
 
 Core side (``jice_regfile``)
@@ -89,8 +90,17 @@ for:
   Q_STATUS, Q_DR_CONS, Q_CR_PROD, CTX_STATUS);
 * any access to a per-queue register of a queue at or above ``NUM_QUEUES``;
 * a write with PSTRB other than ``4'b1111`` (PSTRB is not looked at on a read);
-* a CTX_CMD write with READ or WRITE set while CTX_SEL is at or above the number of
-  contexts (``CFG1_VALUE[15:0]``; no attribute access is made).
+* a CTX_CMD write with READ or WRITE set while CTX_SEL is at or above ``NUM_CTX`` (no
+  attribute access is made);
+* a write to Q_DR_BASE_LO, Q_DR_BASE_HI, Q_DR_SIZE, Q_CR_BASE_LO, Q_CR_BASE_HI or Q_CR_SIZE
+  of a queue whose ``ring_busy`` is high: ENABLE set, the registered Q_STATUS.IDLE low, or a
+  flush pending. The scheduler reads these registers while the queue is enabled, while a
+  job is in flight (completion addresses) and during a flush. The decode step checks it;
+  the write happens one cycle later, and ``ring_busy`` cannot rise in between (only a
+  Q_CTRL write raises ENABLE, and a disabled queue starts no fetch or job). The status copy
+  is two core cycles old; the next APB access after the Q_CTRL write that disabled the queue
+  comes dozens of core cycles later, so it sees the scheduler's answer. An assertion in
+  ``jice_reg_queue`` checks that no such write reaches a busy queue.
 
 A write to an RC register clears it and is not an error; a read of the WO register CTX_CMD
 returns zero and is not an error.
@@ -158,11 +168,29 @@ APB protocol (PENABLE only with PSEL and after a setup cycle, address, control a
 data stable while PREADY is low, PREADY only in the access phase); the crossing request held
 with stable data until accepted (``JICE_ASSERT_HS``); one acknowledge per request; the
 attribute handshake and its response only while waited for; the PN FIFO count in range;
-the coalescing counters in range.
+the coalescing counters in range; no ring base or size write to a queue whose
+``ring_busy`` is high.
+
+Parameters
+----------
+
+``jice_regs`` and ``jice_regfile`` take ``NUM_QUEUES``, the configuration readback words
+``CFG0_VALUE``, ``CFG1_VALUE``, ``CFG2_VALUE`` (built by ``jice_top``) and ``NUM_CTX``
+(2..256), the context range of the CTX_CMD check. An elaboration check fails when
+``CFG1_VALUE[15:0]`` is not ``NUM_CTX``. ``NUM_CTX`` defaults to ``CFG1_VALUE[15:0]``, so an
+instance that does not give it still elaborates, but then the check cannot fail.
+
+Clock gating
+------------
+
+No register of ``rtl/regs`` sits behind a clock gate. Every datapath register has a
+valid-driven enable (a write strobe, a load or an event), so an integrator's flow can insert
+clock gates from those enables; ``jice_clk_gate`` (:doc:`common`) is the wrapper for an
+integrated clock gate cell placed in the RTL, and no module instantiates it.
 
 Limitations
 -----------
 
-* The number of contexts comes from ``CFG1_VALUE[15:0]``; ``jice_regs`` has no ``NUM_CTX``
-  parameter.
+* ``jice_top`` gives ``jice_regs`` no ``NUM_CTX`` yet, so the range check takes the default
+  from ``CFG1_VALUE`` and the agreement check cannot fail there.
 * Q_JOBS depends on ``q_stat_i.cr_prod`` changing once per completion.

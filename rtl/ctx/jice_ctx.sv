@@ -7,7 +7,12 @@
 // Handshakes: every valid/ready pair follows the AXI rule; rd_rsp_valid_o,
 //           attr_rsp_valid_o, h_valid_i and mul_rsp_valid_i have no backpressure.
 // Security: no key or H bit reaches attr_rsp_o (its register is loaded only from the state
-//           array), and the command key and H registers are zeroed with every response.
+//           array). The command key register is zeroed with every response, the H-power
+//           unit's H and operand registers at the end of every install; zeroize-all zeroes
+//           the arrays, scrubs the RAM output and response registers and flushes the AES.
+//           Registers of the formatter and GHASH loaded from a context or an install are
+//           not cleared here: the specification's "What zeroize-all leaves outside the
+//           context store" lists what keeps key or H bits.
 `include "jice_assert.svh"
 
 module jice_ctx #(

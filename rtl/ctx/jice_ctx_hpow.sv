@@ -24,7 +24,7 @@ module jice_ctx_hpow #(
     input  logic                                      flush_i,
     output logic                                      ready_o,
     output logic                                      done_o,
-    input  logic                                      clear_i,          // zero the H registers
+    input  logic                                      clear_i,          // zero H, operands
     input  logic                [jice_pkg::KEY_W-1:0] key_i,
     input  jice_pkg::key_size_e                       key_size_i,
     output logic                [      LANES*128-1:0] hpow_o,           // H^1 at [127:0]
@@ -174,8 +174,13 @@ module jice_ctx_hpow #(
     end
   end
 
+  // The operand registers hold H and H^2 after the last product: zeroed on clear like the
+  // H registers (clear comes after the sequence, so it never meets an issue).
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (clear_i) begin
+      mul_a_q <= '0;
+      mul_b_q <= '0;
+    end else if (issue) begin
       mul_a_q <= (req_p_q == P_H2) ? hp_q[0] : hp_q[1%LANES];
       mul_b_q <= (req_p_q == P_H4) ? hp_q[1%LANES] : hp_q[0];
     end
@@ -216,5 +221,8 @@ module jice_ctx_hpow #(
   `JICE_ASSERT(out_cnt_range_a, out_cnt_q <= PW'(LANES - 1))
   `JICE_ASSERT(flush_cnt_range_a, (state_q == HS_FLUSH) |-> (cnt_q <= TOKENS_LAST))
   `JICE_ASSERT(flush_key_zero_a, hkey_flush_o |-> (hkey_key_o == '0))
+  // Clear only between sequences; afterwards no H bit stays in the unit.
+  `JICE_ASSERT(clear_idle_a, clear_i |-> ready_o && !mul_vld_q)
+  `JICE_ASSERT(clear_zero_a, clear_i |=> (mul_a_q == '0) && (mul_b_q == '0) && (hpow_o == '0))
 
 endmodule : jice_ctx_hpow

@@ -5,6 +5,8 @@
 //           while STOP is already set and no flush is pending, pulses q_flush_o and sets
 //           flush-pending until q_flush_done_i. Q_JOBS counts changes of cr_prod (one per
 //           completion written); any write clears it, keeping an increment of that cycle.
+//           ring_busy_o is high unless the queue is disabled, idle and has no flush
+//           pending; the register file then rejects ring base and size writes (PSLVERR).
 // Latency:  a write takes effect at the edge of its strobe; reads are combinational from
 //           registers (the register file registers the word); status is one cycle old.
 // Handshakes: none; we_i is a one-cycle pulse for a write without error.
@@ -18,6 +20,7 @@ module jice_reg_queue (
     input  logic              [11:0] off_i,
     input  logic              [31:0] wdata_i,
     output logic              [31:0] rdata_o,
+    output logic                     ring_busy_o,     // ring base and size locked
     // Scheduler
     output jice_pkg::q_cfg_t         q_cfg_o,
     output logic                     q_flush_o,       // pulse
@@ -156,6 +159,11 @@ module jice_reg_queue (
     endcase
   end
 
+  // The scheduler reads the ring bases and sizes while the queue is enabled, while a job is
+  // in flight (completion address) and while a flush drops prefetched descriptors. The
+  // status copy is two cycles old; an APB access takes far longer than that after the
+  // Q_CTRL write that disabled the queue, so the check sees the scheduler's answer to it.
+  assign ring_busy_o  = cfg_q.enable || !stat_q.idle || flush_pend_q;
   assign q_cfg_o      = cfg_q;
   assign q_flush_o    = flush_q;
   assign halted_o     = stat_q.halted;
@@ -168,5 +176,13 @@ module jice_reg_queue (
   `JICE_ASSERT(flush_once_a, q_flush_o |=> !q_flush_o)
   `JICE_ASSERT(flush_stopped_a, q_flush_o |-> cfg_q.stop)
   `JICE_ASSERT_KNOWN(we_known_a, we_i)
+  // The register file never writes a ring base or size while the queue can use it.
+`ifndef SYNTHESIS
+  logic ring_we;  // write to a ring base or size register
+  assign ring_we  = we_i && ((off_i == Q_DR_BASE_LO) || (off_i == Q_DR_BASE_HI) ||
+                             (off_i == Q_DR_SIZE) || (off_i == Q_CR_BASE_LO) ||
+                             (off_i == Q_CR_BASE_HI) || (off_i == Q_CR_SIZE));
+`endif
+  `JICE_ASSERT(ring_locked_a, ring_we |-> !ring_busy_o)
 
 endmodule : jice_reg_queue

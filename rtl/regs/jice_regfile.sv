@@ -9,14 +9,17 @@
 //           req_i; ack_o pulses once per request with rsp_rdata_o/rsp_err_o valid (held
 //           until the next access). attr_valid_o/attr_ready_i is valid/ready; the response
 //           pulse attr_rsp_valid_i comes after the handshake.
-// Errors:   an access with PSLVERR has no effect; a read with PSLVERR returns zero.
+// Errors:   an access with PSLVERR has no effect; a read with PSLVERR returns zero. A ring
+//           base or size write is an error unless the queue is disabled and idle.
 `include "jice_assert.svh"
 
 module jice_regfile #(
     parameter int unsigned NUM_QUEUES = 8,
     parameter logic [31:0] CFG0_VALUE = '0,
     parameter logic [31:0] CFG1_VALUE = '0,
-    parameter logic [31:0] CFG2_VALUE = '0
+    parameter logic [31:0] CFG2_VALUE = '0,
+    // Contexts of the configuration; CFG1_VALUE must report the same number.
+    parameter int unsigned NUM_CTX = int'(CFG1_VALUE[jice_reg_pkg::CFG1_CTX_LSB+:16])
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -61,8 +64,6 @@ module jice_regfile #(
   import jice_pkg::*;
   import jice_reg_pkg::*;
 
-  // The number of contexts is the one the configuration readback reports.
-  localparam int unsigned NUM_CTX = int'(CFG1_VALUE[CFG1_CTX_LSB+:16]);
   localparam int unsigned NUM_STATS = 7;
   localparam int unsigned PN_DEPTH = 16;
   localparam int unsigned PN_CW = $clog2(PN_DEPTH + 1);
@@ -71,8 +72,10 @@ module jice_regfile #(
 
   `JICE_STATIC_ASSERT(g_queues_chk, (NUM_QUEUES >= 1) && (NUM_QUEUES <= MAX_QUEUES),
                       "jice_regfile: NUM_QUEUES must be 1..8")
-  `JICE_STATIC_ASSERT(g_ctx_chk, NUM_CTX <= MAX_CTX,
-                      "jice_regfile: CFG1_VALUE reports more than 256 contexts")
+  `JICE_STATIC_ASSERT(g_ctx_chk, (NUM_CTX >= 2) && (NUM_CTX <= MAX_CTX),
+                      "jice_regfile: NUM_CTX must be 2..256")
+  `JICE_STATIC_ASSERT(g_cfg1_ctx_chk, CFG1_VALUE[CFG1_CTX_LSB+:16] == 16'(NUM_CTX),
+                      "jice_regfile: CFG1_VALUE does not report NUM_CTX contexts")
 
   typedef enum logic [1:0] {
     CS_IDLE = 2'd0,
@@ -117,6 +120,9 @@ module jice_regfile #(
   logic                       sel_ro;
   logic      [           3:0] q_raw;
   logic                       q_bad;
+  logic                       ring_reg;
+  logic                       ring_bad;
+  logic      [MAX_QUEUES-1:0] ring_busy_all;
   logic                       ctx_bad;
   logic                       err;
   rsel_e                      dsel_q;
@@ -136,10 +142,11 @@ module jice_regfile #(
   logic                       idle_q;
   logic                       key_busy_q;
   logic      [NUM_QUEUES-1:0] halted;
-  logic      [          31:0] q_rdata      [NUM_QUEUES];
+  logic      [NUM_QUEUES-1:0] ring_busy;
+  logic      [          31:0] q_rdata       [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] q_we;
-  logic      [           7:0] coal_cnt     [NUM_QUEUES];
-  logic      [          23:0] coal_timer   [NUM_QUEUES];
+  logic      [           7:0] coal_cnt      [NUM_QUEUES];
+  logic      [          23:0] coal_timer    [NUM_QUEUES];
   logic      [          31:0] irq_status;
   logic      [          31:0] irq_enable;
 
@@ -168,7 +175,7 @@ module jice_regfile #(
   logic                       pn_ovf_q;
 
   logic      [ NUM_STATS-1:0] stat_inc_q;
-  logic      [          31:0] stat_q       [ NUM_STATS];
+  logic      [          31:0] stat_q        [ NUM_STATS];
 
   // ---------------------------------------------------------------------------------------
   // Address decode (the request word is held by the crossing)
@@ -228,6 +235,17 @@ module jice_regfile #(
 
   assign q_bad = (sel == SEL_QUEUE) && ({1'b0, q_raw} >= 5'(NUM_QUEUES));
 
+  // Ring base and size registers change only while the scheduler cannot read them.
+  assign ring_reg = (sel == SEL_QUEUE) &&
+                    (({6'd0, req_addr_i[5:0]} == Q_DR_BASE_LO) ||
+                     ({6'd0, req_addr_i[5:0]} == Q_DR_BASE_HI) ||
+                     ({6'd0, req_addr_i[5:0]} == Q_DR_SIZE) ||
+                     ({6'd0, req_addr_i[5:0]} == Q_CR_BASE_LO) ||
+                     ({6'd0, req_addr_i[5:0]} == Q_CR_BASE_HI) ||
+                     ({6'd0, req_addr_i[5:0]} == Q_CR_SIZE));
+  assign ring_busy_all = MAX_QUEUES'(ring_busy);
+  assign ring_bad = req_write_i && ring_reg && !q_bad && ring_busy_all[q_raw[2:0]];
+
   if (NUM_CTX < MAX_CTX) begin : g_ctx_bad
     assign ctx_bad = ({1'b0, ctx_sel_q} >= (CTX_W + 1)'(NUM_CTX));
   end else begin : g_ctx_all
@@ -235,7 +253,7 @@ module jice_regfile #(
   end
 
   assign err = (sel == SEL_NONE) || q_bad || (req_write_i && sel_ro) ||
-               (req_write_i && (req_strb_i != STRB_FULL)) ||
+               (req_write_i && (req_strb_i != STRB_FULL)) || ring_bad ||
                (req_write_i && (sel == SEL_CTX_CMD) && ctx_bad &&
                 (req_wdata_i[CTXCMD_READ_BIT] || req_wdata_i[CTXCMD_WRITE_BIT]));
 
@@ -327,6 +345,7 @@ module jice_regfile #(
         .off_i         (doff_q),
         .wdata_i       (req_wdata_i),
         .rdata_o       (q_rdata[q]),
+        .ring_busy_o   (ring_busy[q]),
         .q_cfg_o       (q_cfg_o[q]),
         .q_flush_o     (q_flush_o[q]),
         .q_stat_i      (q_stat_i[q]),

@@ -2,7 +2,7 @@
 //           protocol (jice_apb_if) and the requesting half of one request/acknowledge
 //           crossing (jice_hs_cdc); every register is in the core clock domain
 //           (jice_regfile: decode, storage, queues, interrupts and coalescing).
-// Latency:  one access takes about 8 APB cycles at 100 MHz APB and 500 MHz core: capture,
+// Latency:  one access takes about 9 APB cycles at 100 MHz APB and 500 MHz core: capture,
 //           request, two synchronizer stages each way, four core cycles, completion; a
 //           CTX_CMD access adds the context store's attribute access.
 // Handshakes: APB4 (PREADY low in the access phase until the response). The crossing carries
@@ -16,7 +16,9 @@ module jice_regs #(
     parameter int unsigned NUM_QUEUES = 8,
     parameter logic [31:0] CFG0_VALUE = '0,  // configuration readback, built in jice_top
     parameter logic [31:0] CFG1_VALUE = '0,
-    parameter logic [31:0] CFG2_VALUE = '0
+    parameter logic [31:0] CFG2_VALUE = '0,
+    // Contexts of the configuration; CFG1_VALUE must report the same number (jice_regfile)
+    parameter int unsigned NUM_CTX = int'(CFG1_VALUE[jice_reg_pkg::CFG1_CTX_LSB+:16])
 ) (
     // scan: bypass of the APB reset synchronizer
     input logic test_en_i,
@@ -156,7 +158,8 @@ module jice_regs #(
       .NUM_QUEUES(NUM_QUEUES),
       .CFG0_VALUE(CFG0_VALUE),
       .CFG1_VALUE(CFG1_VALUE),
-      .CFG2_VALUE(CFG2_VALUE)
+      .CFG2_VALUE(CFG2_VALUE),
+      .NUM_CTX   (NUM_CTX)
   ) u_regfile (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
