@@ -43,7 +43,7 @@ COMMON_ASAP7 := jice_ram_1p:-GDEPTH=256:-GWIDTH=512 jice_ram_1p:-GDEPTH=300:-GWI
   jice_ram_1r1w:-GDEPTH=256:-GWIDTH=130 jice_ram_1r1w:-GDEPTH=24:-GWIDTH=512 \
   jice_fifo:-GRAM=1:-GDEPTH=64:-GWIDTH=145 jice_clk_gate
 
-.PHONY: help lint elab test formal format clean lint-format lint-verible lint-common
+.PHONY: help lint elab test formal format clean lint-format lint-verible lint-common lint-sw
 
 help:
 	@sed -n '2,8p' Makefile | sed 's/^# //'
@@ -51,7 +51,7 @@ help:
 # ------------------------------------------------------------------------------------------
 # lint
 # ------------------------------------------------------------------------------------------
-lint: lint-format lint-verible lint-common $(addprefix lint-cfg-,$(CFGS))
+lint: lint-format lint-verible lint-common lint-sw $(addprefix lint-cfg-,$(CFGS))
 	@echo "lint: PASS ($(CFGS))"
 
 # Every .sv and .svh under rtl/ and dv/ must be as verible-verilog-format writes it.
@@ -87,6 +87,15 @@ lint-common:
 	  $(SLANG) -DJICE_ASAP7 -f rtl/common/common.f $(ASAP7_MODELS) --top $$m $$p
 	done > /dev/null
 	echo "lint-common: PASS"
+
+# Software: the register header is what sw/gen_regs_h.py makes of jice_reg_pkg, and the C
+# sources compile as C11 with every warning an error.
+lint-sw:
+	@python3 sw/gen_regs_h.py --check > /dev/null
+	srcs=$$(find sw -name '*.c' | sort)
+	[[ -n $$srcs ]] || { echo "lint-sw: no C source found"; exit 1; }
+	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only $$srcs
+	echo "lint-sw: PASS ($$(echo $$srcs | wc -w) C files, sw/jice_regs.h up to date)"
 
 # The whole design per configuration: Verilator with assertions, without (SYNTHESIS), with
 # the ASAP7 macro mapping, and slang.
@@ -163,6 +172,21 @@ PNR_TOPS := jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma
 
 pnr:
 	@syn/pnr.sh $(PNR_CFG) $(BUILD)/pnr/$(PNR_CFG) $(or $(UNIT),$(PNR_TOPS))
+
+# ------------------------------------------------------------------------------------------
+# gls: netlist checks of the release (doc/synthesis.rst, "Netlist checks"); not part of CI
+#   make gls [CONFIG=body-controller] [GLS_TEST=top_gcm_spec]  synthesizes jice_top, then
+#                  runs the netlist from X through reset in Icarus and GLS_TEST (a top-bench
+#                  test of dv/tests/suite.txt) on the netlist in Verilator
+# Runs in $(BUILD)/gls/<config>/; the ASAP7 cell models are read from $FLOW_HOME.
+# ------------------------------------------------------------------------------------------
+GLS_CFG  := $(or $(CONFIG),body-controller)
+GLS_TEST ?= top_gcm_spec
+
+.PHONY: gls
+
+gls:
+	@dv/gls/gls.sh $(GLS_CFG) $(BUILD)/gls/$(GLS_CFG) $(JOBS) $(GLS_TEST)
 
 # ------------------------------------------------------------------------------------------
 # accept: the look-aside acceptance run of the requirement (doc/verification.rst): the tests

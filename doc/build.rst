@@ -54,6 +54,10 @@ test, default 600), ``BUILD`` (output folder, default ``build``), ``RTL_F`` and 
   #. Each common cell alone (several parameter sets, and the RAM wrappers as tiled from the
      ASAP7 macro models): Verilator ``--lint-only -Wall`` with assertions, again with
      ``SYNTHESIS`` defined (assertions removed), and slang.
+  #. Software (``lint-sw``): ``python3 sw/gen_regs_h.py --check`` fails when
+     ``sw/jice_regs.h`` differs from what the generator makes of ``rtl/pkg/jice_reg_pkg.sv``;
+     ``gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only`` on every ``sw/*.c`` fails on any
+     warning. Either failure fails ``make lint``.
   #. Per configuration, ``rtl/jice.f`` with top ``jice_top`` and the configuration's
      parameters: Verilator ``--lint-only -Wall`` with assertions; again with ``SYNTHESIS``
      defined; again with ``JICE_ASAP7`` and the macro models (the RAM tiling at the real

@@ -22,8 +22,8 @@ Run:
 
 Not run:
 
-* No floorplan, placement, clock tree synthesis or routing (``make pnr``, the release
-  check, is a separate target and is not part of this document's figures).
+* No floorplan, placement, clock tree synthesis or routing in ``make synth``: those are
+  the release check ``make pnr`` (`Layout: make pnr`_), whose figures are given apart.
 * No wire parasitics: the netlist is not placed, so every delay is a cell delay into pin
   loads. Wires add delay after placement; the slack figures below are therefore optimistic
   by the wire delay of each path, and a path with little slack here may fail after layout.
@@ -75,8 +75,9 @@ Both run ``syn/synth.sh``, which:
    ``sta/summary.txt``;
 #. prints the parameters, the cell count and area (Yosys ``stat`` with the Liberty areas,
    before placement), the setup WNS, TNS and number of failing endpoints, the hold WNS, the
-   number of unconstrained endpoints, and the five worst paths and the five worst
-   register-to-register paths (slack, logic levels, of which buffers, kind, start and end).
+   number of unconstrained endpoints, the five worst paths and the five worst
+   register-to-register paths (slack, logic levels, of which buffers, kind, start and end),
+   and for ``jice_top`` the worst path into each unit (top-level instance ``u_*``).
 
 The target fails (non-zero exit) when the flow fails; when the netlist, the cell report, the
 timing report or any of its sections is missing or incomplete; when OpenSTA exits with an
@@ -88,9 +89,10 @@ never a pass.
 
 Sections of ``sta/timing.rpt``: ``check_setup``; setup summary; the 20 worst paths, one per
 endpoint, as one line each; the 20 worst register-to-register paths (flops and RAM macros at
-both ends); the five worst of each in full (fanout, slew, capacitance per stage); clock
-crossings (``jice_top`` only); hold summary; Liberty slew and capacitance violations (first
-20); and a closing ``=== end``.
+both ends); the worst path ending in each top-level instance ``u_*`` (``jice_top`` only);
+the five worst paths and the five worst register-to-register paths in full (fanout, slew,
+capacitance per stage); clock crossings (``jice_top`` only); hold summary; Liberty slew and
+capacitance violations (first 20); and a closing ``=== end``.
 
 Register names in the reports are those of the synthesized netlist: the RTL hierarchy joined
 by ``.``, with the cell suffix of Yosys (``$_DFFE_PP_`` and the like) removed. Yosys names a
@@ -124,8 +126,16 @@ Setting                     Value and reason
                             macros) for the timing of later steps
 ``ADDITIONAL_LEFS/LIBS``    the nine ``fakeram7_*`` and three ``fakeregfile_*`` macros of
                             ``jice_ram_macro_pkg``; the front end treats them as black boxes
+``CORE_UTILIZATION``        40 (layout steps only): room for the router and timing repair
 ``MACRO_PLACE_HALO``        ``2 2`` (layout steps only)
-``NUM_CORES``               4: the machine is shared with simulation runs
+``GDS_ALLOW_EMPTY``         ``fake(ram7|regfile)_.*`` (final step only): the platform's RAM
+                            macros are abstracts without layout; the platform's default
+                            allows only the ``fakeram7`` ones, and the merge of the final
+                            GDS stops on a ``fakeregfile``
+``HOLD_SLACK_MARGIN``       50 ps (layout steps only): the flow repairs hold with estimated
+                            parasitics; the extracted ones took about 28 ps off the
+                            fast-corner hold of paths into a RAM macro (`Layout`_)
+``NUM_CORES``               3: the machine is shared with simulation runs
 ==========================  =================================================================
 
 The flow's memory limit (``SYNTH_MEMORY_MAX_BITS``, 4,096 bits) is left at its default: an
@@ -161,17 +171,20 @@ Exceptions, each with its reason:
      - The reset inputs are asserted asynchronously (no timing needed) and released through
        ``jice_rst_sync`` in each domain, whose two flops resolve the asynchronous release. The
        synchronized resets that leave ``jice_rst_sync`` are not excepted.
-   * - ``set_max_delay 2000 -ignore_clock_latency`` from ``*src_req_data_q*`` and from
-       ``*src_req_q*`` to clock ``clk``
-     - ``jice_hs_cdc`` request word and request level (``pclk`` to ``clk``). The held bus is
-       sampled by the destination only after the synchronized request level has risen, at
-       least two destination cycles after the bus was loaded, and does not change until the
-       level falls again. One destination period keeps the bus inside that window whatever
-       the phase of the two clocks; the level gets the same limit so that it never arrives
-       later than the bus it announces. A limit, not a false path.
-   * - ``set_max_delay 10000 -ignore_clock_latency`` from ``*dst_rsp_data_q*`` and from
-       ``*dst_ack_q*`` to clock ``pclk``
-     - The same for the response word and the acknowledge level (``clk`` to ``pclk``).
+   * - ``set_max_delay 2000 -ignore_clock_latency`` from ``*src_req_data_q*``,
+       ``*src_phase_q*`` and ``*src_req_q*`` to clock ``clk``
+     - ``jice_hs_cdc`` request word, its phase bit and the request level (``pclk`` to
+       ``clk``). The held bus is sampled by the destination only after the synchronized
+       request level has risen, at least two destination cycles after the bus was loaded,
+       and does not change until the level falls again. One destination period keeps the bus
+       inside that window whatever the phase of the two clocks; the level gets the same
+       limit so that it never arrives later than the bus it announces. A limit, not a false
+       path.
+   * - ``set_max_delay 10000 -ignore_clock_latency`` from ``*dst_rsp_data_q*``,
+       ``*dst_rsp_phase_q*`` and ``*dst_ack_q*`` to clock ``pclk``
+     - The same for the response word, its phase bit and the acknowledge level (``clk`` to
+       ``pclk``). The source compares the phase bit with its own only on the synchronized
+       rise of the acknowledge level, into the enable of its response register.
    * - ``set_false_path -hold`` between ``clk`` and ``pclk``, both ways
      - The clocks are asynchronous, so hold between them has no defined edge relation; the
        handshake keeps each bus stable for several destination cycles around its sampling
@@ -204,10 +217,209 @@ timed there; alone, the reset port has no clock relation to time). A path that f
 through the 30% port budget is shown with kind ``in-r`` or ``r-out`` and is a question of the
 unit's boundary, not of its pipeline.
 
+Layout: ``make pnr``
+--------------------
+
+``make pnr [CONFIG=body-controller] [UNIT="<module>..."]`` is the release check of the
+specification's "Verification and sign-off": the stock ORFS flow from synthesis to the
+finished layout of the smallest shipped configuration, body-controller by default. The whole
+``jice_top`` of that configuration is past 40,000 cells (`Measured results`_), so the layout
+runs unit by unit, each unit once, from the same ``syn/config.mk`` and ``syn/unit.sdc``:
+``jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_tag jice_outseq
+jice_route jice_regs`` (``jice_regs`` with ``syn/jice_top.sdc``, which holds its APB clock
+and its clock crossing). ``UNIT`` lays out only the named units. Each unit runs in
+``build/pnr/<config>/<module>/`` with ``syn/pnr.sh``:
+
+#. ``syn/synth.sh`` writes the unit's ``design.mk`` (parameters, file list, SDC) and stops;
+#. the flow's ``finish`` target runs synthesis, floorplan (a core for 40% utilization, a
+   2 um halo around each RAM macro), placement, clock tree synthesis, timing repair, global
+   and detailed routing and the final report, from an empty folder (log ``flow.log``);
+#. OpenROAD reads ``6_final.odb`` with the extracted parasitics ``6_final.spef``, propagates
+   the routed clock tree and runs ``syn/pnr_sta.tcl``: routing state, ``check_setup``,
+   setup and hold at the slow (WC) and the fast (BC) corner, clock skew, Liberty limits,
+   cells and area (``signoff/signoff.rpt``, ``signoff/summary.txt``).
+
+A unit passes when the flow finishes, every net is routed, the detailed router reports no
+DRC violation (``5_2_route.json``), every port has a delay and every register a clock, and
+setup and hold slack are not negative at both corners. The target fails if any unit fails,
+or if a report or a figure is missing.
+
+Netlist checks: ``make gls``
+----------------------------
+
+``make gls [CONFIG=body-controller] [GLS_TEST=top_gcm_spec] [JOBS=n]`` checks the
+synthesized netlist of the whole ``jice_top`` of the smallest shipped configuration, as the
+specification's "Verification and sign-off" asks. It is not part of CI (its synthesis and
+gate-level build take long) and runs in ``build/gls/<config>/`` with ``dv/gls/gls.sh``:
+
+#. ``syn/synth.sh`` synthesizes ``jice_top`` (as ``make synth``, in ``synth/``); the top
+   module of ``1_2_yosys.v`` is renamed ``jice_top_netlist`` into
+   ``jice_top_netlist.v``. A synthesis whose setup fails still gives its netlist, and the
+   summary says so.
+#. Icarus Verilog runs ``dv/gls/tb_gls_reset.sv`` on the netlist. Every register, RAM word
+   and net starts at X, the simulator's own initial value. Both resets are asserted at time
+   0 with every input known and idle, held for 24 core cycles and released; from the fourth
+   cycle of reset to 400 cycles after release every control output (AXI ``AWVALID``,
+   ``WVALID``, ``BREADY``, ``ARVALID``, ``RREADY``, stream ``TREADY`` and ``TVALID``, the
+   key port's ready and response valid, ``irq_o``, and ``PREADY`` and ``PSLVERR`` at each
+   ``pclk`` edge) is checked at each falling clock edge, and one X or Z fails the check.
+#. Verilator builds the top-level bench (``dv/tb/top.f`` with ``dv/gls/gls_design.f`` in
+   place of ``rtl/jice.f``) on the netlist and runs ``GLS_TEST``, with its seed and plusargs
+   from ``dv/tests/suite.txt``, and the pass criteria of the test runner (:doc:`build`).
+   ``dv/gls/jice_top.sv`` is a shell with the RTL top's parameters and ports around
+   ``jice_top_netlist``, so that the bench, its bind statements and its tests are unchanged;
+   a bench built with parameters other than the netlist's fails on the port widths.
+
+Cell models: the platform's ``*RVT*.v`` files and ``empty.v`` in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they are (nothing of the platform
+is copied into the project); the RAM macros use the project's models in
+``rtl/common/asap7/``. Both simulations are zero-delay (the specify blocks of the cell models
+are ignored, ``dv/gls/gls.vlt``). The target fails when a tool, a model, the netlist or a
+report is missing, when a build fails, or when either simulation does not pass; it passes
+only when both do.
+
 Measured results
 ----------------
 
-RESULTS
+All figures below are from the commands named with them. The unit figures of the cipher
+datapath are of its RTL as it stands with this document. The whole-engine, netlist-check and
+layout figures are of the design as it was when those runs started; the RTL of the
+scheduler, formatter, DMA engines, context store, register file and top level has changed
+since, so they are to be measured again before a release. Slacks are in ps at the slow
+corner (WC), before placement (no wires, see above) for ``make synth`` and ``make
+synth-unit``. TNS was 0 and no endpoint failed wherever setup is "met". Hold is the
+information-only ideal-clock figure at the fast corner.
+
+Cipher datapath units at zonal-gateway
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=<module> CONFIG=zonal-gateway`` for each of the three units:
+
+===============  ========  ===========  =========  =================================  ======
+Module           Cells     Area (um2)   Setup WNS  Worst register-to-register path    Hold
+===============  ========  ===========  =========  =================================  ======
+``jice_aes``     169,489   24,679       +1,031     +1,244: key expansion stage 1 of   +26.6
+                                                   round unit 2, 15 cells
+``jice_ghash``   100,619   15,032       +760       +1,192: into a lane 0 operand      +38.0
+                                                   register, 17 cells
+``jice_tag``     60,672    8,228        +604       +902: result FIFO read pointer to  +37.1
+                                                   the output register, 21 cells
+===============  ========  ===========  =========  =================================  ======
+
+Setup is met in all three with no RTL change. The worst path of each is a port path through
+the 30% port budget of ``syn/unit.sdc`` (``jice_aes``: ``in_valid_i`` to the stage-0 key
+window enables; ``jice_ghash``: ``in_valid_i`` to the H-power RAM read address;
+``jice_tag``: the sum input through the combine and truncation into a result FIFO entry).
+
+Whole engine
+~~~~~~~~~~~~
+
+``make synth CONFIG=zonal-gateway`` (the main configuration): 504,511 cells, area 87,680
+um2 (78,306 flops; RAM macros: 3 ``fakeram7_256x256``, 7 ``fakeram7_256x32``, 6
+``fakeregfile_128x64``, 36 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``), setup met with a
+worst slack of +441, hold -2.0, every endpoint constrained, no crossing outside the CDC
+limits. The worst paths are in the read DMA and the scheduler:
+
+========  ======  =====================================================================
+Slack     Cells   Path
+========  ======  =====================================================================
++441      21      ``m_axi_arready_i`` into the read DMA's burst state (``u_burst.s3_hcur_q``)
++456      13      read DMA descriptor FIFO read pointer into the write enables of the
+                  scheduler's prefetch buffer RAM (register to macro)
++561      19      ``m_axi_arready_i`` into the SG list reader's reservation
++608      16      read DMA descriptor FIFO read pointer into the scheduler's queue halt
+                  status (register to register)
+========  ======  =====================================================================
+
+Worst setup path ending in each unit of the same netlist (report section "worst path into
+each unit" of ``syn/sta.tcl``, which was added after that ``make synth`` run and run again on
+its netlist):
+
+===================  =======  ===========================================================
+Unit (instance)      Slack    Worst path into the unit
+===================  =======  ===========================================================
+``u_rdma``           +441     ``m_axi_arready_i`` into the burst state
+``u_sched``          +456     read DMA descriptor FIFO read pointer into the prefetch
+                              buffer RAM write enables
+``u_regs``           +779     a queue's job counter (core side); the CDC request bus
+                              +1,831 of its 2,000 limit; the APB side +6,789
+``u_wdma``           +800     beat-queue read pointer into the write-data window
+``u_tag``            +813     result FIFO read pointer into its count
+``u_fmt``            +888     look-aside candidate into the counter block register
+``u_outseq_la``      +905     write DMA pack state into the output buffer read pointer
+``u_aes``            +984     key size of round unit 2 into its key S-box stage 1
+``u_ctx``            +999     ``key_rsp_ready_i`` into the key-port key register
+``u_ghash``          +1,019   a channel's group position into a lane 0 operand register
+``u_route``          +1,382   AES companion output into the H output register
+``u_outseq_il``      +1,425   output buffer count
+===================  =======  ===========================================================
+
+``syn/synth.sh body-controller jice_top`` (the synthesis step of ``make gls``; the same as
+``make synth CONFIG=body-controller``): 308,035 cells, area 45,402 um2 (57,156 flops, about
+20,800 um2 of it), setup met with a worst slack of +596 (``m_axi_arready_i`` into the read
+DMA's burst state, an input-port path, 18 cells), +838 between registers (a queue's
+job counter in the register file, 18 cells), hold -2.0, no crossing outside the CDC limits.
+The whole ``jice_top`` of body-controller is thus past the 40,000 cells above which the
+specification lays it out unit by unit.
+
+Layout
+~~~~~~
+
+``make pnr CONFIG=body-controller UNIT="jice_aes jice_ghash"`` was run on a copy of the
+repository taken before the settings ``GDS_ALLOW_EMPTY`` and ``HOLD_SLACK_MARGIN`` were
+added to ``syn/config.mk``; the other units of the default list were not laid out.
+
+``jice_aes`` (iterative, AES-128 and AES-256): the flow ran through detailed routing and the
+final report, then stopped at the merge of the final GDS, because the platform allows only
+the ``fakeram7`` macros to have no layout and the unit's companion FIFO is a
+``fakeregfile_64x64`` (``GDS_ALLOW_EMPTY`` now names both kinds). The sign-off checks of
+``syn/pnr_sta.tcl`` were run by hand on its routed database (``6_final.odb`` with
+``6_final.spef``):
+
+=============================  =========================================================
+Figure                         Value
+=============================  =========================================================
+Cells                          16,348 logic cells, 3 RAM macros, 28,095 tap, filler and
+                               decap cells
+Area, utilization              3,072 um2, 42%
+Routing                        every net routed; 0 detailed-router DRC violations
+Setup WC / BC (WNS, TNS)       +777.6 ps, 0 / +1,098.9 ps, 0
+Hold WC / BC (WNS, TNS)        +63.9 ps, 0 / **-2.2 ps, -3.5 ps (2 endpoints)**
+=============================  =========================================================
+
+The unit therefore fails the release check on fast-corner hold: the two failing paths run
+from the companion FIFO's write pointer (one flop and an inverter) into the write address of
+its ``fakeregfile_64x64`` macro, whose Liberty hold time is a flat 50 ps. The flow's own
+timing after global routing saw +25.5 ps on these paths and repaired nothing; the extracted
+parasitics took the rest. ``HOLD_SLACK_MARGIN = 50`` makes the flow's repair leave that
+room; its effect is not measured, since the layout has not been run again.
+
+``jice_ghash`` (66,426 cells after synthesis): started after ``jice_aes``; still in global
+placement when these figures were written, so it has no layout figures here.
+
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+``make gls`` has not been run end to end. Its steps were run one by one, as ``dv/gls/gls.sh``
+runs them, on the body-controller netlist above (``syn/synth.sh body-controller jice_top``):
+
+* Reset from X in Icarus (``dv/gls/tb_gls_reset.sv``): **passed**. 421 core-cycle and 82
+  ``pclk``-cycle checks of the control outputs, from the fourth cycle of reset to 400 cycles
+  after release, found no X or Z. After release the data outputs that stay unknown behind
+  their low valids are ``AWADDR`` (29 of 32 bits), ``WDATA`` (64), ``ARADDR`` (29) and
+  ``PRDATA`` (32) and the key response status (2); the egress stream's data and ``TUSER``
+  are known. The check was also run once on a copy of the bench that never asserts the core
+  reset: it failed, with 2,526 unknown control output values.
+* ``top_gcm_spec`` on the netlist in Verilator: **not run**. Verilator (5.052) had not
+  finished translating the bench with the 308,035-cell netlist after 73 minutes on the
+  shared machine (no C++ had been written yet), and the build was stopped. A Verilator run
+  of the 60,672-cell ``jice_tag`` netlist with the same cell models (sequential UDPs
+  included) passed in about 3 minutes, a third of it in the inlining of the cell modules,
+  so the cell models are readable; the build time of the whole netlist is the open point.
+  Until this test has passed, the release check of the specification's "Verification and
+  sign-off" for the netlist is not met.
+
 
 Known weaknesses of these figures
 ---------------------------------

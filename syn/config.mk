@@ -51,5 +51,16 @@ export ADDITIONAL_LIBS = $(foreach m,$(JICE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 
+# The platform's RAM macros are abstracts: LEF and Liberty views, no GDS. The platform lets
+# the final GDS merge leave the fakeram7 cells empty; the fakeregfile cells are the same kind
+# of abstract, so they are allowed empty too (otherwise the merge stops the flow at the end).
+export GDS_ALLOW_EMPTY = fake(ram7|regfile)_.*
+
+# Hold repair margin, ps. The flow repairs hold at both corners with the parasitics it
+# estimates from the global route; the extracted parasitics of the routed layout take a few
+# tens of ps off the fast-corner hold slack of short paths into the RAM macros, whose Liberty
+# hold time is a flat 50 ps. The margin makes the repair leave that much room.
+export HOLD_SLACK_MARGIN = 50
+
 # At most three cores: the machine is shared with simulation runs.
 export NUM_CORES = 3

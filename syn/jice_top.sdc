@@ -95,13 +95,20 @@ set_false_path -from [get_ports {rst_ni presetn_i}]
 # rtl/common/jice_hs_cdc.sv (the synthesized netlist keeps these names), and ends at any
 # register of the other clock: the destination registers are renamed by synthesis after the
 # outputs they drive, and nothing else of the other domain reads these registers.
-# Request word and request level: pclk to clk.
+# Request word, its phase bit and the request level: pclk to clk. The phase bit is loaded
+# with the request word and held with it; the destination samples it with the word.
 set_max_delay $clk_period -ignore_clock_latency -from [jice_cells *src_req_data_q*] \
+  -to [get_clocks clk]
+set_max_delay $clk_period -ignore_clock_latency -from [jice_cells *src_phase_q*] \
   -to [get_clocks clk]
 set_max_delay $clk_period -ignore_clock_latency -from [jice_cells *src_req_q*] \
   -to [get_clocks clk]
-# Response word and acknowledge level: clk to pclk.
+# Response word, its phase bit and the acknowledge level: clk to pclk. The phase bit is
+# loaded with the response word and held with it; the source compares it with its own phase
+# only on the synchronized rise of the acknowledge level, into the response word's enable.
 set_max_delay $pclk_period -ignore_clock_latency -from [jice_cells *dst_rsp_data_q*] \
+  -to [get_clocks pclk]
+set_max_delay $pclk_period -ignore_clock_latency -from [jice_cells *dst_rsp_phase_q*] \
   -to [get_clocks pclk]
 set_max_delay $pclk_period -ignore_clock_latency -from [jice_cells *dst_ack_q*] \
   -to [get_clocks pclk]

@@ -138,6 +138,32 @@ foreach pe [lrange $ends 0 [expr {$npaths - 1}]] {
   puts $sum "rpath $line"
 }
 
+# Per unit of jice_top: the worst path ending in a register or macro of each top-level
+# instance (u_*), so that every unit's worst path is seen, not only the design's worst 20.
+set units {}
+set top_regs {}
+if {$::env(JICE_TOP) eq "jice_top"} {
+  set top_regs $seq
+}
+foreach reg $top_regs {
+  set name [get_full_name $reg]
+  if {[regexp {^(u_[A-Za-z0-9_]+)\.} $name -> unit] && [lsearch -exact $units $unit] < 0} {
+    lappend units $unit
+  }
+}
+if {[llength $units] != 0} {
+  section "setup WC: worst path into each unit"
+  foreach unit [lsort $units] {
+    set pe [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
+      -to [get_cells "$unit.*"] -group_path_count 1 -endpoint_path_count 1]
+    foreach p [lrange $pe 0 0] {
+      set line [format "%-14s %s" $unit [path_line $p]]
+      puts $rpt $line
+      puts $sum "upath $line"
+    }
+  }
+}
+
 section "setup WC: worst 5 paths in full"
 puts $rpt [capture {report_checks -path_delay max -scenes WC -sort_by_slack \
   -group_path_count 5 -endpoint_path_count 1 -fields {fanout slew cap} -digits 1}]

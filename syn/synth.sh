@@ -187,6 +187,10 @@ echo "synth $top $cfg: worst paths (slack ps, logic levels, of which buffers, ki
 sed -n 's/^path //p' "$sum" | head -n 5 | sed 's/^/  /'
 echo "synth $top $cfg: worst register-to-register paths:"
 sed -n 's/^rpath //p' "$sum" | head -n 5 | sed 's/^/  /'
+if grep -q '^upath ' "$sum"; then
+  echo "synth $top $cfg: worst path into each unit:"
+  sed -n 's/^upath //p' "$sum" | sed 's/^/  /'
+fi
 echo "synth $top $cfg: reports: $out/sta/timing.rpt, $stat"
 if [[ $(val setup_viol) != 0 ]]; then
   echo "synth $top $cfg: FAIL: setup not met at 2 ns (slow corner)" >&2

@@ -376,3 +376,8 @@ read, the count and the release flags. No adder is wider than 7 bits, and no add
 by a compare in one cycle. The key size and round registers of a stage drive several hundred
 multiplexer selects (partner, round key, S-box input, pass); synthesis buffers them, and they
 can be duplicated per stage if the buffer tree limits timing.
+
+Measured at zonal-gateway with ``make synth-unit UNIT=jice_aes CONFIG=zonal-gateway``
+(synthesis and OpenSTA at the slow corner, no wires; :doc:`../synthesis`): 169,489 cells,
+setup met with a worst slack of +1,031 ps (an input-port path into the stage-0 key window
+enables) and +1,244 ps between registers (key expansion stage 1 of round unit 2, 15 cells).

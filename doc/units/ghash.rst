@@ -306,6 +306,12 @@ XOR into the operand register). At ASAP7's slow corner an XOR2 level with its wi
 about 40-60 ps, so 15 levels take about 0.9 ns of the 2 ns cycle. The figures are design
 estimates; synthesis timing is the check.
 
+Measured at zonal-gateway (``LANES`` 4, ``MUL_STAGES`` 2) with ``make synth-unit
+UNIT=jice_ghash CONFIG=zonal-gateway`` (synthesis and OpenSTA at the slow corner, no wires;
+:doc:`../synthesis`): 100,619 cells, setup met with a worst slack of +760 ps (an input-port
+path into the H-power RAM read address) and +1,192 ps between registers (into a lane 0
+operand register, 17 cells).
+
 Reductions. The group's lanes (lanes of the group, lane 0 only when it belongs to the group)
 are XORed unreduced and reduced once; lane 0 is also reduced on its own for the spare-lane
 users. The group's reduced sum goes to the slot accumulator (groups that are not the last)

@@ -124,6 +124,13 @@ Latency
 * An expected tag arriving at cycle e after the sum: ``res_valid_o`` at e+2 at the earliest.
 * Throughput: one result per cycle per channel.
 
+Timing. Measured at zonal-gateway with ``make synth-unit UNIT=jice_tag CONFIG=zonal-gateway``
+(synthesis and OpenSTA at the slow corner, no wires; :doc:`../synthesis`): 60,672 cells, of
+which about 10,000 flops (the per-slot E(K,J0) and expected tags and the two result FIFOs),
+setup met with a worst slack of +604 ps (the sum input through the combine and truncation
+into a result FIFO entry) and +902 ps between registers (FIFO read pointer through the
+compare to the output register, 21 cells).
+
 ICV latency. Cycle T: a job's last TEXT token at the GHASH input (``jice_ghash`` ``in_i``,
 the route stage's output register). The sum is on ``sum_valid_i`` at T+5 .. T+7 at
 ``MUL_STAGES`` = 2 (:doc:`ghash`, section "Latency"), so the tag result is at the output
