@@ -28,7 +28,9 @@ Job slots and the abort vector
 ------------------------------
 
 A look-aside job is bound to a job slot ``0 .. JOB_SLOTS-1`` at dispatch and keeps it until
-its completion record's B response has returned; inline frames use slots ``JOB_SLOTS ..
+the write DMA has reported it done (after every B response of its data and tag writes) and
+``sched`` has read the slot's fields into the completion record; the completion write and its
+B response then need no slot. Inline frames use slots ``JOB_SLOTS ..
 JOB_SLOTS+INLINE_FRAMES-1``. A slot identifies the job in every unit.
 
 ``sched`` drives ``abort_slot[MAX_SLOTS]`` (level): bit *s* is set while the job in slot *s*
@@ -466,7 +468,9 @@ Register file: ``jice_regs``
      parameter logic [31:0] CFG1_VALUE = '0,
      parameter logic [31:0] CFG2_VALUE = '0
    ) (
-     // APB4 slave, pclk domain
+     // scan: bypass of the APB reset synchronizer
+     input  logic        test_en_i,
+     // APB4 slave, pclk domain (pclk_i not faster than clk_i: jice_hs_cdc reset rule)
      input  logic        pclk_i,
      input  logic        presetn_i,
      input  logic        psel_i,

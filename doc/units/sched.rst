@@ -61,7 +61,7 @@ Module                 Function
 ``jice_sched_jtab``    free list of slots, per-slot fields, abort vector, drain compare
 ``jice_sched_out``     job RAM, slot FIFOs towards rdma, fmt and wdma, output registers
 ``jice_sched_cpl``     dispatch-order FIFO, done intake, completion record and address,
-                       B FIFO, slot release
+                       slot free, B FIFO, release event
 ``jice_sched_qctl``    per-queue job counts, completion ring indices and phase, halt,
                        restart, flush completion, interrupt events
 =====================  ===============================================================
@@ -114,6 +114,14 @@ Count: ``cnt = min(avail, space, lim)``, where
 * ``lim`` = entries to the ring wrap and to the next 4 KB boundary of the descriptor
   address, each taken as 4 when above 3 (registered). The ring base is 64-byte aligned, so
   the 4 KB test needs only ``base[11:6] + idx[5:0]``.
+
+Batching: while the queue holds a descriptor (``pf_cnt != 0``), it requests only when
+``space >= min(avail, lim)``, so that no burst is cut short by the buffer space; an empty
+buffer requests whatever fits. Each descriptor burst takes one of the read DMA's outstanding
+reads and one reorder-buffer region whatever its length, so one-descriptor refills after
+every take would spend a read on four beats where four descriptors take sixteen; with short
+jobs the outstanding reads are the limit (:doc:`rdma`, "Throughput"). A software post of
+fewer descriptors (``avail`` below 4) is fetched at once.
 
 A ``jice_rr_arb`` picks among the wanting queues (grant registered); the take is validated
 against the current want. One request is in the request path at a time:
@@ -208,8 +216,14 @@ context (written at the take), cookie, IRQ bit and status (written at t+3), and 
 
 Free list: a ``jice_fifo`` of slot numbers, filled with ``0 .. JOB_SLOTS-1`` by a counter
 after reset (``JOB_SLOTS`` cycles, no dispatch meanwhile). A slot is allocated at the take
-from the FIFO head when the head's ``out_pend`` bits are all clear, and released on its
-completion's B response. The ``out_pend`` guard keeps a slot number unique in every unit: a
+from the FIFO head when the head's ``out_pend`` bits are all clear, and freed two cycles
+after the job's done handshake, once the completion record has taken the slot's fields
+(cookie, context, IRQ bit, dispatch status): the write DMA reports done after the job's last
+B, so no unit uses the slot any more, and the completion write and its B carry only the
+queue and the IRQ bit. Freeing the slot then, and not at the completion's own B response,
+takes the completion write's round trip out of the slot's lifetime, which with
+``JOB_SLOTS`` slots bounds the rate of short jobs (slot lifetime / ``JOB_SLOTS`` cycles per
+job). The ``out_pend`` guard keeps a slot number unique in every unit: a
 job that fails at dispatch may complete before a lagging consumer has taken it, and its slot
 is then not reused until that consumer has. Assertions: no allocation of a busy slot, no
 release of a free slot, the FIFO never overflows.
@@ -227,8 +241,9 @@ Dispatch outputs
 ``jice_sched_out`` stores each ``job_t`` once, in a ``jice_ram_1r1w`` of ``JOB_SLOTS``
 words (zonal-gateway 16 x 511 bits), written at t+3. The slot is pushed into three
 ``jice_fifo`` of slot numbers (towards rdma, fmt, wdma; ``JOB_SLOTS`` deep, so they never
-fill) one cycle after the RAM write, so a read of the slot always follows its write. Each
-output is a ``job_t`` register with valid.
+fill) in the cycle of the RAM write; a FIFO shows a push in the next cycle, so a read of the
+slot always comes at least one cycle after its write. Each output is a ``job_t`` register
+with valid.
 
 An output needs a load when its FIFO is not empty, no load is pending for it, and its
 register is empty or handed over in this cycle. One RAM read per cycle: a rotating priority
@@ -253,7 +268,8 @@ d             done handshake (``done_ready_o`` depends on registered state only)
 d+1           slot fields (cookie, context, IRQ, dispatch status) and queue
               values (``cr_base``, ``cr_wr``, ``wr_phase``, AxPROT, AxCACHE)
               selected and registered; ``cr_wr`` advances
-d+2           ``lo = cr_base[31:0] + {cr_wr, 4'b0}``, carry registered
+d+2           ``lo = cr_base[31:0] + {cr_wr, 4'b0}``, carry registered; the slot
+              is freed (free-list push)
 d+3           ``hi = cr_base[63:32] + carry``; ``cpl_valid_o`` from d+4
 ============  ==================================================================
 
@@ -264,10 +280,11 @@ file keeps base bits [3:0] zero (asserted), as it keeps descriptor ring base bit
 An aborted job that had finished before the abort reached it reports the status the write
 DMA gives.
 
-At the ``cpl`` handshake (slot, queue, IRQ bit) enters the B FIFO (``JOB_SLOTS`` deep). A
-``cpl_rsp`` pops it (its queue is asserted equal) and is registered; the cycle after, the
-slot is released, the queue's in-flight count falls, ``cr_prod`` advances and
-``q_cpl_evt_o`` pulses (when the descriptor's IRQ bit was set) in the next cycle. A
+At the ``cpl`` handshake (queue, IRQ bit) enters the B FIFO (eight deep: the write DMA holds
+at most six completion writes between the handshake and their B, its two-entry request FIFO
+and four writes outstanding; a push without room is asserted against). A ``cpl_rsp`` pops it
+(its queue is asserted equal) and is registered; the cycle after, the queue's in-flight
+count falls, ``cr_prod`` advances and ``q_cpl_evt_o`` pulses (when the descriptor's IRQ bit was set) in the next cycle. A
 completion with ``cpl_rsp_err_i != ST_OK`` halts its queue (``halt_phase`` = ``PH_CPL_WR``)
 and freezes ``cr_prod`` and ``prod_phase`` (no advance, no event) until the restart: the
 entries before ``cr_prod`` are the completions known written. The queue's other jobs in
@@ -315,7 +332,7 @@ Status
 ------
 
 ``q_stat_o``: ``dr_cons``, ``cr_prod``, ``halted``, ``halt_status``, ``halt_phase``,
-``in_flight`` (taken, slot not yet released), ``idle`` (no job in flight, no descriptor
+``in_flight`` (taken, completion B not yet returned), ``idle`` (no job in flight, no descriptor
 reservation, not dropping). All are registers.
 
 Latency and throughput
@@ -324,10 +341,11 @@ Latency and throughput
 ========================================  ===========================================
 Path                                      Cycles
 ========================================  ===========================================
-take to ``rd/fmt/wr_job_valid_o``         7 (with a ``jice_fifo`` that shows a push the
+take to ``rd/fmt/wr_job_valid_o``         6 (with a ``jice_fifo`` that shows a push the
                                           next cycle)
 ``done`` handshake to ``cpl_valid_o``     4
-``cpl_rsp`` to slot free, ``cr_prod``     2
+``done`` handshake to slot free           2
+``cpl_rsp`` to ``cr_prod``                2
 want to ``drd_req_valid_o``               3 (one request in the path)
 ========================================  ===========================================
 
@@ -339,6 +357,17 @@ so the sustained rate is one dispatch every two cycles, against the one per 10 c
 64-byte jobs need. One queue alone is bound by its four prefetch entries: at most four
 descriptors per descriptor read round trip (about one per 14 cycles with a 50-cycle memory).
 Completions: one per cycle through the pipeline, bounded by the write DMA.
+
+Job slots bound short jobs: at most ``JOB_SLOTS`` jobs are between take and slot free, so
+the completion rate is at most ``JOB_SLOTS`` / (slot lifetime). A 64-byte job's lifetime
+with the 50-cycle memory is about 189 cycles at zonal-gateway: take to its first AR about
+19, AR to its first field item at the formatter about 76 (memory latency, R-channel
+queueing, in-order delivery), tokens about 11, last token to done about 82 (AES and route
+58, GHASH and tag 6, the write DMA's W, B and in-order done 17), done to slot free 2. With
+16 slots that is 11.9 cycles per completion, against the requirement's 10 (``make test
+CONFIG=zonal-gateway TESTS='^top_perf_la_64b$'``, 11.94 measured; the lifetime split was
+measured with counters in a copy of the design, not by a make target). The target is in
+the known-issues list.
 
 Memories
 --------
@@ -369,9 +398,11 @@ Handshake stability on ``drd_req``, the three job outputs and ``cpl``; ``drd_val
 a queue with a reservation; ``drd_req_cnt_o`` in 1..4 and never across a ring wrap or 4 KB;
 one-hot grants of both arbiters; ``pf_cnt + pf_resv <= 4``; no buffer write to the entry read
 in the same cycle; free-list consistency (no double allocation, no release of a free slot,
-no overflow, ``busy`` count equal to the sum of in-flight counts); done only for the head of
+no overflow, ``busy`` count plus the jobs past their slot free whose completion B is due
+equal to the sum of in-flight counts); done only for the head of
 the dispatch order; ``cpl_rsp`` only with an entry in the B FIFO and for its queue; a slot
-FIFO push only with space; flush only while stopped; in-flight counts at most ``JOB_SLOTS``.
+FIFO push only with space; flush only while stopped; in-flight counts at most ``JOB_SLOTS`` + 12 (the slots, three
+completion stages, the B FIFO, the release register).
 
 Verification
 ------------

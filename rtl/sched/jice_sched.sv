@@ -6,8 +6,8 @@
 //           (jice_sched_out), completion records in ring order after the job's data
 //           (jice_sched_cpl), per-queue ring indices, halt, restart and flush
 //           (jice_sched_qctl). Specification: doc/units/sched.rst.
-// Latency:  take to job outputs 7 cycles; done to cpl_valid_o 4; cpl_rsp to slot release
-//           and cr_prod 2; want to drd_req_valid_o 3; drain_busy_o one cycle behind.
+// Latency:  take to job outputs 6 cycles; done to slot free 2, to cpl_valid_o 4; cpl_rsp
+//           to cr_prod 2; want to drd_req_valid_o 3; drain_busy_o one cycle behind.
 // Handshakes: every valid/ready pair follows the AXI rule; drd_ready_o is 1 out of reset;
 //           cpl_rsp_valid_i has no backpressure; done_ready_o depends on registered state.
 module jice_sched
@@ -84,6 +84,12 @@ module jice_sched
   localparam int unsigned OUT_RD = 0;
   localparam int unsigned OUT_FMT = 1;
   localparam int unsigned OUT_WR = 2;
+  // Completion writes between the cpl handshake and their B: the write DMA holds at most
+  // six (its two-entry request FIFO and four writes outstanding).
+  localparam int unsigned CPL_BQ_DEPTH = 8;
+  // Jobs past their slot free with the completion B still due: the three completion stages
+  // after the slot lookup, the B FIFO and the release register.
+  localparam int unsigned CPL_WAIT_MAX = CPL_BQ_DEPTH + 4;
 
   // ---------------------------------------------------------------------------------------
   // Elaboration checks
@@ -147,8 +153,9 @@ module jice_sched
   logic                                      lk_irq;
   status_e                                   lk_status;
   logic    [ JOB_SLOTS-1:0]                  busy;
+  logic                                      free_valid;
+  logic    [    SIDX_W-1:0]                  free_slot;
   logic                                      rel_valid;
-  logic    [    SIDX_W-1:0]                  rel_slot;
   logic    [    QIDX_W-1:0]                  rel_qid;
   logic                                      rel_irq;
   status_e                                   rel_err;
@@ -300,8 +307,8 @@ module jice_sched
       .info_status_i  (job.status),
       .hand_i         (hand),
       .hand_slot_i    (hand_slot),
-      .free_i         (rel_valid),
-      .free_slot_i    (rel_slot),
+      .free_i         (free_valid),
+      .free_slot_i    (free_slot),
       .flush_i        (flush),
       .lk_slot_i      (lk_slot),
       .lk_cookie_o    (lk_cookie),
@@ -347,7 +354,8 @@ module jice_sched
   // ---------------------------------------------------------------------------------------
   jice_sched_cpl #(
       .NUM_QUEUES(NUM_QUEUES),
-      .JOB_SLOTS (JOB_SLOTS)
+      .JOB_SLOTS (JOB_SLOTS),
+      .BQ_DEPTH  (CPL_BQ_DEPTH)
   ) u_cpl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -382,8 +390,9 @@ module jice_sched
       .cpl_rsp_valid_i(cpl_rsp_valid_i),
       .cpl_rsp_qid_i  (cpl_rsp_qid_i),
       .cpl_rsp_err_i  (cpl_rsp_err_i),
+      .free_valid_o   (free_valid),
+      .free_slot_o    (free_slot),
       .rel_valid_o    (rel_valid),
-      .rel_slot_o     (rel_slot),
       .rel_qid_o      (rel_qid),
       .rel_irq_o      (rel_irq),
       .rel_err_o      (rel_err)
@@ -394,7 +403,8 @@ module jice_sched
   // ---------------------------------------------------------------------------------------
   jice_sched_qctl #(
       .NUM_QUEUES(NUM_QUEUES),
-      .JOB_SLOTS (JOB_SLOTS)
+      .JOB_SLOTS (JOB_SLOTS),
+      .WAIT_MAX  (CPL_WAIT_MAX)
   ) u_qctl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -455,7 +465,21 @@ module jice_sched
     return sum;
   endfunction
 
-  `JICE_ASSERT(a_busy_flight, 32'($countones(busy)) == flight_sum(in_flight))
+`ifndef SYNTHESIS
+  // Jobs whose slot is free and whose completion B has not yet returned: with the busy
+  // slots they make up the jobs in flight of all queues.
+  int unsigned wait_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_b_q <= 0;
+    end else begin
+      wait_b_q <= wait_b_q + 32'(free_valid) - 32'(rel_valid);
+    end
+  end
+`endif
+
+  `JICE_ASSERT(a_busy_flight, 32'($countones(busy)) + wait_b_q == flight_sum(in_flight))
   `JICE_ASSERT(a_flush_stopped, (q_flush_i & ~cfg_stop) == '0)
   `JICE_ASSERT(a_take_slot_free, take |-> !busy[alloc_slot])
   `JICE_ASSERT_KNOWN(a_outputs_known, {drd_req_valid_o, drd_ready_o, rd_job_valid_o,

@@ -2,11 +2,12 @@
 // Function: keeps the dispatch order of (slot, queue) and checks that job-done reports of
 //           the write DMA follow it; builds each completion record (cookie, status and
 //           phase, queue, context, ring phase bit, bytes written) and its address
-//           cr_base + 16 * cr_wr, and requests the write; keeps (slot, queue, IRQ bit) of
-//           each requested write until its B response, then releases the slot.
-// Latency:  done handshake in cycle d, cpl_valid_o from d+4 (slot and queue lookup d+1,
-//           low address add d+2, high add d+3); release event the cycle after cpl_rsp.
-//           One completion per cycle.
+//           cr_base + 16 * cr_wr, and requests the write. The slot is freed once its fields
+//           are read into the record; (queue, IRQ bit) of each requested write is kept
+//           until its B response, which gives the release event of the queue.
+// Latency:  done handshake in cycle d, slot lookup d+1, slot free pulse d+2, cpl_valid_o
+//           from d+4 (low address add d+2, high add d+3); release event the cycle after
+//           cpl_rsp. One completion per cycle.
 // Handshakes: done valid/ready (done_ready_o depends on registered state only); cpl
 //           valid/ready, payload registered and held; cpl_rsp has no backpressure.
 module jice_sched_cpl
@@ -14,6 +15,7 @@ module jice_sched_cpl
 #(
     parameter  int unsigned NUM_QUEUES = 8,
     parameter  int unsigned JOB_SLOTS  = 16,
+    parameter  int unsigned BQ_DEPTH   = 8,                   // completion writes awaiting B
     localparam int unsigned QIDX_W     = $clog2(NUM_QUEUES),
     localparam int unsigned SIDX_W     = $clog2(JOB_SLOTS)
 ) (
@@ -55,9 +57,11 @@ module jice_sched_cpl
     input  logic                                     cpl_rsp_valid_i,
     input  logic    [   QUEUE_W-1:0]                 cpl_rsp_qid_i,
     input  status_e                                  cpl_rsp_err_i,
+    // slot free (the cycle after the slot fields are read)
+    output logic                                     free_valid_o,
+    output logic    [    SIDX_W-1:0]                 free_slot_o,
     // release (the cycle after the B response)
     output logic                                     rel_valid_o,
-    output logic    [    SIDX_W-1:0]                 rel_slot_o,
     output logic    [    QIDX_W-1:0]                 rel_qid_o,
     output logic                                     rel_irq_o,
     output status_e                                  rel_err_o
@@ -70,7 +74,10 @@ module jice_sched_cpl
   localparam int unsigned ADD_W = 32;  // split of address adds
   localparam int unsigned HI_W = PTR_W - ADD_W;
   localparam int unsigned ORD_W = SIDX_W + QIDX_W;
-  localparam int unsigned BQ_W = SIDX_W + QIDX_W + 1;
+  localparam int unsigned BQ_W = QIDX_W + 1;
+  localparam int unsigned BQC_W = $clog2(BQ_DEPTH + 1);
+
+  `JICE_STATIC_ASSERT(g_chk_bq, BQ_DEPTH >= 1, "jice_sched_cpl: BQ_DEPTH must be at least 1")
 
   // dispatch-order FIFO
   logic                     ord_valid;
@@ -92,7 +99,6 @@ module jice_sched_cpl
   // stage 2: record fields and address operands
   logic                     s2_valid_q;
   logic                     s2_valid_d;
-  logic    [    SIDX_W-1:0] s2_slot_q;
   logic    [    QIDX_W-1:0] s2_qid_q;
   logic                     s2_irq_q;
   cpl_t                     s2_cpl_q;
@@ -104,7 +110,6 @@ module jice_sched_cpl
   // stage 3: low half of the address
   logic                     s3_valid_q;
   logic                     s3_valid_d;
-  logic    [    SIDX_W-1:0] s3_slot_q;
   logic    [    QIDX_W-1:0] s3_qid_q;
   logic                     s3_irq_q;
   cpl_t                     s3_cpl_q;
@@ -117,7 +122,6 @@ module jice_sched_cpl
   // output register
   logic                     out_valid_q;
   logic                     out_valid_d;
-  logic    [    SIDX_W-1:0] out_slot_q;
   logic    [    QIDX_W-1:0] out_qid_q;
   logic                     out_irq_q;
   logic    [     PTR_W-1:0] out_addr_q;
@@ -134,13 +138,14 @@ module jice_sched_cpl
   logic                     bq_in_ready;
   logic                     bq_valid;
   logic    [      BQ_W-1:0] bq_head;
-  logic    [     CNT_W-1:0] bq_count;
-  logic    [    SIDX_W-1:0] bq_slot;
+  logic    [     BQC_W-1:0] bq_count;
   logic    [    QIDX_W-1:0] bq_qid;
   logic                     bq_irq;
+  // slot free register
+  logic                     free_valid_q;
+  logic    [    SIDX_W-1:0] free_slot_q;
   // release register
   logic                     rel_valid_q;
-  logic    [    SIDX_W-1:0] rel_slot_q;
   logic    [    QIDX_W-1:0] rel_qid_q;
   logic                     rel_irq_q;
   status_e                  rel_err_q;
@@ -216,17 +221,28 @@ module jice_sched_cpl
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      s3_valid_q  <= 1'b0;
-      out_valid_q <= 1'b0;
-      rel_valid_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
+      out_valid_q  <= 1'b0;
+      free_valid_q <= 1'b0;
+      rel_valid_q  <= 1'b0;
     end else begin
-      s1_valid_q  <= s1_valid_d;
-      s2_valid_q  <= s2_valid_d;
-      s3_valid_q  <= s3_valid_d;
-      out_valid_q <= out_valid_d;
-      rel_valid_q <= cpl_rsp_valid_i;
+      s1_valid_q   <= s1_valid_d;
+      s2_valid_q   <= s2_valid_d;
+      s3_valid_q   <= s3_valid_d;
+      out_valid_q  <= out_valid_d;
+      free_valid_q <= s1_adv;
+      rel_valid_q  <= cpl_rsp_valid_i;
+    end
+  end
+
+  // Slot free: the record has taken the slot's fields (cookie, context, IRQ bit, dispatch
+  // status) at s1_adv, and the write DMA reported the job done after its last B, so no unit
+  // uses the slot any more. The completion write and its B need only queue and IRQ bit.
+  always_ff @(posedge clk_i) begin : p_free_regs
+    if (s1_adv) begin
+      free_slot_q <= s1_slot_q;
     end
   end
 
@@ -242,7 +258,6 @@ module jice_sched_cpl
 
   always_ff @(posedge clk_i) begin : p_s2_regs
     if (s1_adv) begin
-      s2_slot_q  <= s1_slot_q;
       s2_qid_q   <= s1_qid_q;
       s2_irq_q   <= lk_irq_i;
       s2_cpl_q   <= s2_cpl_d;
@@ -255,7 +270,6 @@ module jice_sched_cpl
 
   always_ff @(posedge clk_i) begin : p_s3_regs
     if (s2_adv) begin
-      s3_slot_q  <= s2_slot_q;
       s3_qid_q   <= s2_qid_q;
       s3_irq_q   <= s2_irq_q;
       s3_cpl_q   <= s2_cpl_q;
@@ -269,7 +283,6 @@ module jice_sched_cpl
 
   always_ff @(posedge clk_i) begin : p_out_regs
     if (s3_adv) begin
-      out_slot_q  <= s3_slot_q;
       out_qid_q   <= s3_qid_q;
       out_irq_q   <= s3_irq_q;
       out_addr_q  <= {s3_hi_q + HI_W'(s3_carry_q), s3_lo_q};
@@ -280,11 +293,13 @@ module jice_sched_cpl
   end
 
   // ---------------------------------------------------------------------------------------
-  // B FIFO: one entry per requested completion write, B responses in request order.
+  // B FIFO: one entry per requested completion write, B responses in request order. Its
+  // entries are no longer tied to slots; the write DMA holds at most BQ_DEPTH completion
+  // writes between the cpl handshake and their B (asserted by a_bq_space).
   // ---------------------------------------------------------------------------------------
   jice_fifo #(
       .WIDTH(BQ_W),
-      .DEPTH(JOB_SLOTS),
+      .DEPTH(BQ_DEPTH),
       .RAM  (0)
   ) u_bq (
       .clk_i      (clk_i),
@@ -292,21 +307,20 @@ module jice_sched_cpl
       .flush_i    (1'b0),
       .in_valid_i (cpl_hs),
       .in_ready_o (bq_in_ready),
-      .in_data_i  ({out_slot_q, out_qid_q, out_irq_q}),
+      .in_data_i  ({out_qid_q, out_irq_q}),
       .out_valid_o(bq_valid),
       .out_ready_i(cpl_rsp_valid_i),
       .out_data_o (bq_head),
       .count_o    (bq_count)
   );
 
-  assign {bq_slot, bq_qid, bq_irq} = bq_head;
+  assign {bq_qid, bq_irq} = bq_head;
 
   always_ff @(posedge clk_i) begin : p_rel_regs
     if (cpl_rsp_valid_i) begin
-      rel_slot_q <= bq_slot;
-      rel_qid_q  <= bq_qid;
-      rel_irq_q  <= bq_irq;
-      rel_err_q  <= cpl_rsp_err_i;
+      rel_qid_q <= bq_qid;
+      rel_irq_q <= bq_irq;
+      rel_err_q <= cpl_rsp_err_i;
     end
   end
 
@@ -319,8 +333,9 @@ module jice_sched_cpl
   assign cpl_qid_o     = QUEUE_W'(out_qid_q);
   assign cpl_axprot_o  = out_prot_q;
   assign cpl_axcache_o = out_cache_q;
+  assign free_valid_o  = free_valid_q;
+  assign free_slot_o   = free_slot_q;
   assign rel_valid_o   = rel_valid_q;
-  assign rel_slot_o    = rel_slot_q;
   assign rel_qid_o     = rel_qid_q;
   assign rel_irq_o     = rel_irq_q;
   assign rel_err_o     = rel_err_q;
@@ -346,7 +361,7 @@ module jice_sched_cpl
   `JICE_ASSERT(a_rsp_queue, cpl_rsp_valid_i && bq_valid |-> (cpl_rsp_qid_i == QUEUE_W'(bq_qid)))
   `JICE_ASSERT(a_rsp_status,
                cpl_rsp_valid_i |-> (cpl_rsp_err_i inside {ST_OK, ST_WR_SLVERR, ST_WR_DECERR}))
-  `JICE_ASSERT(a_cnt_bound, (32'(ord_count) <= JOB_SLOTS) && (32'(bq_count) <= JOB_SLOTS))
+  `JICE_ASSERT(a_cnt_bound, (32'(ord_count) <= JOB_SLOTS) && (32'(bq_count) <= BQ_DEPTH))
   `JICE_ASSERT(a_cpl_aligned, cpl_valid_o |-> (cpl_addr_o[CPL_ALIGN_W-1:0] == '0))
   for (genvar gq = 0; gq < NUM_QUEUES; gq++) begin : g_q_asserts
     // The register file keeps ring base bits [3:0] zero; the address add uses them as they are.

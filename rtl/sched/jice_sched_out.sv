@@ -5,8 +5,8 @@
 //           One RAM read per cycle: a rotating priority picks an output that needs a job,
 //           its FIFO head slot is read, and every needing output whose FIFO head is the same
 //           slot is loaded from that read.
-// Latency:  job write in cycle t, slot push t+1, RAM read t+2 at the earliest, output
-//           valid t+4; each output passes at most one job every two cycles.
+// Latency:  job write and slot push in cycle t, RAM read t+1 at the earliest (after the
+//           write), output valid t+3; each output passes at most one job every two cycles.
 // Handshakes: job outputs valid/ready, payload registered and held until ready. The
 //           slot FIFOs are JOB_SLOTS deep and never fill (one entry per busy slot).
 module jice_sched_out
@@ -39,8 +39,6 @@ module jice_sched_out
   `JICE_STATIC_ASSERT(g_chk_slots, JOB_SLOTS >= 2 && JOB_SLOTS <= MAX_SLOTS,
                       "jice_sched_out: JOB_SLOTS must be 2..MAX_SLOTS")
 
-  logic                            push_q;
-  logic [  SIDX_W-1:0]             push_slot_q;
   logic [NUM_OUTS-1:0]             fifo_in_ready;
   logic [NUM_OUTS-1:0]             fifo_valid;
   logic [NUM_OUTS-1:0][SIDX_W-1:0] fifo_head;
@@ -60,8 +58,9 @@ module jice_sched_out
   job_t                            ram_job;
 
   // ---------------------------------------------------------------------------------------
-  // Job RAM: written at the parse, read at an output load. The slot is pushed one cycle
-  // after its write, so every read of a slot follows its write.
+  // Job RAM: written at the parse, read at an output load. The slot is pushed in the cycle
+  // of its write and the slot FIFOs show a push in the next cycle, so every read of a slot
+  // comes at least one cycle after its write.
   // ---------------------------------------------------------------------------------------
   jice_ram_1r1w #(
       .DEPTH(JOB_SLOTS),
@@ -85,9 +84,9 @@ module jice_sched_out
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (push_q),
+        .in_valid_i (job_valid_i),
         .in_ready_o (fifo_in_ready[gk]),
-        .in_data_i  (push_slot_q),
+        .in_data_i  (job_i.slot[SIDX_W-1:0]),
         .out_valid_o(fifo_valid[gk]),
         .out_ready_i(load_d[gk]),
         .out_data_o (fifo_head[gk]),
@@ -141,21 +140,13 @@ module jice_sched_out
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
-      push_q      <= 1'b0;
       load_q      <= '0;
       prio_q      <= '0;
       out_valid_q <= '0;
     end else begin
-      push_q      <= job_valid_i;
       load_q      <= load_d;
       prio_q      <= prio_d;
       out_valid_q <= out_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_push_regs
-    if (job_valid_i) begin
-      push_slot_q <= job_i.slot[SIDX_W-1:0];
     end
   end
 
@@ -192,7 +183,7 @@ module jice_sched_out
   // ---------------------------------------------------------------------------------------
   for (genvar gk = 0; gk < NUM_OUTS; gk++) begin : g_asserts
     `JICE_ASSERT_HS(a_out_hs, out_valid_o[gk], out_ready_i[gk], out_job_o[gk])
-    `JICE_ASSERT(a_fifo_push_space, push_q |-> fifo_in_ready[gk])
+    `JICE_ASSERT(a_fifo_push_space, job_valid_i |-> fifo_in_ready[gk])
     `JICE_ASSERT(a_fifo_bound, 32'(fifo_count[gk]) <= JOB_SLOTS)
     `JICE_ASSERT(a_load_free, load_q[gk] |-> !out_valid_q[gk])
     `JICE_ASSERT(a_load_slot, load_q[gk] |-> (ram_job.slot[SIDX_W-1:0] == $past(sel_slot)))

@@ -1,6 +1,7 @@
 // jice_sched_pf: descriptor ring fetch and prefetch buffer of the queue scheduler.
 // Function: per queue, requests up to PF_DEPTH descriptors in one burst, never across a
-//           ring wrap or a 4 KB boundary, with the buffer space reserved at request time;
+//           ring wrap or a 4 KB boundary, with the buffer space reserved at request time
+//           (a queue that still holds a descriptor waits until a full burst fits);
 //           writes arriving descriptors into the queue's entries of the prefetch RAM and
 //           advances dr_cons; gives the head entry to a dispatch take. A descriptor read
 //           error reports a halt and starts dropping; a flush drops the held descriptors
@@ -119,6 +120,8 @@ module jice_sched_pf
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            avail;
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            space;
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            cnt;
+  logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            need;  // min(available, to wrap or 4 KB)
+  logic [NUM_QUEUES-1:0]                            batch_ok;
   logic [NUM_QUEUES-1:0]                            want;
   logic [NUM_QUEUES-1:0]                            pgnt;
   logic [    QIDX_W-1:0]                            pgnt_idx;
@@ -189,14 +192,19 @@ module jice_sched_pf
   // ---------------------------------------------------------------------------------------
   // Request count: min(available in the ring, buffer space, entries to the wrap or 4 KB).
   // diff_q and lim_q are registered from dr_req_q; they are stale in the cycle after dr_req
-  // changes (stale_q), and a queue does not request then.
+  // changes (stale_q), and a queue does not request then. Batching: while the queue still
+  // holds a descriptor, it waits until the buffer space takes every descriptor that one
+  // burst could fetch, so that a burst is not cut short by the space (each burst takes one
+  // of the read DMA's outstanding reads, whatever its length).
   // ---------------------------------------------------------------------------------------
   always_comb begin : p_count
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       avail[q] = (|diff_q[q][RING_IDX_W-1:PF_PTR_W]) ? PF_CNT_W'(PF_DEPTH)
                                                       : PF_CNT_W'(diff_q[q][PF_PTR_W-1:0]);
       space[q] = PF_CNT_W'(PF_DEPTH) - pf_cnt_q[q] - pf_resv_q[q];
-      cnt[q] = min_cnt(min_cnt(avail[q], space[q]), lim_q[q]);
+      need[q] = min_cnt(avail[q], lim_q[q]);
+      cnt[q] = min_cnt(need[q], space[q]);
+      batch_ok[q] = (space[q] >= need[q]) || (pf_cnt_q[q] == '0);
     end
   end
 
@@ -230,7 +238,7 @@ module jice_sched_pf
   always_comb begin : p_want
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       want[q] = eng_enable_i && enable_i[q] && !halted_i[q] && !drop_q[q] && !stale_q[q]
-                && !flush_i[q] && (cnt[q] != '0);
+                && !flush_i[q] && (cnt[q] != '0) && batch_ok[q];
     end
   end
 

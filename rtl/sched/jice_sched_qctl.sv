@@ -13,6 +13,7 @@ module jice_sched_qctl
 #(
     parameter  int unsigned NUM_QUEUES = 8,
     parameter  int unsigned JOB_SLOTS  = 16,
+    parameter  int unsigned WAIT_MAX   = 12,                 // jobs past slot free, B due
     localparam int unsigned QIDX_W     = $clog2(NUM_QUEUES)
 ) (
     input  logic                                      clk_i,
@@ -52,9 +53,12 @@ module jice_sched_qctl
   `include "jice_assert.svh"
 
   localparam int unsigned FLIGHT_W = 6;  // q_stat_t.in_flight
+  // Jobs in flight of a queue at most: busy slots plus jobs past their slot free whose
+  // completion B is still due.
+  localparam int unsigned FLIGHT_MAX = JOB_SLOTS + WAIT_MAX;
 
-  `JICE_STATIC_ASSERT(g_chk_slots, JOB_SLOTS < (1 << FLIGHT_W),
-                      "jice_sched_qctl: JOB_SLOTS must fit the in-flight count")
+  `JICE_STATIC_ASSERT(g_chk_slots, FLIGHT_MAX < (1 << FLIGHT_W),
+                      "jice_sched_qctl: JOB_SLOTS + WAIT_MAX must fit the in-flight count")
 
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] mask_q;
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] mask_d;
@@ -259,7 +263,7 @@ module jice_sched_qctl
   // Assertions
   // ---------------------------------------------------------------------------------------
   for (genvar gq = 0; gq < NUM_QUEUES; gq++) begin : g_asserts
-    `JICE_ASSERT(a_flight_range, 32'(in_flight_q[gq]) <= JOB_SLOTS)
+    `JICE_ASSERT(a_flight_range, 32'(in_flight_q[gq]) <= FLIGHT_MAX)
     `JICE_ASSERT(a_no_rel_idle, rel_v[gq] |-> (in_flight_q[gq] != '0))
     `JICE_ASSERT(a_take_space, take_v[gq] |-> !cr_full_q[gq] && !halted_q[gq])
     `JICE_ASSERT(a_flight_ring,
