@@ -63,11 +63,14 @@ Four sources each hold one registered candidate (a burst or a marker, below) unt
 taken: descriptor requests, SGL list reads, DST list reads and field reads. A ``jice_rr_arb``
 (four requesters, registered grant) picks among the *eligible* sources; a source is eligible
 when its candidate is valid, its consumer's order FIFO has room, and, for a burst, the AR
-register is free or being emptied and a region is free (for field bursts also: fewer than
+register has room and a region is free (for field bursts also: fewer than
 ``RD_MAX_OUTSTANDING - 1`` regions held by field bursts). The take is checked again against
 the current eligibility, so a source that cannot proceed never blocks the others.
 
-On a take the AR register is loaded (ARID = the region, ARADDR beat aligned, ARLEN, ARSIZE =
+The AR register is a ``jice_skid`` (two entries): its input ready is a flop, so
+``m_axi_arready_i`` ends there and never reaches the eligibility, the grant, the region
+search or the order-FIFO pushes in the same cycle; while ARREADY is high the AR leaves one
+cycle after the take. On a take the AR register is loaded (ARID = the region, ARADDR beat aligned, ARLEN, ARSIZE =
 full width, INCR, AxCACHE/AxPROT of the queue), the region leaves the free list, and the
 burst's record (region, ARLEN and the consumer's fields) is pushed into the consumer's order
 FIFO. A *marker* takes no region and issues no AR; only its record is pushed: it keeps
@@ -228,8 +231,18 @@ Throughput
 * 4 KiB jobs (zonal-gateway): 16 bursts of 16 beats per payload; the realigner takes one
   beat per cycle; descriptor and AAD beats share the read port by priority.
 * 64-byte jobs with 16-byte AAD and an inline IV: two field bursts per job (one AAD, one
-  payload when it does not cross a 256-byte boundary) plus a quarter of a descriptor burst;
-  each takes one AR cycle, and up to 15 field bursts are outstanding.
+  payload when it does not cross a 256-byte boundary) plus a quarter of a descriptor burst
+  (the scheduler fetches four descriptors per burst, :doc:`sched`); each takes one AR cycle,
+  and up to 15 field bursts are outstanding. Each burst holds a region from its AR until its
+  last beat is read, whatever its length: 16 regions at 2.25 bursts per job allow one job
+  per 10 cycles only while a region is held at most about 71 cycles (50 of them the memory
+  latency). ``top_perf_la_64b`` (``make test CONFIG=zonal-gateway
+  TESTS='^top_perf_la_64b$'``) measures R beats on 74 % of the cycles and 11.4 bursts
+  outstanding at the memory (2.28 bursts per job were counted in a copy of the design, not
+  by a make target); there the job slots are the limit (:doc:`sched`, "Latency and
+  throughput").
+* 4 KiB jobs: ``top_perf_la_4k`` measures 0.982 output beats per cycle (target 0.92), R
+  beats on 99.6 % of the cycles.
 * SG jobs: a list burst every two cycles per reader; the planner takes up to three cycles per
   segment. A job's first AAD or source segment is needed before its field extents, so an SG
   job waits for its list latency unless the list reader ran ahead during the previous job.
@@ -249,6 +262,9 @@ Known limitations
 
 * Bursts are split at span boundaries (256 bytes at 128 bits), not only at 4 KB: an extent
   that starts unaligned costs one burst more than the minimum.
+* ``AXI_ADDR_W`` is at most 40 with a 128-bit bus and 39 with a 64-bit bus (elaboration
+  check): the burst stage increments the address bits above the span, at most 32 bits, in
+  one cycle. Wider addresses would need that increment split over two cycles.
 * SG entry addresses use their low ``AXI_ADDR_W`` bits; upper bits are not checked.
 * List pointers are taken as 16-byte aligned (bits [3:0] ignored).
 * A destination SG list error can reach the completion after the job's field stream ended;

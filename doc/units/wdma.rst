@@ -122,8 +122,10 @@ Completion writes
 -----------------
 
 ``cpl_i`` enters a two-entry FIFO. A ``jice_rr_arb`` (registered grant) alternates, at burst
-granularity, between the data AW FIFO and the completion FIFO; eligibility includes a free AW
-register and room in the W-order FIFO. A taken completion pushes its record into the
+granularity, between the data AW FIFO and the completion FIFO; eligibility includes room in
+the AW register and in the W-order FIFO. The AW and W registers are ``jice_skid`` buffers
+(two entries, registered input ready), so ``m_axi_awready_i`` and ``m_axi_wready_i`` end
+there and never reach the arbiter, the FIFO pops or the W order in the same cycle. A taken completion pushes its record into the
 completion W FIFO and its queue into the response FIFO (4 deep: at most four completion
 writes outstanding). One beat at 128 bits (WSTRB all ones), two at 64 bits (record bits
 [63:0] first). The W multiplexer follows the W-order FIFO, so W bursts leave in AW order and
@@ -161,3 +163,6 @@ Known limitations
 * A burst holding both payload and tag bytes reports ``PH_TAG_WR``.
 * A job's bursts after the point where its data ended are dropped, but the burst in
   progress then is completed with WSTRB = 0 beats.
+* ``AXI_ADDR_W`` is at most 40 with a 128-bit bus and 39 with a 64-bit bus (elaboration
+  check): the splitter increments the address bits above the span, at most 32 bits, in one
+  cycle.

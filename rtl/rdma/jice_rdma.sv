@@ -8,8 +8,8 @@
 //           DST, SGL, FLD): descriptors to sched, segments to the planner, destination
 //           segments to the write DMA, field items through the gather realigner to the
 //           formatter. A per-slot error table keeps each job's first error and stops it.
-// Latency:  AR one cycle after the grant; R beat to reorder buffer two cycles; buffer read to
-//           consumer two cycles.
+// Latency:  AR one cycle after the grant (AR register is a skid buffer with a registered
+//           ready); R beat to reorder buffer two cycles; buffer read to consumer two cycles.
 // Handshakes: AXI AR valid/ready from a register; every unit port valid/ready as in the
 //           interfaces section; abort_slot_i is a level per slot.
 `include "jice_assert.svh"
@@ -97,7 +97,7 @@ module jice_rdma #(
   // ---------------------------------------------------------------------------------------
   // sources
   logic      [   NUM_SRC-1:0]      cand_vld;
-  ar_cand_t                        cand        [  NUM_SRC];
+  ar_cand_t                        cand          [  NUM_SRC];
   logic      [   NUM_SRC-1:0]      cand_take;
   desc_rec_t                       desc_rec;
   lst_rec_t                        sgl_rec;
@@ -112,9 +112,9 @@ module jice_rdma #(
   logic                            take_burst;
   ar_cand_t                        cand_sel;
   logic                            ar_free;
-  logic                            arvalid_q;
-  ar_cand_t                        ar_q;
-  logic      [        RW-1:0]      arid_q;
+  logic                            ar_skid_ready;
+  ar_cand_t                        ar_out;
+  logic      [        RW-1:0]      arid_out;
   logic      [   NUM_SRC-1:0]      ord_ready;
   // regions
   logic      [      NREG-1:0]      free_q;
@@ -145,14 +145,14 @@ module jice_rdma #(
   logic      [   NUM_SRC-1:0]      eng_space;
   logic      [   NUM_SRC-1:0]      eng_req;
   logic      [   NUM_SRC-1:0]      eng_gnt;
-  logic      [        RW+3:0]      eng_addr    [  NUM_SRC];
+  logic      [        RW+3:0]      eng_addr      [  NUM_SRC];
   logic      [   NUM_SRC-1:0]      eng_free;
-  logic      [        RW-1:0]      eng_free_r  [  NUM_SRC];
+  logic      [        RW-1:0]      eng_free_r    [  NUM_SRC];
   logic      [   NUM_SRC-1:0]      el_vld;
-  el_kind_e                        el_kind     [  NUM_SRC];
+  el_kind_e                        el_kind       [  NUM_SRC];
   logic      [   NUM_SRC-1:0]      el_first;
   logic      [   NUM_SRC-1:0]      el_last;
-  logic      [           1:0]      el_infl     [  NUM_SRC];
+  logic      [           1:0]      el_infl       [  NUM_SRC];
   logic      [       DPW-1:0]      desc_cur;
   logic      [       LPW-1:0]      sgl_cur;
   logic      [       LPW-1:0]      dst_cur;
@@ -168,11 +168,11 @@ module jice_rdma #(
   fld_rec_t                        fld_el_r;
   // error table
   logic      [ JOB_SLOTS-1:0]      err_vld_q;
-  status_e                         err_st_q    [JOB_SLOTS];
-  phase_e                          err_ph_q    [JOB_SLOTS];
+  status_e                         err_st_q      [JOB_SLOTS];
+  phase_e                          err_ph_q      [JOB_SLOTS];
   logic                            clr;
   logic      [    SLOT_W-1:0]      clr_slot;
-  err_rep_t                        rep         [        4];
+  err_rep_t                        rep           [        4];
   status_e                         dst_el_st;
   status_e                         fld_el_st;
   phase_e                          fld_el_ph;
@@ -407,7 +407,10 @@ module jice_rdma #(
   // ---------------------------------------------------------------------------------------
   // AR stage: registered round robin among the sources that can proceed
   // ---------------------------------------------------------------------------------------
-  assign ar_free    = !arvalid_q || m_axi_arready_i;
+  // The AR register is a skid buffer: ar_free is its registered input ready, so
+  // m_axi_arready_i ends at the skid and never reaches the eligibility, the grant, the
+  // region search or the order-FIFO pushes in the same cycle.
+  assign ar_free    = ar_skid_ready;
   assign fld_cap_ok = (fld_use_q < (RW + 1)'(NREG - 1));
 
   for (genvar c = 0; c < NUM_SRC; c++) begin : g_elig
@@ -433,34 +436,31 @@ module jice_rdma #(
   assign cand_sel   = cand[gnt_idx];
   assign take_burst = take && !cand_sel.marker;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arvalid_q <= 1'b0;
-    end else if (ar_free) begin
-      arvalid_q <= take_burst;
-    end
-  end
+  jice_skid #(
+      .WIDTH($bits(ar_cand_t) + RW)
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (take_burst),
+      .in_ready_o (ar_skid_ready),
+      .in_data_i  ({cand_sel, nxt_q}),
+      .out_valid_o(m_axi_arvalid_o),
+      .out_ready_i(m_axi_arready_i),
+      .out_data_o ({ar_out, arid_out})
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (take_burst) begin
-      ar_q   <= cand_sel;
-      arid_q <= nxt_q;
-    end
-  end
-
-  assign m_axi_arvalid_o = arvalid_q;
   if (AXI_ID_W > RW) begin : g_id_pad
-    assign m_axi_arid_o = {(AXI_ID_W - RW)'(0), arid_q};
+    assign m_axi_arid_o = {(AXI_ID_W - RW)'(0), arid_out};
   end else begin : g_id_same
-    assign m_axi_arid_o = arid_q;
+    assign m_axi_arid_o = arid_out;
   end
-  assign m_axi_araddr_o  = ar_q.addr[AXI_ADDR_W-1:0];
-  assign m_axi_arlen_o   = 8'(ar_q.arlen);
+  assign m_axi_araddr_o  = ar_out.addr[AXI_ADDR_W-1:0];
+  assign m_axi_arlen_o   = 8'(ar_out.arlen);
   assign m_axi_arsize_o  = 3'($clog2(BB));
   assign m_axi_arburst_o = 2'b01;
   assign m_axi_arlock_o  = 1'b0;
-  assign m_axi_arcache_o = ar_q.cache;
-  assign m_axi_arprot_o  = ar_q.prot;
+  assign m_axi_arcache_o = ar_out.cache;
+  assign m_axi_arprot_o  = ar_out.prot;
 
   // ---------------------------------------------------------------------------------------
   // Region free list: the next free region is found from the updated vector and registered
@@ -844,7 +844,7 @@ module jice_rdma #(
 
   logic unused_chk;
   assign unused_chk = ^{
-    gnt, rlen_q, r_last_q, m_axi_rid_i, sglq_cnt, dstq_cnt, planq_cnt, ar_q.marker, eng_cur_vld,
+    gnt, rlen_q, r_last_q, m_axi_rid_i, sglq_cnt, dstq_cnt, planq_cnt, ar_out.marker, eng_cur_vld,
     desc_cur, sgl_cur_r, dst_cur_r, fld_cur_r, el_kind[SRC_DESC], el_first[SRC_DESC],
     el_last[SRC_DESC], el_first[SRC_SGL], el_infl[SRC_DESC], el_infl[SRC_SGL], el_infl[SRC_DST]
   };

@@ -7,7 +7,8 @@
 //           their B responses keep request order. B responses update the job's slot table
 //           (outstanding count, bytes written, first write error); a job is reported done in
 //           dispatch order once its B responses are all in.
-// Latency:  block to W beat about three cycles; last B of a job to done_valid_o two cycles.
+// Latency:  block to W beat about three cycles; last B of a job to done_valid_o four cycles
+//           (B register, ID record, slot count, done register).
 // Handshakes: every unit port valid/ready as in the interfaces section; AW and W from
 //           registers; BREADY high out of reset; cpl_rsp_valid_o a pulse per completion B.
 `include "jice_assert.svh"
@@ -161,14 +162,14 @@ module jice_wdma #(
   logic    [    NID-1:0] idfree_d;
   logic    [     IW-1:0] idnxt_q;
   logic                  idnxt_vld_q;
-  logic    [ SLOT_W-1:0] id_slot_q   [      NID];
-  logic    [        8:0] id_bytes_q  [      NID];
-  phase_e                id_ph_q     [      NID];
+  logic    [ SLOT_W-1:0] id_slot_q     [      NID];
+  logic    [        8:0] id_bytes_q    [      NID];
+  phase_e                id_ph_q       [      NID];
   // per-slot table
-  logic    [   OUTW-1:0] out_q       [JOB_SLOTS];
-  logic    [       31:0] bytes_q     [JOB_SLOTS];
-  status_e               werr_q      [JOB_SLOTS];
-  phase_e                wph_q       [JOB_SLOTS];
+  logic    [   OUTW-1:0] out_q         [JOB_SLOTS];
+  logic    [       31:0] bytes_q       [JOB_SLOTS];
+  status_e               werr_q        [JOB_SLOTS];
+  phase_e                wph_q         [JOB_SLOTS];
   // AW and W
   logic                  awf_vld;
   logic                  awf_pop;
@@ -193,11 +194,12 @@ module jice_wdma #(
   logic                  aw_gnt_vld;
   logic                  aw_take;
   logic                  aw_free;
-  logic                  awvalid_q;
-  aw_t                   aw_q;
+  logic                  aw_skid_ready;
+  logic                  w_skid_ready;
+  aw_t                   aw_d;
+  aw_t                   aw_out;
   logic                  w_free;
-  logic                  wvalid_q;
-  wbeat_t                w_q;
+  wbeat_t                w_out;
   logic                  cbeat_q;
   wbeat_t                w_d;
   logic                  w_load;
@@ -451,7 +453,10 @@ module jice_wdma #(
       .count_o    ()
   );
 
-  assign aw_free   = !awvalid_q || m_axi_awready_i;
+  // The AW and W registers are skid buffers: aw_free and w_free are their registered input
+  // readies, so AWREADY and WREADY end there and never reach the AW arbiter, the FIFO pops
+  // or the W order in the same cycle.
+  assign aw_free   = aw_skid_ready;
   assign aw_req[0] = awf_vld && aw_free && ord_in_rdy;
   assign aw_req[1] = cq_vld && aw_free && ord_in_rdy && cw_in_rdy && cr_in_rdy;
 
@@ -471,36 +476,39 @@ module jice_wdma #(
   assign awf_pop = aw_take && !aw_gnt_idx;
   assign cq_pop  = aw_take && aw_gnt_idx;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awvalid_q <= 1'b0;
-    end else if (aw_free) begin
-      awvalid_q <= aw_take;
+  always_comb begin
+    aw_d = awf;
+    if (cq_pop) begin
+      aw_d       = '0;
+      aw_d.id    = CPL_ID;
+      aw_d.addr  = ADDR_W'({cq.addr[AXI_ADDR_W-1:4], 4'b0});
+      aw_d.len   = 4'(CPL_BEATS - 1);
+      aw_d.prot  = cq.prot;
+      aw_d.cache = cq.cache;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (awf_pop) begin
-      aw_q <= awf;
-    end else if (cq_pop) begin
-      aw_q       <= '0;
-      aw_q.id    <= CPL_ID;
-      aw_q.addr  <= ADDR_W'({cq.addr[AXI_ADDR_W-1:4], 4'b0});
-      aw_q.len   <= 4'(CPL_BEATS - 1);
-      aw_q.prot  <= cq.prot;
-      aw_q.cache <= cq.cache;
-    end
-  end
+  jice_skid #(
+      .WIDTH($bits(aw_t))
+  ) u_aw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_take),
+      .in_ready_o (aw_skid_ready),
+      .in_data_i  (aw_d),
+      .out_valid_o(m_axi_awvalid_o),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o (aw_out)
+  );
 
-  assign m_axi_awvalid_o = awvalid_q;
-  assign m_axi_awid_o    = AXI_ID_W'(aw_q.id);
-  assign m_axi_awaddr_o  = aw_q.addr[AXI_ADDR_W-1:0];
-  assign m_axi_awlen_o   = 8'(aw_q.len);
+  assign m_axi_awid_o    = AXI_ID_W'(aw_out.id);
+  assign m_axi_awaddr_o  = aw_out.addr[AXI_ADDR_W-1:0];
+  assign m_axi_awlen_o   = 8'(aw_out.len);
   assign m_axi_awsize_o  = 3'($clog2(BB));
   assign m_axi_awburst_o = 2'b01;
   assign m_axi_awlock_o  = 1'b0;
-  assign m_axi_awcache_o = aw_q.cache;
-  assign m_axi_awprot_o  = aw_q.prot;
+  assign m_axi_awcache_o = aw_out.cache;
+  assign m_axi_awprot_o  = aw_out.prot;
 
   // W order: one entry per registered AW; completion data and responses in request order.
   jice_fifo #(
@@ -557,7 +565,7 @@ module jice_wdma #(
   // ---------------------------------------------------------------------------------------
   // W: bursts in AW order from the data W FIFO or the completion record
   // ---------------------------------------------------------------------------------------
-  assign w_free = !wvalid_q || m_axi_wready_i;
+  assign w_free = w_skid_ready;
 
   always_comb begin
     w_d    = '0;
@@ -583,24 +591,28 @@ module jice_wdma #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wvalid_q <= 1'b0;
-      cbeat_q  <= 1'b0;
+      cbeat_q <= 1'b0;
     end else begin
-      if (w_free) wvalid_q <= w_load;
       if (w_load && ord_cpl) cbeat_q <= !w_d.last;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (w_load) begin
-      w_q <= w_d;
-    end
-  end
+  jice_skid #(
+      .WIDTH($bits(wbeat_t))
+  ) u_w_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_load),
+      .in_ready_o (w_skid_ready),
+      .in_data_i  (w_d),
+      .out_valid_o(m_axi_wvalid_o),
+      .out_ready_i(m_axi_wready_i),
+      .out_data_o (w_out)
+  );
 
-  assign m_axi_wvalid_o = wvalid_q;
-  assign m_axi_wdata_o  = w_q.data;
-  assign m_axi_wstrb_o  = w_q.strb;
-  assign m_axi_wlast_o  = w_q.last;
+  assign m_axi_wdata_o = w_out.data;
+  assign m_axi_wstrb_o = w_out.strb;
+  assign m_axi_wlast_o = w_out.last;
 
   // ---------------------------------------------------------------------------------------
   // B: registered; data IDs update the slot table one cycle later

@@ -7,7 +7,7 @@
 //           one, stage 3 one burst entry per cycle (beat-aligned address, AWLEN, first and
 //           last lanes), then the job-end entry after the job's last segment.
 // Latency:  three cycles from a segment to its first burst entry.
-// Handshakes: job_i, dst_i and bent_o valid/ready.
+// Handshakes: job_i, dst_i and bent_o valid/ready; dst_ready_o from registered state only.
 `include "jice_assert.svh"
 
 module jice_wdma_split #(
@@ -123,7 +123,9 @@ module jice_wdma_split #(
   end
 
   assign job_ready_o = !in_seg_q && (job_ok_i || s1_rdy);
-  assign dst_ready_o = in_seg_q && (s1_rdy || (seg_zero && !dst_i.last && (dst_i.err == ST_OK)));
+  // dst_ready_o depends on registered state only: a zero-length segment that is dropped
+  // waits for stage 1 like any other, so the segment's length never reaches the ready.
+  assign dst_ready_o = in_seg_q && s1_rdy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
