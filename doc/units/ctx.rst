@@ -161,8 +161,9 @@ Install of context *c*
    stops after H^3, ``LANES`` = 2 after H^2, ``LANES`` = 1 needs no product). Products
    return in request order.
 5. HPOW operation: the H-power word written.
-6. ``valid[c]`` = 1, ``hold[c]`` = 0, response DONE; the command key register and the H
-   registers are loaded with zeros.
+6. ``valid[c]`` = 1, ``hold[c]`` = 0, response DONE; the command key register, the H
+   registers and the two multiplier operand registers of the side port (``mul_a_q``,
+   ``mul_b_q``, which hold H and H^2 after the last request) are loaded with zeros.
 
 Jobs of every other context run throughout: the only shared resources are the RAM port (one
 cycle per internal access), one token slot of the AES stream and two to three cycles of the
@@ -199,6 +200,31 @@ unit at once and a block leaves only when done, so when the 57th token is accept
 registers were last loaded by a flush token. The largest configured key size makes every
 flush token run every round the configuration has.
 
+What zeroize-all leaves outside the context store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Inside ``rtl/ctx`` no key or H bit stays after zeroize-all: the arrays are zero, the SCRUB
+operation replaces the RAM output latches and the formatter response register, the command
+key register is zeroed with every response, and the H-power unit's H and operand registers
+are zeroed at the end of every install (nothing else loads them). The AES pipeline is
+flushed by the zero-key tokens above. Registers of other units that are loaded from a
+context read or from the H-power computation:
+
+* Formatter (``rtl/fmt``): the look-aside job register and the IV preparation register
+  zero their key field when the job is handed on with no next job, and the context answer
+  FIFO's flop storage is overwritten with zero words after the first zero-key flush token
+  (``jice_fmt_ctxq`` scrub). See :doc:`fmt` for what that unit keeps.
+* GHASH (``rtl/ghash``): the per-slot H-power registers of the issue stage, the lane operand
+  registers (and their duplicates), which hold H powers of the last jobs and the H and H^2
+  operands of the last install's side-port products, the multiplier pipeline registers
+  (partial products with those operands) and the job-slot H-power RAM are loaded only by
+  their next use and keep the last values after zeroize-all.
+
+So after zeroize-all the key-holding registers listed above are zero, but H and its powers
+of the last jobs can stay in the GHASH unit until the next jobs replace them. No APB register
+reads any of these. Zeroize of one context clears only that context's words
+(Limitations).
+
 Reset initialization
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -221,10 +247,10 @@ cycles when the context is idle) before each zero write.
 Timing and latencies
 --------------------
 
-Measured in the unit's smoke test: a stand-in AES path of 57 to 63 cycles with HKEY
-acceptance three cycles in four, a stand-in multiplier of three cycles with ready two
-cycles in three, formatter reads of other contexts running. Cycles from the accepting cycle
-to the response:
+Estimates counted from the RTL's state sequences, not measured by any make target (no
+test of the suite prints them): the AES latency of 57 cycles plus zero to six cycles of
+arbitration for the HKEY token, a side-port product of three cycles, formatter reads of
+other contexts running. Cycles from the accepting cycle to the response:
 
 ==============================  ===========================================================
 Event                           Cycles
@@ -246,6 +272,15 @@ Every RAM input is driven by a register or by the formatter's request through on
 multiplexer; every RAM output goes into a register before any logic. The merge is an AND-OR
 of two registers. The per-context flops are updated from a decode of a registered index.
 
+Clock gating
+------------
+
+No register of ``rtl/ctx`` sits behind a clock gate. The datapath registers (command key,
+H and operand registers, RAM output and response registers, the state merge register) have
+valid-driven enables, which an integrator's flow can turn into clock gates;
+``jice_clk_gate`` (:doc:`common`) is the wrapper for a clock gate placed in the RTL, and no
+module instantiates it.
+
 Assertions
 ----------
 
@@ -265,9 +300,14 @@ Limitations
   until it has finished, and on the scheduler seeing ``ctx_hold_o`` no later than one cycle
   after it rises; a scheduler with a longer dispatch pipeline needs a larger
   ``DRAIN_SETTLE``.
-* Zeroize of one context does not flush the AES pipeline or the GHASH job-slot H RAM; only
-  zeroize-all flushes the AES, as the specification states.
-* An attribute access can be delayed by a formatter request for one cycle only; the smoke
-  test does not produce that conflict, so only the assertion covers the bound.
+* Zeroize of one context does not flush the AES pipeline, the formatter's registers or the
+  GHASH unit; only zeroize-all flushes the AES, as the specification states.
+* After zeroize-all, H and its powers of the last jobs can stay in the GHASH unit's slot
+  and operand registers and in the job-slot H-power RAM (see "What zeroize-all leaves
+  outside the context store" above).
+* The figures of "Timing and latencies" are estimates from the RTL; no make target
+  measures them.
+* An attribute access can be delayed by a formatter request for one cycle only; no test of
+  the suite is shown to produce that conflict, so only the assertion covers the bound.
 * The inline unit has no port here to store the transmit PN or the receive replay state of a
   frame into the state word; the attribute window is the only writer of those fields.

@@ -51,24 +51,28 @@ up to three jobs ahead of the job being tokenized.
 Job intake and context read (``jice_fmt_ctxq``)
 -----------------------------------------------
 
-* A job is accepted (``job_ready_o``) when the job FIFO and the request-tag FIFO have room
-  and the context request register is free or is being taken (``ctx_req_ready_i``). The
-  accept loads the request register (``ctx_req_valid_o``, ``ctx_req_idx_o`` from flops) and
-  pushes the kept job fields into the job FIFO and ``{slot, qid, dir, status, index}`` into
-  the request-tag FIFO.
-* Every job makes exactly one context read, so that answers pair with jobs by order alone.
-  A job whose ``status`` is not ``ST_OK`` reads index 0 (its own index may be out of range)
-  and ignores the answer.
+* An ``ST_OK`` job is accepted (``job_ready_o``) when the job FIFO and the request-tag FIFO
+  have room and the context request register is free or is being taken
+  (``ctx_req_ready_i``). The accept loads the request register (``ctx_req_valid_o``,
+  ``ctx_req_idx_o`` from flops) and pushes the kept job fields into the job FIFO and
+  ``{slot, qid, dir, ok, index}`` into the request-tag FIFO.
+* A job whose ``status`` is not ``ST_OK`` (malformed, context invalid) reads no context: its
+  own index may be out of range, and its context may be under install or zeroize, which the
+  drain interlock does not wait for since such a job uses no key. It is accepted only when
+  no context read is outstanding (request register empty, request-tag FIFO empty) and the
+  response FIFO has room; the accept pushes its fields into the job FIFO and a zero answer
+  into the response FIFO. Every earlier answer is then in the response FIFO already, so the
+  answers stay in job order. Such jobs are rare; the wait is the context read latency.
 * The answer (``ctx_rsp_valid_i``, no backpressure) pops the request-tag FIFO and pushes
   ``{key, key size, policy result}`` into the response FIFO. The response FIFO has the
   depth of the job FIFO and holds only answers of jobs still in the job FIFO, so it cannot
   overflow.
 * The same cycle writes the job's H powers into the GHASH job-slot RAM: ``hp_we_o`` =
-  answer valid and the job's status ``ST_OK``; ``hp_slot_o`` = the job's slot;
-  ``hp_data_o`` = ``ctx_rsp_i.hpow``. A slot is reused only after its previous job's
-  completion, so the write never overtakes a reader of the previous job. The write lands at
-  least two cycles before the job's first IV-hash block and at least the AES latency
-  (57 cycles or more) before its first GHASH token.
+  answer valid; ``hp_slot_o`` = the job's slot; ``hp_data_o`` = ``ctx_rsp_i.hpow``. A slot
+  is reused only after its previous job was reported done, so the write never overtakes a
+  reader of the previous job. The write lands at least two cycles before the job's first
+  IV-hash block and at least the AES latency (57 cycles or more) before its first GHASH
+  token.
 * Policy check on the answer: ``allow_la``, ``allow_enc`` (encryption) or ``allow_dec``
   (decryption), ``allow_queue[qid]``, and the key size supported by ``KS_MASK``. A failure
   ends the job with ``ST_POLICY_DENIED``, phase ``PH_DISPATCH``. The formatter does not
@@ -232,7 +236,8 @@ it with the first of:
 ``tok_valid_o`` and ``tok_o`` are flops; the data register loads only with a token (valid
 driven). The inline channel keeps strict priority at block granularity; HKEY requests wait
 only for inline tokens. ``il_tok_ready_o``, ``hkey_ready_o`` and the field-item take depend
-combinationally on ``tok_ready_i``; ``job_ready_o`` on ``ctx_req_ready_i``.
+combinationally on ``tok_ready_i``; ``job_ready_o`` on ``ctx_req_ready_i`` and on
+``job_i.status`` (a job that failed at dispatch waits for the outstanding context reads).
 
 Inline channel
 --------------
@@ -292,3 +297,30 @@ Expectations on the neighbours
   ``ivh_done_i`` pulse.
 * ``ABORTED`` found by the formatter carries phase ``PH_NONE``; an ``ST_ABORTED`` error item
   of the read DMA that arrives first carries its own phase.
+
+Known limitations
+-----------------
+
+* An abort that reaches the current job after its LEN token is ignored: an encryption's LEN
+  is its last token, and a decryption's TAG follows at once. The job finishes and its
+  completion carries the status of the write DMA; ending it with a NULL then would give its
+  GHASH stream both LEN and NULL. This follows the architecture's rule that a job past the
+  point of abort finishes (:doc:`../architecture`, "Errors and abort").
+* Three ready outputs are combinational: ``il_tok_ready_o`` and ``hkey_ready_o`` (from
+  ``tok_ready_i`` through the arbiter) and ``job_ready_o`` (from ``ctx_req_ready_i`` and
+  ``job_i.status``). The
+  AES input ready is constant 1 (unrolled) or a function of the iterative unit's registers
+  only, and the context store's request ready is the inverse of its registered grant, so
+  each path is a register, a few gates and the sender's load enable; registering them would
+  add a cycle to the inline latency budget (:doc:`../architecture`, "Pipelines and
+  latency") or to the context read of every job.
+* Key bits: the J0 stage's prepared record and the current-job registers clear their key
+  field when their job leaves with no next job. The context response FIFO (two flop words
+  of ``jice_fifo``) keeps the keys of the last answered jobs in its storage after they are
+  popped, until later answers overwrite them. A zeroize-all scrubs it: each of its zero-key
+  flush tokens (``hkey_flush_i`` taken by the arbiter) starts a scrub that holds the job
+  intake; once the jobs
+  already in the FIFOs have left and no context read is outstanding, two zero words are
+  pushed and popped, which overwrites both storage words; then the intake resumes. A
+  single-context zeroize does not scrub: the words may keep another job's copy of that
+  key until the next two answers.

@@ -10,7 +10,7 @@
 // Handshakes: tok_o valid/ready from flops; job_i, fld_i, ctx_req, ivh, hkey and il_tok
 //           valid/ready; ctx_rsp, hp_*, credits and abort_slot_i without ready.
 //           il_tok_ready_o and hkey_ready_o depend on tok_ready_i; job_ready_o on
-//           ctx_req_ready_i; abort_slot_i is registered before use.
+//           ctx_req_ready_i and job_i.status; abort_slot_i is registered before use.
 `include "jice_assert.svh"
 
 module jice_fmt
@@ -141,6 +141,7 @@ module jice_fmt
   tok_t      la_cand;
   logic      la_cand_credit;
   logic      la_take;
+  logic      flush_issue;  // a zero-key flush token of a zeroize-all is issued
 
   jice_fmt_ctxq #(
       .NUM_CTX   (NUM_CTX),
@@ -159,6 +160,7 @@ module jice_fmt
       .ctx_req_idx_o  (ctx_req_idx_o),
       .ctx_rsp_valid_i(ctx_rsp_valid_i),
       .ctx_rsp_i      (ctx_rsp_i),
+      .scrub_i        (flush_issue),
       .hp_we_o        (hp_we_o),
       .hp_slot_o      (hp_slot_o),
       .hp_data_o      (hp_data_o),
@@ -269,6 +271,7 @@ module jice_fmt
 
   assign il_tok_ready_o = il_sel && !il_hold;
   assign hkey_ready_o   = hk_sel;
+  assign flush_issue    = hk_sel && hkey_flush_i;
   assign la_take        = la_sel;
 
   always_comb begin

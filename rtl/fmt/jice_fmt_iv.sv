@@ -202,6 +202,9 @@ module jice_fmt_iv
       prep_q.j0_hi  <= ivh_j0_i[BLK_W-1:32];
       prep_q.j0_lo  <= ivh_j0_i[31:0];
       prep_q.ctr_lo <= ivh_j0_i[31:0] + 32'd1;
+    end else if ((state_q == S_READY) && prep_ready_i) begin
+      // Handed over with no next job: no key bit stays here (zeroize clears the contexts).
+      prep_q.key <= '0;
     end
   end
 

@@ -336,6 +336,9 @@ module jice_fmt_la
       job_q <= prep_i;
     end else if (j0_fire_item) begin
       job_q.j0_hi <= fld_i.data[BLK_W-1:32];
+    end else if (job_end) begin
+      // The job's last token is issued and no next job loads: no key bit stays here.
+      job_q.key <= '0;
     end
   end
 
