@@ -10,24 +10,32 @@ Parameters
 All configuration is by parameters of ``jice_top``, checked at elaboration
 (``JICE_STATIC_ASSERT``: a configuration outside the ranges below does not elaborate).
 
-====================  =================================================  ============
+====================  =================================================  ==================
 Parameter             Meaning                                            Range
-====================  =================================================  ============
+====================  =================================================  ==================
 AXI_DATA_W            AXI4 data width                                    64, 128
-AXI_ADDR_W            AXI4 address width                                 32..64
-AXI_ID_W              AXI4 ID width                                      2^W >= RD_MAX_OUTSTANDING
+AXI_ADDR_W            AXI4 address width                                 32..40 (32..39 with
+                                                                         AXI_DATA_W = 64)
+AXI_ID_W              AXI4 ID width                                      2..4, with
+                                                                         2^W >= RD_MAX_OUTSTANDING
 STRM_DATA_W           AXI4-Stream data width                             64, 128
 AES_UNROLLED          1 unrolled pipeline, 0 iterative round unit        0, 1
 AES_KS_MASK           supported key sizes: bit 0 128, bit 1 192, bit 2   non-zero
                       256
-GHASH_LANES           q, GHASH lanes                                     1..4
+GHASH_LANES           q, GHASH lanes                                     2..4
 GF_MUL_STAGES         GF(2^128) multiplier pipeline stages               1..GHASH_LANES
-NUM_CTX               key contexts                                       1..256
-NUM_QUEUES            descriptor queues                                  1..8
-RD_MAX_OUTSTANDING    outstanding AXI read bursts                        1..16
+NUM_CTX               key contexts                                       2..256
+NUM_QUEUES            descriptor queues                                  2..8
+RD_MAX_OUTSTANDING    outstanding AXI read bursts                        2, 4, 8, 16
 JOB_SLOTS             look-aside jobs in flight                          2..
 INLINE_FRAMES         inline frames in flight                            JOB_SLOTS + INLINE_FRAMES <= 32
-====================  =================================================  ============
+====================  =================================================  ==================
+
+The address-width limit is the read and write DMA's: they increment the address bits above
+a 16-beat span (256 bytes at 128 bits, 128 at 64 bits) in one cycle, and no add or
+increment is wider than 32 bits in a 500 MHz cycle (:doc:`units/rdma`, :doc:`units/wdma`).
+Descriptor pointers and ring bases are 64 bits in memory; pointer bits at or above
+``AXI_ADDR_W`` make a descriptor malformed (:doc:`formats`).
 
 Shipped configurations
 ----------------------

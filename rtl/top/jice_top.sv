@@ -128,19 +128,26 @@ module jice_top
                       "AXI_DATA_W must be 64 or 128")
   `JICE_STATIC_ASSERT(g_chk_strm_w, (STRM_DATA_W == 64) || (STRM_DATA_W == 128),
                       "STRM_DATA_W must be 64 or 128")
-  `JICE_STATIC_ASSERT(g_chk_addr_w, (AXI_ADDR_W >= 32) && (AXI_ADDR_W <= PTR_W),
-                      "AXI_ADDR_W must be 32..64")
-  `JICE_STATIC_ASSERT(g_chk_id_w, (1 << AXI_ID_W) >= RD_MAX_OUTSTANDING,
+  // The read and write DMA increment the address bits above a 16-beat span in one cycle,
+  // at most 32 bits wide: AXI_ADDR_W up to 40 with a 128-bit bus, 39 with a 64-bit bus.
+  localparam int unsigned AXI_ADDR_MAX = 32 + $clog2(AXI_DATA_W / 8) + 4;
+  // One reorder-buffer region of 16 beats per outstanding read, a power of two.
+  localparam bit RD_OUT_OK = (RD_MAX_OUTSTANDING >= 2) && (RD_MAX_OUTSTANDING <= 16) &&
+                             ((RD_MAX_OUTSTANDING & (RD_MAX_OUTSTANDING - 1)) == 0);
+
+  `JICE_STATIC_ASSERT(g_chk_addr_w, (AXI_ADDR_W >= 32) && (AXI_ADDR_W <= AXI_ADDR_MAX),
+                      "AXI_ADDR_W must be 32..40 (32..39 with a 64-bit AXI bus)")
+  `JICE_STATIC_ASSERT(g_chk_id_w, (AXI_ID_W >= 2) && (AXI_ID_W <= 4), "AXI_ID_W must be 2..4")
+  `JICE_STATIC_ASSERT(g_chk_id_rd, (1 << AXI_ID_W) >= RD_MAX_OUTSTANDING,
                       "AXI_ID_W must give one ARID per outstanding burst")
-  `JICE_STATIC_ASSERT(g_chk_rd_out, (RD_MAX_OUTSTANDING >= 1) && (RD_MAX_OUTSTANDING <= 16),
-                      "RD_MAX_OUTSTANDING must be 1..16")
-  `JICE_STATIC_ASSERT(g_chk_lanes, (GHASH_LANES >= 1) && (GHASH_LANES <= MAX_LANES),
-                      "GHASH_LANES must be 1..4")
+  `JICE_STATIC_ASSERT(g_chk_rd_out, RD_OUT_OK, "RD_MAX_OUTSTANDING must be 2, 4, 8 or 16")
+  `JICE_STATIC_ASSERT(g_chk_lanes, (GHASH_LANES >= 2) && (GHASH_LANES <= MAX_LANES),
+                      "GHASH_LANES must be 2..4")
   `JICE_STATIC_ASSERT(g_chk_mul, (GF_MUL_STAGES >= 1) && (GF_MUL_STAGES <= GHASH_LANES),
                       "GF_MUL_STAGES must be 1..GHASH_LANES (multiplier latency within q)")
-  `JICE_STATIC_ASSERT(g_chk_ctx, (NUM_CTX >= 1) && (NUM_CTX <= MAX_CTX), "NUM_CTX must be 1..256")
-  `JICE_STATIC_ASSERT(g_chk_queues, (NUM_QUEUES >= 1) && (NUM_QUEUES <= MAX_QUEUES),
-                      "NUM_QUEUES must be 1..8")
+  `JICE_STATIC_ASSERT(g_chk_ctx, (NUM_CTX >= 2) && (NUM_CTX <= MAX_CTX), "NUM_CTX must be 2..256")
+  `JICE_STATIC_ASSERT(g_chk_queues, (NUM_QUEUES >= 2) && (NUM_QUEUES <= MAX_QUEUES),
+                      "NUM_QUEUES must be 2..8")
   `JICE_STATIC_ASSERT(g_chk_slots, (JOB_SLOTS >= 2) && (NUM_SLOTS <= MAX_SLOTS),
                       "JOB_SLOTS + INLINE_FRAMES must be at most 32, JOB_SLOTS at least 2")
   `JICE_STATIC_ASSERT(g_chk_ks, (AES_KS_MASK != 0) && (AES_KS_MASK < 8),
@@ -336,6 +343,7 @@ module jice_top
   // ---------------------------------------------------------------------------------------
   jice_regs #(
       .NUM_QUEUES(NUM_QUEUES),
+      .NUM_CTX   (NUM_CTX),
       .CFG0_VALUE(CFG0_VALUE),
       .CFG1_VALUE(CFG1_VALUE),
       .CFG2_VALUE(CFG2_VALUE)
