@@ -1,10 +1,22 @@
-# Makefile of Jerez-ICE. Targets and formats: doc/build.rst.
-#   make lint   [CONFIG=zonal-gateway|body-controller]  Verilator -Wall, slang, Verible
-#   make elab   [CONFIG=...]                            Yosys elaboration check
-#   make test   [CONFIG=...] [TESTS=regex]              testbenches and the test suite
-#   make formal                                         SymbiYosys proofs (dv/formal)
-#   make format                                         rewrite sources with Verible
-# Without CONFIG every shipped configuration is run.
+# Makefile of Jerez-ICE. Targets and formats: specification, "Build, lint and test flow".
+#   make lint       [CONFIG=zonal-gateway|body-controller]  Verilator -Wall, slang, Verible,
+#                   register header and driver checks
+#   make elab       [CONFIG=...]                    Yosys elaboration check
+#   make test       [CONFIG=...] [TESTS=regex]      testbenches and the test suite
+#   make formal                                     SymbiYosys proofs (dv/formal)
+#   make format                                     rewrite sources with Verible
+#   make coverage   [CONFIG=...] [TESTS=regex] [COV_UNITS="unit ..."]  line, branch and
+#                   cover-point coverage of the suite
+#   make mutants    [MUTANTS="M01 ..."] [MUTANTS_UPDATE=1]  one-line RTL faults against
+#                   their tests
+#   make accept     [CONFIG=...]                    10,000-job look-aside acceptance run
+#   make synth      [CONFIG=...]                    ORFS synthesis and timing of jice_top
+#                   (default zonal-gateway)
+#   make synth-unit UNIT=<module> [CONFIG=...] [SDC=file]  one unit synthesized alone
+#   make pnr        [CONFIG=...] [UNIT="<module> ..."]  layout, unit by unit (default
+#                   body-controller)
+#   make gls        [CONFIG=...] [GLS_TEST=test]    netlist checks (default body-controller)
+# Without CONFIG, lint, elab, test, coverage and accept run every shipped configuration.
 
 SHELL         := bash
 .SHELLFLAGS   := -eu -o pipefail -c
@@ -46,7 +58,7 @@ COMMON_ASAP7 := jice_ram_1p:-GDEPTH=256:-GWIDTH=512 jice_ram_1p:-GDEPTH=300:-GWI
 .PHONY: help lint elab test formal format clean lint-format lint-verible lint-common lint-sw
 
 help:
-	@sed -n '2,8p' Makefile | sed 's/^# //'
+	@sed -n '2,/^[^#]/{/^#/s/^# \{0,1\}//p}' Makefile
 
 # ------------------------------------------------------------------------------------------
 # lint
@@ -139,7 +151,8 @@ clean:
 	@rm -rf $(addprefix $(BUILD)/,$(CONFIGS) formal)
 
 # ------------------------------------------------------------------------------------------
-# synth: ORFS synthesis and OpenSTA timing on ASAP7 at the slow corner (doc/synthesis.rst)
+# synth: ORFS synthesis and OpenSTA timing on ASAP7 at the slow corner (specification,
+#   "Synthesis and timing")
 #   make synth      [CONFIG=...]             jice_top (default CONFIG=zonal-gateway)
 #   make synth-unit UNIT=<module> [CONFIG=...] [SDC=file]  one unit as top, the
 #                  configuration's values mapped onto its parameters (SDC: syn/unit.sdc)
@@ -159,7 +172,8 @@ synth-unit:
 	syn/synth.sh $(SYNTH_CFG) $(UNIT) $(BUILD)/synth/$(SYNTH_CFG)/$(UNIT) $(SDC)
 
 # ------------------------------------------------------------------------------------------
-# pnr: layout with the stock ORFS flow, the release check (doc/synthesis.rst, "Layout")
+# pnr: layout with the stock ORFS flow, the release check (specification, "Synthesis and
+#   timing", "Layout")
 #   make pnr [CONFIG=body-controller] [UNIT="<module>..."]  the smallest shipped configuration
 #                  by default; UNIT names the tops to lay out (default PNR_TOPS)
 # Each top runs in $(BUILD)/pnr/<config>/<top>/ with syn/config.mk and its SDC.
@@ -174,7 +188,8 @@ pnr:
 	@syn/pnr.sh $(PNR_CFG) $(BUILD)/pnr/$(PNR_CFG) $(or $(UNIT),$(PNR_TOPS))
 
 # ------------------------------------------------------------------------------------------
-# gls: netlist checks of the release (doc/synthesis.rst, "Netlist checks"); not part of CI
+# gls: netlist checks of the release (specification, "Synthesis and timing", "Netlist
+#   checks"); not part of CI
 #   make gls [CONFIG=body-controller] [GLS_TEST=top_gcm_spec]  synthesizes jice_top, then
 #                  runs the netlist from X through reset in Icarus and GLS_TEST (a top-bench
 #                  test of dv/tests/suite.txt) on the netlist in Verilator
@@ -189,9 +204,9 @@ gls:
 	@dv/gls/gls.sh $(GLS_CFG) $(BUILD)/gls/$(GLS_CFG) $(JOBS) $(GLS_TEST)
 
 # ------------------------------------------------------------------------------------------
-# accept: the look-aside acceptance run of the requirement (doc/verification.rst): the tests
-#   of dv/tests/accept.txt, 10,000 random jobs against the reference model per configuration.
-#   Hours of simulation: not part of CI, whose suite runs top_accept with fewer jobs.
+# accept: the look-aside acceptance run of the requirement (specification, "Verification"):
+#   the tests of dv/tests/accept.txt, 10,000 random jobs against the reference model per
+#   configuration. Hours of simulation: not part of CI, whose suite runs top_accept with fewer jobs.
 #   make accept [CONFIG=...] [ACCEPT_TIMEOUT=seconds per test, default 43200]
 # ------------------------------------------------------------------------------------------
 ACCEPT_TIMEOUT ?= 43200
@@ -204,7 +219,8 @@ accept:
 	  --known dv/tests/accept_known_failures.txt --filter "$(TESTS)"
 
 # ------------------------------------------------------------------------------------------
-# coverage: line, branch and functional coverage of the suite (doc/coverage.rst)
+# coverage: line, branch and functional coverage of the suite (specification, "Coverage and
+#   mutation targets")
 #   make coverage [CONFIG=...] [TESTS=regex] [COV_UNITS="unit ..."]
 #   Benches built with coverage in $(BUILD)/coverage/<config>/<bench>/; fails below 90% line
 #   or branch coverage of the design, on a failed test, a missing data file, a unit or design
@@ -222,7 +238,8 @@ coverage:
 	  $(if $(COV_SKIP_POINTS),--skip-cover-points)
 
 # ------------------------------------------------------------------------------------------
-# mutants: the one-line RTL faults of dv/mutants/mutants.tsv (doc/coverage.rst)
+# mutants: the one-line RTL faults of dv/mutants/mutants.tsv (specification, "Coverage and
+#   mutation targets")
 #   make mutants [MUTANTS="M01 M02 ..."] [MUTANTS_UPDATE=1]
 #   Each fault is applied to a copy of the working tree in $(BUILD)/mutants/<id>/, built, and
 #   run against its test in its configuration; killed or survived per fault, results in

@@ -48,8 +48,9 @@ Clocks and resets
   logic runs on it.
 * ``pclk_i``: APB clock, 100 MHz, asynchronous to ``clk_i``.
 * ``rst_ni`` and ``presetn_i``: active-low, asserted asynchronously, each released through
-  the common reset synchronizer (``jice_rst_sync``) of its domain. ``test_en_i`` forces
-  every clock gate open and bypasses the reset synchronizers for scan.
+  the common reset synchronizer (``jice_rst_sync``) of its domain. ``test_en_i`` bypasses
+  the reset synchronizers for scan. The RTL has no clock gate: datapath registers have
+  valid-driven enables, from which the integrator's flow may insert clock gates.
 * The only crossing is the APB access: address, write data, strobes and the write flag cross
   as a held bus beside one request/acknowledge handshake (``jice_hs_cdc``); read data and
   PSLVERR return the same way. ``PREADY`` waits for the acknowledge.
@@ -116,11 +117,24 @@ Pipelines and latency
   4*Nr cycles; output in input order.
 * GHASH: q lanes in the modified Horner form; full groups of q blocks use H^q..H with the
   accumulator folded into lane 0; the group closed by LEN, of n blocks, uses H^n..H.
-* Inline encryption budget at zonal-gateway with AES-256: ingress register and sideband
-  decode 2, context read 2, formatter 2, AES 57, route 1, egress 2: about 66 of the 72 cycles
-  allowed from the first ingress beat to the first egress beat. ICV: last TEXT at the route
-  stage, LEN the next cycle, tail issue within GF_MUL_STAGES, sum after GF_MUL_STAGES more, tag
-  combine 1, egress 1 or 2: within the 16 cycles allowed.
+* Inline encryption budget at zonal-gateway with AES-256, counted from the latencies the unit
+  documents give (not a measurement: the inline port is not built in this release and no
+  make target measures either figure; the cycle-by-cycle count is in :doc:`units/stream`,
+  "Latency budget"): ingress register, admission and read request register 1, context read
+  accepted 1, context read 2 (answer two cycles after acceptance, :doc:`units/ctx`; the
+  context check and J0 in the answer's cycle), formatter output register 1, AES acceptance
+  of J0 and then the first AAD block 2, AES 57, route stage 1, output sequencer 2
+  (:doc:`units/route`), egress register 1: 68 of the 72 cycles allowed
+  from the first ingress beat to the first egress beat, 70 when the context store's port is
+  granted to an internal operation or the spacing rule inserts a FILL.
+* ICV budget (transmit, ``GF_MUL_STAGES`` = 2), from the cycle *T* of the last TEXT token in
+  the route stage register: GHASH sum at *T* + 5 to *T* + 7 (:doc:`units/ghash`,
+  "Latency": input register, LEN at *T* + 1, tail issue delay, ``GF_MUL_STAGES``), tag
+  result 2 cycles after the sum (:doc:`units/tag`), the output sequencer's end record 1
+  cycle later, the verdict register 1 and the egress register 1: the ICV's first byte at
+  *T* + 10 to *T* + 12, its last byte one cycle later when it spans two beats. The last TEXT
+  item reaches the egress at *T* + 2 (output sequencer, 2 cycles), so the ICV follows it
+  within 11 cycles of the 16 allowed. A count, not a measurement.
 
 Ordering
 --------
@@ -183,8 +197,14 @@ Keys and contexts
   enable) are read and written over APB through the context attribute window, merged into the
   state word by read-modify-write in the context store's arbiter.
 * Zeroize marks the context invalid at once, waits for its in-flight jobs, then writes zeros;
-  zeroize-all does every context, then pushes zero-key flush tokens through the AES so that no
-  key bit stays in a pipeline register.
+  zeroize-all does every context, then pushes zero-key flush tokens through the AES. After
+  zeroize-all no key bit stays in the context store, the AES pipeline or the formatter (its
+  job and IV preparation registers clear their key field, its context answer storage is
+  overwritten with zero words), but H and its powers of the last jobs stay in the GHASH unit
+  (issue-stage H-power registers, lane operand registers and their duplicates, multiplier
+  pipeline, job-slot H-power RAM) until the next jobs replace them; no register read returns
+  any of them. Zeroize of one context clears only that context's words. See
+  :doc:`units/ctx`, "What zeroize-all leaves outside the context store".
 
 Memories
 --------

@@ -17,7 +17,7 @@ Verilator 5.052, slang 11, Yosys 0.69 with the ``read_slang`` front end, Verible
 (``verible-verilog-format``, ``verible-verilog-lint``), SymbiYosys with the ``abc pdr``
 engine, GNU make, Python 3 (standard library only). ``.ci/run`` checks that each is present
 and installs from Debian the ones Debian packages; slang, Verible, SymbiYosys and a Yosys
-with ``read_slang`` have no Debian package and must come with the machine, or CI fails.
+with ``read_slang`` have no Debian package and must be installed beforehand, or CI fails.
 
 File lists and configurations
 -----------------------------
@@ -168,7 +168,9 @@ Every waiver is in ``lint/`` with its reason:
 
 ``scripts/elab.sh``
   * The latch of ``jice_clk_gate.sv``: the behavioral model of the integrated clock gate
-    cell, the design's only latch (with ``JICE_ASAP7`` the cell itself is used).
+    cell (with ``JICE_ASAP7`` the cell itself is used). No module instantiates the wrapper,
+    so the elaborated ``jice_top`` has no latch at all; the waiver keeps the check right
+    for a gate placed in the RTL. The wrapper alone is linted by ``lint-common``.
 
 CI
 --

@@ -28,7 +28,7 @@ NUM_CTX               key contexts                                       2..256
 NUM_QUEUES            descriptor queues                                  2..8
 RD_MAX_OUTSTANDING    outstanding AXI read bursts                        2, 4, 8, 16
 JOB_SLOTS             look-aside jobs in flight                          2..
-INLINE_FRAMES         inline frames in flight                            JOB_SLOTS + INLINE_FRAMES <= 32
+INLINE_FRAMES         inline frames in flight                            ..32 - JOB_SLOTS
 ====================  =================================================  ==================
 
 The address-width limit is the read and write DMA's: they increment the address bits above
@@ -65,15 +65,39 @@ Clocks, resets and CDC
 ----------------------
 
 * ``clk_i`` (core, 500 MHz target) and ``pclk_i`` (APB, 100 MHz target) are asynchronous.
-  Constrain them as asynchronous clock groups; the one crossing is the APB request/acknowledge
-  handshake in ``jice_hs_cdc``, whose held data buses are sampled only after the synchronized
-  request (or acknowledge) has arrived: set a maximum delay of one destination clock period on
-  them (``set_max_delay -datapath_only``), no false path.
+  ``pclk_i`` must not be faster than ``clk_i`` (:doc:`units/common`, ``jice_hs_cdc``, source
+  reset rule; asserted in simulation); the shipped clocks keep it with a wide margin.
+* The one crossing of data is the APB request/acknowledge handshake in ``jice_hs_cdc``, whose
+  held buses are sampled only after the synchronized request (or acknowledge) level has
+  risen and do not change until it has fallen. The project's constraint set
+  (``syn/jice_top.sdc``, :doc:`synthesis`, "Constraints") does not declare clock groups and
+  gives every intended crossing a limit, not a false path:
+
+  - ``set_max_delay`` of one ``clk_i`` period with ``-ignore_clock_latency`` from the source
+    registers ``*src_req_data_q*`` (request word), ``*src_phase_q*`` (its phase bit) and
+    ``*src_req_q*`` (request level) to clock ``clk``;
+  - ``set_max_delay`` of one ``pclk_i`` period with ``-ignore_clock_latency`` from
+    ``*dst_rsp_data_q*`` (response word), ``*dst_rsp_phase_q*`` (its phase bit) and
+    ``*dst_ack_q*`` (acknowledge level) to clock ``pclk``;
+  - ``set_false_path -hold`` between ``clk`` and ``pclk``, both ways;
+  - ``set_false_path -from`` the reset inputs ``rst_ni`` and ``presetn_i`` (released through
+    ``jice_rst_sync``).
+
+  Every other path between the two clocks stays timed at the closest edges and shows up as
+  a failing path, which is what an unintended crossing should do. Each pattern must match a
+  cell (the SDC stops otherwise), so a renamed register cannot leave the crossing
+  unconstrained. Do not add ``set_clock_groups -asynchronous`` in OpenSTA: it takes
+  precedence over ``set_max_delay`` and leaves the buses above untimed; OpenSTA also has no
+  ``set_max_delay -datapath_only``. In a timer where a data-path-only maximum delay takes
+  precedence over a clock group, the clock groups may be declared together with the same
+  limits.
 * ``rst_ni`` (core) and ``presetn_i`` (APB) may be asserted asynchronously at any time; each
   is released inside the block through ``jice_rst_sync``. After a core reset the engine is
   idle with every context invalid and every queue disabled.
-* ``test_en_i``: tie low in functional mode. High forces every clock gate open and bypasses
-  the reset synchronizers.
+* ``test_en_i``: tie low in functional mode. High (scan) bypasses the reset synchronizers.
+  The RTL has no clock gate: its datapath registers have valid-driven enables from which
+  the integrator's flow may insert clock gates; such gates take their test enable from the
+  integrator's scan mode.
 * ``irq_o`` is a level in the core clock domain; synchronize it at the interrupt controller if
   that runs on another clock.
 
@@ -85,8 +109,9 @@ Interfaces
   may return in any order and interleaved; write responses may return in any order across
   IDs. RREADY and BREADY are constant 1 out of reset. AxPROT and AxCACHE come from the queue's
   Q_CTRL register.
-* APB4 slave: 12-bit address; PREADY low until the core domain answers (about 2 pclk plus 4
-  clk cycles per access).
+* APB4 slave: 12-bit address; PREADY low until the core domain answers: about 9 APB cycles
+  per access at 100 MHz APB and 500 MHz core, one or two more for a CTX_CMD access, an
+  estimate from the RTL that no make target measures (:doc:`units/regs`).
 * Key-load port: connect to the HSM only; keys never pass the APB.
 * AXI4-Stream: ingress and egress with tuser (64 bits). Not active in this release: ingress
   holds TREADY low and egress holds TVALID low.

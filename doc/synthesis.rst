@@ -112,12 +112,13 @@ Setting                     Value and reason
 ``SYNTH_HDL_FRONTEND``      ``slang``: the SystemVerilog front end (packages, structs,
                             interfaces of the design)
 ``VERILOG_DEFINES``         ``-DJICE_ASAP7 -DSYNTHESIS``: the wrappers map RAMs to the ASAP7
-                            macros and the clock gate to ``ICGx1_ASAP7_75t_R``; assertions
-                            are removed
+                            macros (and the clock-gate wrapper to ``ICGx1_ASAP7_75t_R``,
+                            though no module instantiates it); assertions are removed
 ``VERILOG_TOP_PARAMS``      the configuration's values (table above)
 ``SYNTH_ARGS``              ``-noabc``: skips Yosys's generic gate mapping inside ``synth``
                             (the flow's abc pass with the Liberty cells still maps the
-                            logic); with it, adders become ripple-carry chains
+                            logic); with the generic pass, the adders of the design end up
+                            as ripple-carry chains, too slow for 2 ns
 ``ADDER_MAP_FILE``          empty: no mapping of adders to the platform's full-adder cells,
                             which would also force ripple carry
 ``ABC_CLOCK_PERIOD_IN_PS``  2000: abc's delay target, the core clock period
@@ -135,7 +136,9 @@ Setting                     Value and reason
 ``HOLD_SLACK_MARGIN``       50 ps (layout steps only): the flow repairs hold with estimated
                             parasitics; the extracted ones took about 28 ps off the
                             fast-corner hold of paths into a RAM macro (`Layout`_)
-``NUM_CORES``               3: the machine is shared with simulation runs
+``NUM_CORES``               3: threads of the flow's multi-threaded steps (placement,
+                            routing, timing repair), so that a layout leaves cores for other
+                            work on the same host; set it to the cores one run may use
 ==========================  =================================================================
 
 The flow's memory limit (``SYNTH_MEMORY_MAX_BITS``, 4,096 bits) is left at its default: an
@@ -165,8 +168,8 @@ Exceptions, each with its reason:
    * - Exception
      - Reason
    * - ``set_case_analysis 0`` on ``test_en_i``
-     - Functional mode. ``test_en_i`` forces the clock gates open and routes the reset inputs
-       around the reset synchronizers for scan; scan timing is not part of this flow.
+     - Functional mode. ``test_en_i`` routes the reset inputs around the reset synchronizers
+       for scan (the RTL has no clock gate); scan timing is not part of this flow.
    * - ``set_false_path -from {rst_ni presetn_i}``
      - The reset inputs are asserted asynchronously (no timing needed) and released through
        ``jice_rst_sync`` in each domain, whose two flops resolve the asynchronous release. The
@@ -190,7 +193,7 @@ Exceptions, each with its reason:
        handshake keeps each bus stable for several destination cycles around its sampling
        edge.
 
-The CDC constraints start at the source registers of ``rtl/common/jice_hs_cdc.sv``, by name
+The CDC constraints start at the source registers of ``jice_hs_cdc``, by name
 pattern, and end at any register of the other clock: synthesis renames the destination
 registers after the outputs they drive, and nothing else of the other domain reads these
 registers. A pattern that matches no cell stops the SDC with an error, so a renamed register
@@ -412,8 +415,8 @@ runs them, on the body-controller netlist above (``syn/synth.sh body-controller 
   are known. The check was also run once on a copy of the bench that never asserts the core
   reset: it failed, with 2,526 unknown control output values.
 * ``top_gcm_spec`` on the netlist in Verilator: **not run**. Verilator (5.052) had not
-  finished translating the bench with the 308,035-cell netlist after 73 minutes on the
-  shared machine (no C++ had been written yet), and the build was stopped. A Verilator run
+  finished translating the bench with the 308,035-cell netlist after 73 minutes (no C++
+  had been written yet), and the build was stopped. A Verilator run
   of the 60,672-cell ``jice_tag`` netlist with the same cell models (sequential UDPs
   included) passed in about 3 minutes, a third of it in the inlining of the cell modules,
   so the cell models are readable; the build time of the whole netlist is the open point.
@@ -431,5 +434,6 @@ Known weaknesses of these figures
 * The flow's fast-corner cell list mixes two releases of the ASAP7 SIMPLE library, and
   OpenSTA warns that some XOR/XNOR arcs of one are missing in the other; this affects only
   the information-only hold figure.
-* The ``-noabc`` setting is taken from the tool notes of the project's machines; it was not
-  measured again here.
+* The ``-noabc`` setting rests on the behaviour of Yosys's generic gate mapping described in
+  "Flow settings" (adders become ripple-carry chains); no make target compares the two
+  settings, and the figures above are with ``-noabc`` only.

@@ -1,7 +1,7 @@
 # OpenROAD flow (ORFS) design configuration of Jerez-ICE on ASAP7, for jice_top and for one
 # unit synthesized alone. syn/synth.sh writes the target's own settings (top module, file
 # list, parameters, SDC) into JICE_DESIGN_MK in the build folder and runs the flow with this
-# file as DESIGN_CONFIG; see doc/synthesis.rst.
+# file as DESIGN_CONFIG. Specification: "Synthesis and timing".
 
 ifeq ($(strip $(JICE_DESIGN_MK)),)
   $(error syn/config.mk: JICE_DESIGN_MK is not set; run the flow through syn/synth.sh)
@@ -14,8 +14,8 @@ export PLATFORM = asap7
 
 # Front end: slang reads the whole file list at once, in the order of rtl/jice.f. The flow
 # adds -D SYNTHESIS itself; both defines are given here so that the intent is in one place:
-# SYNTHESIS removes the assertions, JICE_ASAP7 selects the ASAP7 macros and the clock-gate
-# cell in the common wrappers.
+# SYNTHESIS removes the assertions, JICE_ASAP7 selects the ASAP7 macros (and the clock-gate
+# cell, though no module instantiates that wrapper) in the common wrappers.
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES    = -DJICE_ASAP7 -DSYNTHESIS
 
@@ -62,5 +62,7 @@ export GDS_ALLOW_EMPTY = fake(ram7|regfile)_.*
 # hold time is a flat 50 ps. The margin makes the repair leave that much room.
 export HOLD_SLACK_MARGIN = 50
 
-# At most three cores: the machine is shared with simulation runs.
+# Threads of the flow's multi-threaded steps (placement, routing, timing repair): three, so
+# that a layout leaves cores for other work on the same host; set it to the cores one run
+# may use.
 export NUM_CORES = 3

@@ -1,7 +1,7 @@
 # Timing constraints of jice_top on ASAP7 (functional mode), also used for jice_regs alone
 # (the APB side and the clock crossing, with the same port and register names). Units are
-# those of the ASAP7 Liberty views: ps and fF. Every exception below states its reason; see
-# doc/synthesis.rst.
+# those of the ASAP7 Liberty views: ps and fF. Every exception below states its reason.
+# Specification: "Synthesis and timing", "Constraints".
 
 # ------------------------------------------------------------------------------------------
 # Clocks
@@ -75,8 +75,8 @@ proc jice_cells {pattern} {
   return $cells
 }
 
-# Functional mode: test_en_i (scan) is held low. It forces the clock gates open and passes
-# the reset inputs around the reset synchronizers; scan timing is not part of this flow.
+# Functional mode: test_en_i (scan) is held low. It passes the reset inputs around the reset
+# synchronizers (the RTL has no clock gate); scan timing is not part of this flow.
 set_case_analysis 0 [get_ports test_en_i]
 
 # Reset inputs: asserted asynchronously (no timing needed) and released through jice_rst_sync
@@ -91,8 +91,8 @@ set_false_path -from [get_ports {rst_ni presetn_i}]
 # keeps each bus well inside that window whatever the phase of the two clocks; it is a limit,
 # not a false path. The control levels into the first flop of their two-flop synchronizer
 # (jice_sync) get the same limit, so that a level never arrives later than the bus it
-# announces. Each constraint starts at the source registers, named as in
-# rtl/common/jice_hs_cdc.sv (the synthesized netlist keeps these names), and ends at any
+# announces. Each constraint starts at the source registers, named as in jice_hs_cdc
+# (Specification: "Common cells"; the synthesized netlist keeps these names), and ends at any
 # register of the other clock: the destination registers are renamed by synthesis after the
 # outputs they drive, and nothing else of the other domain reads these registers.
 # Request word, its phase bit and the request level: pclk to clk. The phase bit is loaded

@@ -83,7 +83,7 @@ case $top in
   jice_route)
     params="" ;;
   *)
-    die "no parameter mapping for $top (see doc/synthesis.rst)" ;;
+    die "no parameter mapping for $top (see the specification, 'Synthesis and timing')" ;;
 esac
 # jice_regs holds the APB side and the one clock crossing: it takes the constraints of
 # jice_top, whose APB ports and CDC registers it has under the same names.

@@ -1,6 +1,7 @@
 # Timing constraints of one unit of Jerez-ICE synthesized alone on ASAP7 (make synth-unit).
 # Units are those of the ASAP7 Liberty views: ps and fF. The unit has one clock, clk_i, and
-# an active-low asynchronous reset rst_ni; see doc/synthesis.rst.
+# an active-low asynchronous reset rst_ni. Specification: "Synthesis and timing",
+# "Constraints".
 
 # Core clock, 500 MHz at the slow corner (the specification's target).
 set clk_period 2000

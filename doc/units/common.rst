@@ -79,8 +79,9 @@ Synchronizers and CDC
     (destination to source), each through a ``jice_sync``. The two held buses (request word,
     response word) are sampled by the other side only after its synchronized control level
     has risen, and they do not change until that level has fallen again: the only CDC path.
-    Constrain the buses with a maximum delay of one destination clock period
-    (``set_max_delay -datapath_only``), not a false path.
+    Constrain the buses with a maximum delay of one destination clock period that ignores
+    clock latency, not a false path, and without clock groups that would take precedence
+    over it (:doc:`../synthesis`, "Constraints").
   * Latency: request to ``dst_req_o`` about ``SYNC_STAGES + 2`` destination cycles;
     ``dst_ack_i`` to ``src_done_o`` about ``SYNC_STAGES + 2`` source cycles; ``src_busy_o``
     falls about ``SYNC_STAGES + 1`` cycles of each clock after ``src_done_o``.

@@ -138,9 +138,10 @@ Lanes. Lane *j* (0 .. q-1) multiplies by H^(q-j) of the issuing slot. A group of
 (1 <= *n* <= q) occupies the *n* right-hand lanes q-n .. q-1: its block *k* (0 = oldest)
 goes to lane q-n+k and so is multiplied by H^(n-k), and its first block carries the
 accumulator (lane q-n). A full group uses all lanes with the accumulator in lane 0, as in
-the reference's figure 2; a tail of *n* blocks uses H^n .. H. The power of each lane is
-fixed by the lane, and the tail selection is which lanes take part and where the
-accumulator enters, so the H operand multiplexer of a lane selects only the slot.
+"High-Throughput GCM VLSI Architecture for IEEE 802.1ae Applications", section III; a tail
+of *n* blocks uses H^n .. H. The power of each lane is fixed by the lane, and the tail
+selection is which lanes take part and where the accumulator enters, so the H operand
+multiplexer of a lane selects only the slot.
 
 Lane 0 is used by the data stream only for groups of q blocks. In every other cycle it is
 the spare lane: the IV hash and the multiplier side port use it, with the reduction of lane

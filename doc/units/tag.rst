@@ -176,5 +176,9 @@ Verification notes
 ------------------
 
 The tag unit is covered by the top-level tests; its expected values come from the reference
-model (tags of every length, AUTH_FAIL, aborted jobs in every phase, expected tag before and
-after the sum).
+model (tags of every length, AUTH_FAIL, aborted jobs in every phase, expected tag before the
+sum). The branch where a decryption's expected tag arrives after the sum (the result waits
+for it, "Latency") is not exercised in this release: on the look-aside channel the TAG
+token follows LEN by one token and the sum comes several cycles after LEN, so the expected
+tag always arrives first; only the inline channel can bring it later, and the inline port
+is not built.

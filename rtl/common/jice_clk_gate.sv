@@ -3,8 +3,8 @@
 //           latch that is transparent while clk_i is low, so a change of en_i during the high
 //           phase never cuts or stretches a pulse. test_en_i forces the clock on for scan.
 //           With JICE_ASAP7 defined the ASAP7 integrated clock gate cell is instantiated;
-//           otherwise a behavioral latch and AND model the same cell (the only latch of the
-//           design, waived in the elaboration check).
+//           otherwise a behavioral latch and AND model the same cell (the only latch in the
+//           RTL, waived in the elaboration check). No module instantiates this wrapper.
 // Latency:  none: an en_i change that meets setup to the rising edge of clk_i takes effect
 //           on that edge's pulse.
 // Handshakes: none. en_i comes from a flop of the clk_i domain.

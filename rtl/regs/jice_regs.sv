@@ -2,9 +2,10 @@
 //           protocol (jice_apb_if) and the requesting half of one request/acknowledge
 //           crossing (jice_hs_cdc); every register is in the core clock domain
 //           (jice_regfile: decode, storage, queues, interrupts and coalescing).
-// Latency:  one access takes about 9 APB cycles at 100 MHz APB and 500 MHz core: capture,
-//           request, two synchronizer stages each way, four core cycles, completion; a
-//           CTX_CMD access adds the context store's attribute access.
+// Latency:  one access takes about 9 APB cycles at 100 MHz APB and 500 MHz core (an estimate
+//           from the RTL, not measured by a make target): capture, request, two
+//           synchronizer stages each way, four core cycles, completion; a CTX_CMD access adds
+//           the context store's attribute access.
 // Handshakes: APB4 (PREADY low in the access phase until the response). The crossing carries
 //           one request word (address, write data, strobes, write flag) and one response
 //           word (read data, PSLVERR); nothing else crosses.

@@ -5,7 +5,7 @@
 //           (jice_sched_jtab), dispatch to the read DMA, formatter and write DMA in one order
 //           (jice_sched_out), completion records in ring order after the job's data
 //           (jice_sched_cpl), per-queue ring indices, halt, restart and flush
-//           (jice_sched_qctl). Specification: doc/units/sched.rst.
+//           (jice_sched_qctl). Specification: "Queue scheduler".
 // Latency:  take to job outputs 6 cycles; done to slot free 2, to cpl_valid_o 4; cpl_rsp
 //           to cr_prod 2; want to drd_req_valid_o 3; drain_busy_o one cycle behind.
 // Handshakes: every valid/ready pair follows the AXI rule; drd_ready_o is 1 out of reset;
