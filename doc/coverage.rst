@@ -58,7 +58,15 @@ Exclusions (``dv/coverage/exclusions.txt``)
   that a whole design file has no point at all (packages; structural modules of instances,
   generate blocks and continuous assignments); the target fails if such a file gains a
   point, and fails on any other design file that has no data. Every line has its reason.
-  The present list holds only ``none`` lines: no point of procedural code is excluded.
+  Besides the ``none`` lines, the list excludes three kinds of points, each line with its
+  reason: arms of functions whose only statement is a ``return``, which Verilator 5.052
+  never counts (a four-line function run through every value shows 0 for its return arms
+  and the right counts for arms that assign; the functions' entry blocks count millions of
+  times); arms that no shipped configuration reaches (AES-192 in the iterative pipeline,
+  built only in body-controller; ``LANES`` = 1 in the H-power unit); and default arms of
+  state machines whose unused encodings are never written. Lines of the inline channel that
+  are built but idle (the inline unit is not) are not excluded: they are misses, listed
+  below as the inline gap.
 
 Cover points (``dv/coverage/cover_points.txt``)
   One a line: ``<point> <configs> <test plan item>``. A point is
@@ -107,24 +115,155 @@ The draw
   state.
 
 Each fault
-  ``scripts/mutants.py run`` first runs every (test, configuration) of the selection on an
-  unmutated copy of the working tree (tracked and untracked files, without ``build/`` and
-  ``.git``). Then for each fault it copies the working tree to ``$(BUILD)/mutants/<id>/``,
-  checks that the old text is once on the given line (if the line has moved, the one line
-  of the file that holds the old text, reported), replaces it, and runs
+  These are deliberate test faults: each is applied to a copy of the tree, never to the
+  product files. ``scripts/mutants.py run`` first runs the tests of the selection on one
+  unmutated copy per configuration (one build of each bench), the baseline. The copy is
+  the working tree without ``build/`` and ``.git``: in a clone, its tracked and untracked
+  files; in a tree exported from one commit (``git archive``, no ``.git``), every file.
+  Then for each fault it copies the tree to ``$(BUILD)/mutants/<id>/``, checks that the old
+  text is once on the given line (if the line has moved, the one line of the file that
+  holds the old text, and the result says so), replaces it, and runs
   ``scripts/run_tests.py --filter '^<test>$'`` in the copy, in the fault's configuration.
-  The product files are never changed.
 
 Results
   ``killed`` when the test fails (a check, an assertion, a simulator error or the bench's
   cycle watchdog); ``survived`` when it passes; ``error: the mutant does not build`` and
   ``timeout (not a kill)`` for a build failure or the wall-clock limit (the larger of
-  ``TIMEOUT`` and ten times the unmutated run); ``not run: <test> fails on the unmutated
-  RTL`` when the baseline fails (or the test is not in the suite); ``stale`` when the old
-  text is not found. Results go to ``$(BUILD)/mutants/results.tsv``; ``MUTANTS_UPDATE=1``
+  ``TIMEOUT`` and ten times the unmutated test run); ``error: no result line`` when the
+  runner prints none for the test; ``not run: <test> fails on the unmutated RTL`` when the
+  baseline fails (or the test is not in the suite); ``stale`` when the old text is neither
+  once on its line nor on exactly one line of the file. A build error, a time-out, an
+  error and a stale fault are not kills: each fails the target. Results go to
+  ``$(BUILD)/mutants/results.tsv``; ``MUTANTS_UPDATE=1``
   also writes them into the table's result column.
 
 Verdict
   The target fails unless every selected fault is killed, or survived and waived in
-  ``dv/mutants/waivers.txt`` (at most two, each with its reason). A survivor needs a new test
-  or a proof of equivalence with eqy; none of the latter has been made.
+  ``dv/mutants/waivers.txt`` (at most two, each with its reason), or survived and proved
+  equivalent. A survivor needs a new test or a proof of equivalence with eqy: for a fault
+  with a file ``dv/mutants/<id>.eqy``, a survivor is handed to ``eqy`` in its copy, with
+  the unmutated tree in ``gold/`` beside the mutated one; the result is ``survived;
+  equivalent by eqy`` only when eqy ends in PASS, and any other end (a failed, undecided or
+  timed-out proof) leaves it a survivor.
+
+Measured results
+----------------
+
+What was run
+  Both targets were run on the design, tests and benches of commit
+  ``76353984d8fa30270724cce58fd631e39ed0fa21``, exported with ``git archive`` into a folder
+  of its own, with ``scripts/coverage.py``, ``scripts/mutants.py``, ``dv/coverage/`` and
+  ``dv/mutants/`` as they stand beside these figures. Commands: ``make coverage
+  BUILD=build/cov JOBS=1`` (both configurations, every test of the suite, nothing partial);
+  ``make mutants BUILD=build/mutants JOBS=1`` (all 30); ``scripts/mutants.py run --table
+  <copy of the table with another test>`` for survivors tried against a stronger test of
+  the suite (below); ``make mutants MUTANTS=M14 JOBS=2`` for the equivalence proof. Neither
+  target is in CI yet; nothing here was run by CI. ``make accept`` (10,000 jobs) and
+  ``make formal`` were not run.
+
+Coverage (``make coverage``)
+  66 tests passed and 0 failed; the 5 known failures (``top_flush`` and ``top_rotation`` in
+  both configurations, ``top_perf_la_64b``) add no data. Line and branch points hit, after
+  the exclusions (the ``excluded`` column counts excluded points):
+
+  ========  ===============  =======  ===================  =======  ========
+  unit      lines hit/total  %        branches hit/total   %        excluded
+  ========  ===============  =======  ===================  =======  ========
+  aes       101/101          100.0    66/66                100.0    37
+  common    68/68            100.0    116/116              100.0    0
+  ctx       94/94            100.0    159/162              98.1     5
+  fmt       92/94            97.9     105/110              95.5     11
+  ghash     68/68            100.0    142/146              97.3     0
+  rdma      163/165          98.8     309/316              97.8     6
+  regs      131/132          99.2     75/76                98.7     2
+  sched     107/107          100.0    110/110              100.0    0
+  tag       15/15            100.0    24/24                100.0    0
+  top       23/23            100.0    24/24                100.0    0
+  wdma      76/77            98.7     172/176              97.7     0
+  overall   938/944          99.4     1302/1326            98.2     61
+  ========  ===============  =======  ===================  =======  ========
+
+  The packages (unit ``pkg``) have no point. Overall line and branch coverage are above the
+  requirement's 90%, and so is every unit. These figures cover the RTL that exists: the
+  inline stream unit is not built, so its code is in no total, and the inline channel's
+  lines in the formatter and register file are built but never driven.
+
+  The target fails on its cover points: 81 of the 87 (cover point, configuration) lines of
+  ``dv/coverage/cover_points.txt`` are hit; missed in both configurations are
+  ``cg_job.cp_st.aborted`` (its test ``top_flush`` is a known failure),
+  ``cg_job.cp_st.sg_mismatch`` and ``cg_job.x_ph_st.sg_x_sg_mismatch`` (no test builds an SG
+  list whose lengths do not add up), and ``jice_hs_cdc.dst_drop_c`` (no test resets the
+  source side of the register-access crossing during an access).
+
+Points never hit (30)
+  * Inline gap, the inline unit not built (5): ``rtl/fmt/jice_fmt.sv`` 276, 277 (inline
+    token select), ``rtl/regs/jice_regfile.sv`` 469, 520 (transmit PN event FIFO, fed only by
+    the inline unit).
+  * Abort of a flushed job, ``top_flush`` failing (3): ``rtl/fmt/jice_fmt_la.sv`` 108,
+    ``rtl/rdma/jice_rdma.sv`` 828, ``rtl/wdma/jice_wdma.sv`` 724 (its ABORTED arm).
+  * SG lists that do not add up, no test (10): ``rtl/rdma/jice_rdma_dst.sv`` 202, 253,
+    ``rtl/rdma/jice_rdma_plan.sv`` 196, 197 (two arms), 200, 214, 262,
+    ``rtl/wdma/jice_wdma.sv`` 722, 724 (its SG arm).
+  * Timing corners no test reaches (12): ``rtl/ctx/jice_ctx_hpow.sv`` 156 (multiplier slot
+    busy), ``rtl/ctx/jice_ctx_store.sv`` 181 (attribute access waiting), 424 (attribute
+    access to a context at or above ``NUM_CTX``), ``rtl/fmt/jice_fmt_iv.sv`` 143, 150 (IV
+    hash port busy; IV read error after part of the IV), ``rtl/fmt/jice_fmt_la.sv`` 138
+    (TAG waiting for its item), ``rtl/ghash/jice_ghash_chan.sv`` 222, 256, 257 (second entry
+    of a channel's slot queue), ``rtl/ghash/jice_ghash_issue.sv`` 351 (lane 0 busy four
+    cycles running), ``rtl/wdma/jice_wdma.sv`` 662 (second write error of one job),
+    ``rtl/wdma/jice_wdma_pack.sv`` 97 (job end before its direction word).
+
+Formal properties and their concurrent twins
+  Every ``assert`` of ``dv/formal/fv_*.sv`` was compared with the concurrent assertions of
+  its cell, which ``tb_common`` runs in Verilator (``make test``). Present as concurrent
+  SVA: the arbiters' one-hot grant, ``gnt_valid``, ``gnt_idx``, grant only to a previous
+  requester, a grant after any request, and the round-robin fairness bound; the credit
+  counter's ``count_max_a`` and ``count_track_a``; the FIFO's ``count_max_a``,
+  ``count_track_a`` and output hold (``out_hold_a`` with ``out_stable_a``). Missing or
+  weaker at this commit: the credit counter's ``avail_a`` (``avail_o`` equals a non-zero
+  count) and ``count_start_a`` (the count is ``MAX`` after reset); the FIFO's
+  ``valid_count_a`` (the cell asserts one direction of the equality), ``ready_count_a``
+  (``in_ready_o`` equals not full) and ``order_a`` (words leave in order: checked only by
+  the bench's queue model); the weighted arbiter's fairness bound (the cell asserts
+  (N-1)*WMAX, the proof the sum of the other requesters' weights). These gaps keep the
+  formal part of the requirement open.
+
+Mutants (``make mutants``)
+  The 30 rows of ``dv/mutants/mutants.tsv`` are deliberate test faults, each applied to a
+  copy of the tree and run against its test in body-controller (the smallest shipped
+  configuration; every drawn line is in it). Every baseline passed. 23 faults are killed
+  (12 of the 15 in control logic, 11 of the 15 in the datapath), by a check, an assertion
+  or the watchdog; no fault failed to build, timed out or was stale (M16's text had moved
+  from the drawn line 64 to line 65, and the run says so). M15 survives ``top_gmac_empty`` and is
+  killed by ``top_random``, which the table now names. Survivors, and what was done:
+
+  ``M01`` (control, ``jice_sched_jtab.sv`` 175, drain query counts other contexts' jobs)
+    survives ``top_keys``: the fault only delays an install or zeroize while other contexts'
+    jobs are dispatched; no test bounds that latency. A check is requested.
+  ``M06`` (control, ``jice_ctx_keyport.sv`` 315, install sets no hold) survives
+    ``top_keys`` and ``top_install_hpow``: no test has a job of the context dispatched
+    inside the install window. A test is requested.
+  ``M07`` (control, ``jice_wdma_wgen.sv`` 220, pad and skip modes left at once) survives
+    ``top_gcm_spec``, ``top_errors`` and ``top_err_last_beat``, which reach those modes
+    (coverage data of the run above): the run mode's end-of-data handling gives the same
+    beats, so the fault may be equivalent; not proved.
+  ``M14`` (data, ``jice_sched_pf.sv`` 390, carry into the address bits above bit 31) survives
+    ``top_random``: in body-controller those bits are above ``AXI_ADDR_W`` and unused.
+    ``dv/mutants/M14.eqy`` states the proof with the wrapper ``eq_sched_pf.sv``. Run with
+    ``make mutants MUTANTS=M14 JOBS=2``, eqy proved 3,631 of 3,663 partitions and failed on
+    the 32 high bits of the unobserved 64-bit address, still matched under the port name
+    ``u_pf.drd_req_addr_o``; that name is now also excluded from matching in the file, and
+    the proof has not been run again. Until it passes, M14 is a survivor.
+  ``M24`` (data, ``jice_route.sv`` 84, the route stage's byte mask) survives ``top_gcm_spec``:
+    the read DMA already zeroes the bytes past a block's length; waived in
+    ``dv/mutants/waivers.txt`` until the inline path, the other source of these tokens,
+    exists.
+  ``M28`` (data, ``jice_rdma_fld.sv`` 270, the read DMA's byte mask) survives
+    ``top_gcm_spec`` and ``top_accept``: the route stage masks again, and the memory model
+    reads unwritten bytes as zero, so the bytes past a buffer are zero anyway. A non-zero
+    memory fill is requested.
+  ``M29`` (data, ``jice_sched.sv`` 177, every queue with queue 0's AxCACHE) survives
+    ``top_random``: no check compares AxCACHE or AxPROT with the queue's setting. A check is
+    requested.
+
+  ``make mutants`` therefore fails: survivors without a test or proof remain.

@@ -24,6 +24,7 @@ registers, configured by parameters (zonal-gateway and body-controller configura
    units/route
    units/ctx
    units/regs
+   units/stream
    model
    verification
    testplan

@@ -309,7 +309,11 @@ def main():
                 if count == 0:
                     uncovered.append(key)
         n_excl = sum(1 for k in excluded if unit_of(k[0]) == u)
-        if per["line"][1] + per["branch"][1] + n_excl == 0:
+        u_files = [f for f in scope if unit_of(f) == u]
+        if per["line"][1] + per["branch"][1] + n_excl == 0 and \
+                not all(f in no_points for f in u_files):
+            # A unit of only 'none' files (the packages) has no point by its nature; their
+            # check is above.
             errors.append(f"no coverage data for unit {u}")
         for t in tot:
             tot[t][0] += per[t][0]

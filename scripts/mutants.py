@@ -12,7 +12,8 @@ in doc/coverage.rst. A copy is made per fault in <build>/<id>/ (the working tree
 build/ and .git); the product files are never changed. Before the faults, each (test,
 configuration) is run on an unmutated copy: a fault whose test fails there is recorded as
 not run. A build error or a wall-clock time-out is not a kill; a test failure (a check, an
-assertion or the bench's cycle watchdog) is.
+assertion or the bench's cycle watchdog) is. A survivor with dv/mutants/<id>.eqy is handed
+to eqy in its copy (the unmutated tree in gold/); only a PASS makes it equivalent.
 """
 import argparse
 import os
@@ -134,13 +135,26 @@ def read_waivers(path):
     return waived
 
 
+def tree_files():
+    """Files of the working tree: tracked and untracked, not ignored ones, in a clone; every
+    file but build/ in a tree without .git (an exported snapshot of one commit)."""
+    if not os.path.isdir(".git"):
+        out = []
+        for top, dirs, names in os.walk("."):
+            rel = os.path.relpath(top, ".")
+            if rel == ".":
+                dirs[:] = [d for d in dirs if d not in ("build", ".git")]
+            out += [os.path.normpath(os.path.join(rel, n)) for n in names]
+        return out
+    return subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"],
+                          capture_output=True, check=True).stdout.decode().split("\0")
+
+
 def copy_tree(dst):
-    """The working tree (tracked and untracked files, not ignored ones) into dst."""
+    """The working tree (see tree_files) into dst."""
     if os.path.exists(dst):
         shutil.rmtree(dst)
-    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"],
-                           capture_output=True, check=True).stdout.decode().split("\0")
-    for f in files:
+    for f in tree_files():
         if not f or f.startswith("build/") or not os.path.isfile(f):
             continue
         os.makedirs(os.path.join(dst, os.path.dirname(f)), exist_ok=True)
@@ -168,30 +182,59 @@ def apply(row, root):
     return True, note
 
 
-def run_one(root, test, cfg, jobs, timeout):
-    """The test runner in a copy; returns (word, detail, seconds)."""
+def run_tests_in(root, tests, cfg, jobs, timeout, log_name):
+    """The test runner in a copy, for some tests of one configuration; returns
+    {test: (word, detail, seconds of the test run)}. A test without a result line of its own
+    is an error, never a pass."""
+    names = "|".join(re.escape(t) for t in sorted(tests))
     cmd = [sys.executable, "scripts/run_tests.py", "--configs", cfg, "--build", "build",
-           "--jobs", str(jobs), "--timeout", str(timeout), "--filter", f"^{re.escape(test)}$"]
-    start = time.monotonic()
+           "--jobs", str(jobs), "--timeout", str(timeout), "--filter", f"^({names})$"]
     res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, check=False)
-    secs = time.monotonic() - start
-    with open(os.path.join(root, "mutant_run.log"), "w", encoding="utf-8") as f:
+    with open(os.path.join(root, log_name), "w", encoding="utf-8") as f:
         f.write(" ".join(cmd) + "\n" + res.stdout + res.stderr)
+    last = (res.stdout + res.stderr).strip().splitlines()[-1:] or ["no output"]
+    out = {t: ("error", f"no result line for the test ({last[0]})", 0.0) for t in tests}
     for line in res.stdout.splitlines():
         m = RESULT_RE.match(line)
-        if m and m.group(2) == test and m.group(3) == cfg:
-            reason = m.group(4)
-            log = re.search(r"\[(\S+)\]$", reason)
-            if log and os.path.isfile(os.path.join(root, log.group(1))):
-                shutil.copy(os.path.join(root, log.group(1)), os.path.join(root, "test.log"))
-            if m.group(1) == "PASS":
-                return "pass", reason, secs
-            if "build failed" in reason:
-                return "build", reason, secs
-            if "wall-clock limit" in reason:
-                return "timeout", reason, secs
-            return "fail", reason, secs
-    return "error", (res.stdout + res.stderr).strip().splitlines()[-1:] or ["no output"], secs
+        if not (m and m.group(2) in tests and m.group(3) == cfg):
+            continue
+        test, reason = m.group(2), m.group(4)
+        secs = re.match(r"([0-9.]+) s$", reason)
+        secs = float(secs.group(1)) if secs else 0.0
+        log = re.search(r"\[(\S+)\]$", reason)
+        if log and os.path.isfile(os.path.join(root, log.group(1))):
+            shutil.copy(os.path.join(root, log.group(1)), os.path.join(root, f"{test}.log"))
+        if m.group(1) == "PASS":
+            out[test] = ("pass", reason, secs)
+        elif "build failed" in reason:
+            out[test] = ("build", reason, secs)
+        elif "wall-clock limit" in reason:
+            out[test] = ("timeout", reason, secs)
+        else:
+            out[test] = ("fail", reason, secs)
+    return out
+
+
+def prove_eqy(row, root, jobs, timeout):
+    """Equivalence proof of a surviving fault with dv/mutants/<id>.eqy, run in the fault's
+    copy with the unmutated tree in gold/; returns (proved, detail)."""
+    cfg = os.path.join("dv", "mutants", f"{row['id']}.eqy")
+    copy_tree(os.path.join(root, "gold"))
+    env = dict(os.environ, TMPDIR="/tmp")
+    cmd = ["eqy", "-f", "-j", str(jobs), "-d", "eqy_run", cfg]
+    try:
+        res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, env=env,
+                             timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return False, f"eqy time-out after {timeout} s"
+    except OSError as exc:
+        return False, f"eqy cannot run: {exc}"
+    with open(os.path.join(root, "eqy_run.log"), "w", encoding="utf-8") as f:
+        f.write(" ".join(cmd) + "\n" + res.stdout + res.stderr)
+    if res.returncode == 0 and "DONE (PASS" in res.stdout:
+        return True, f"equivalent by eqy ({cfg})"
+    last = (res.stdout + res.stderr).strip().splitlines()[-1:] or ["no output"]
+    return False, f"eqy did not prove it ({last[0]})"
 
 
 def clean(root):
@@ -209,14 +252,18 @@ def cmd_run(args):
     sel = [r for r in rows if r["id"] in ids]
     os.makedirs(args.build, exist_ok=True)
 
-    # Baselines: every (test, configuration) on an unmutated copy.
+    # Baselines: every (test, configuration) on an unmutated copy, one copy and one build
+    # of each bench per configuration.
     base = {}
-    for test, cfg in sorted({(r["test"], r["config"]) for r in sel}):
-        root = os.path.join(args.build, f"base_{test}_{cfg}")
+    for cfg in sorted({r["config"] for r in sel}):
+        tests = sorted({r["test"] for r in sel if r["config"] == cfg})
+        root = os.path.join(args.build, f"base_{cfg}")
         copy_tree(root)
-        word, detail, secs = run_one(root, test, cfg, args.jobs, args.timeout)
-        base[(test, cfg)] = (word, secs)
-        print(f"baseline {test} {cfg}: {word} ({detail}; {secs:.0f} s)", flush=True)
+        got = run_tests_in(root, tests, cfg, args.jobs, args.timeout, "baseline_run.log")
+        for test in tests:
+            word, detail, secs = got[test]
+            base[(test, cfg)] = (word, secs)
+            print(f"baseline {test} {cfg}: {word} ({detail})", flush=True)
         if not args.keep:
             clean(root)
 
@@ -235,8 +282,16 @@ def cmd_run(args):
                 # A hang is judged by the bench's own watchdog; the wall-clock limit only
                 # stops a run that the watchdog did not end, and is not a kill.
                 limit = max(args.timeout, int(10 * base[key][1]))
-                word, detail, _ = run_one(root, r["test"], r["config"], args.jobs, limit)
+                word, detail, _ = run_tests_in(root, {r["test"]}, r["config"], args.jobs,
+                                               limit, "mutant_run.log")[r["test"]]
+                if word == "pass" and os.path.isfile(os.path.join("dv", "mutants",
+                                                                 f"{r['id']}.eqy")):
+                    proved, why = prove_eqy(r, root, args.jobs, args.eqy_timeout)
+                    detail = why
+                    word = "equivalent" if proved else "pass"
+                    note = f"; {why}" + note
                 results[r["id"]] = {
+                    "equivalent": "survived",
                     "pass": "survived",
                     "fail": f"killed ({detail.split(' [', 1)[0]})",
                     "build": "error: the mutant does not build",
@@ -258,9 +313,10 @@ def cmd_run(args):
     bad = []
     for r in sel:
         res = results[r["id"]]
-        word = res.split()[0].rstrip(":")
+        word = res.split()[0].rstrip(":;")
         counts[word] = counts.get(word, 0) + 1
-        if not res.startswith("killed") and not (res == "survived" and r["id"] in waived):
+        proved = res.startswith("survived; equivalent by eqy")
+        if not (res.startswith("killed") or proved or (res == "survived" and r["id"] in waived)):
             bad.append(r["id"])
     n_ctrl = sum(1 for r in rows if r["class"] == "control")
     print(f"mutants: {len(sel)} run of {len(rows)} ({n_ctrl} in control logic): " +
@@ -302,6 +358,8 @@ def main():
     r.add_argument("--ids", default="", help="mutant ids to run (default: all)")
     r.add_argument("--update", action="store_true", help="write results into the table")
     r.add_argument("--keep", action="store_true", help="keep the build output of each copy")
+    r.add_argument("--eqy-timeout", type=int, default=3600,
+                   help="wall-clock seconds of an equivalence proof")
     args = ap.parse_args()
     if args.cmd == "candidates":
         for line in candidates(args.commit):

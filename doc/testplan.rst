@@ -1,0 +1,443 @@
+Test plan
+=========
+
+This plan maps every feature of the requirement (its use cases, units, shipped
+configurations, targets and corner cases) to the tests that check it and to the cover points
+that show it was exercised. Tests are those of ``dv/tests/suite.txt`` (``make test``, formats
+in :doc:`build`) and of ``dv/tests/accept.txt`` (``make accept``); cover points are the lines
+of ``dv/coverage/cover_points.txt``, judged by ``make coverage`` (:doc:`coverage`). Expected
+values come from the reference model (:doc:`model`) or from published and independently
+generated vectors, never from the design.
+
+.. contents::
+   :local:
+
+How to read the tables
+----------------------
+
+Status, one of:
+
+``tested``
+   at least one test of the suite checks the feature and passes in the listed
+   configurations.
+``known failure``
+   a test exists and fails for the reason given in ``dv/tests/known_failures.txt``; the
+   feature is not signed off.
+``partly tested``
+   the feature is exercised and its results checked, but a part of it, named in the row,
+   has no check of its own.
+``not built``
+   the RTL does not have the feature yet; there is no test and no cover point.
+``no test``
+   the RTL has the feature, but no test checks it.
+
+Every top-level test runs in both shipped configurations unless the row says otherwise,
+with random initial state (``+verilator+rand+reset+2``, fixed seeds), the protocol
+assertions of ``dv/sva/`` bound to every port of ``jice_top`` and the RTL's own concurrent
+assertions on, and a cycle watchdog. Every job of every top-level test is checked by the
+scoreboard: completion record, destination bytes (payload and tag) and the absence of any
+write outside the destinations of pending jobs and the completion rings.
+
+Use case 1: look-aside AEAD
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - Descriptor rings on every queue; completion record with status, cookie, bytes and
+       phase bit; ring indices as software counts them
+     - ``top_random``, ``top_backpressure``, ``top_accept`` (every test checks the
+       completions)
+     - ``cg_job.cp_q.q[*]``
+     - tested
+   * - Context, IV pointer or inline IV, IV lengths 1 to 64 bytes
+     - ``top_random``, ``top_vectors``, ``top_accept``
+     - ``cg_job.x_iv_dir.*``, ``cg_job.cp_iv_inline.*``
+     - tested
+   * - AAD and payload 0 to 9 KiB, gather lists for AAD and source, scatter list for the
+       destination
+     - ``top_random`` (a few jobs up to 9 KiB), ``top_accept``, ``top_gcm_spec`` (SG
+       lists), ``top_vectors``
+     - ``cg_job.cp_aad_sg.*``, ``cg_job.cp_src_sg.*``, ``cg_job.cp_dst_sg.*``
+     - tested
+   * - Every tag length SP 800-38D allows (4, 8, 12 to 16 bytes), both directions
+     - ``top_random``, ``top_tag_fail``, ``top_gcm_spec``
+     - ``cg_job.cp_tl.*``
+     - tested
+   * - All key sizes the configuration has (AES-192 at zonal-gateway only)
+     - ``top_random``, ``top_gcm_spec``, ``top_vectors``
+     - ``cg_job.x_ks_dir.*``
+     - tested
+   * - Acceptance: 10,000 random jobs against the reference model
+     - ``top_accept_full`` (``make accept``, hours of simulation, not in ``make test``);
+       the suite runs the same test with 60 jobs (``top_accept``)
+     - as above
+     - partly tested: the 10,000-job run is not part of the suite
+   * - Acceptance: fixed vectors from the Python cryptography package's AESGCM, OpenSSL's
+       libcrypto for IVs under 8 bytes
+     - ``top_vectors`` (``dv/tests/cases/gcm_vectors.txt``, generator
+       ``dv/tests/gen_vectors.py``); ``top_gcm_spec`` (the published GCM test cases)
+     - none
+     - tested
+   * - Output written, then tag, then completion record, ordered after the data's write
+       responses
+     - every top-level test: a byte written to a destination after its job's completion
+       was checked is a stray write and fails the test
+     - none
+     - partly tested: that the record waits for the data's B responses is not checked
+       directly
+
+Use case 2: inline frame protection
+-----------------------------------
+
+The inline AXI4-Stream port (unit "stream" of the architecture) is not built: ``jice_top``
+ties the inline channel's token input idle, and the stream ports carry no traffic. The
+reference model has the MACsec framing and replay window (``jice_macsec_ref``, checked by
+``model_selftest``), but no test drives the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - Sideband decode (context, PN, AAD length, confidentiality offset, mode)
+     - none
+     - none
+     - not built
+   * - Integrity only; confidentiality with and without offset; ICV insert on
+       encryption, strip and constant-time check on decryption, failure flagged on the
+       last beat
+     - none
+     - none
+     - not built
+   * - MACsec IV as 64-bit SCI with 32-bit PN; transmit PN with exhaustion threshold
+       interrupt; receive replay window
+     - none (model only: ``model_selftest``)
+     - none
+     - not built
+   * - Acceptance: frames built and protected with scapy's MACsec layer round-trip in both
+       directions; forged and replayed frames flagged
+     - none
+     - none
+     - not built
+   * - Inline port at strict priority over the look-aside channel in the token arbiter
+     - none (the arbiter's inline input is tied idle)
+     - none
+     - not built
+
+Use case 3: key install and rotation
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - Keys only over the key-load port; install of every configured key size; bad index,
+       bad key size and reserved commands answered with nothing changed
+     - ``top_keys``
+     - ``cg_key.x_cmd_rsp.*``
+     - tested
+   * - H = E(K, 0^128) and H^2..H^q computed into the context on install
+     - every top-level test (every job's tag depends on them); ``top_install_hpow``
+     - none
+     - tested
+   * - An install waits for the context's in-flight jobs to drain; later jobs use the new
+       key
+     - ``top_install_hpow``, ``top_keys``
+     - ``jice_ctx_keyport.drain_wait_c``
+     - tested
+   * - Random rotation under traffic never mixes keys within a job
+     - ``top_rotation``
+     - none
+     - tested
+   * - Zeroize one context and zeroize all, under traffic
+     - ``top_keys``
+     - ``cg_key.x_cmd_rsp.zeroize_x_done``, ``cg_key.x_cmd_rsp.zeroize_all_x_done``
+     - tested
+   * - No register read returns key or H bits
+     - ``top_key_readback``, ``top_key_readback_win0``, ``top_key_readback_win1``
+     - none
+     - tested
+   * - A second install of a context while the first is draining or computing H powers
+     - ``top_reinstall``
+     - none
+     - tested
+   * - Usage policy (directions, paths, queues) set at install; violation ends the job with
+       POLICY_DENIED
+     - ``top_malformed``
+     - ``cg_job.x_ph_st.dispatch_x_policy``
+     - tested for the look-aside path; the inline path is not built
+
+Use case 4: errors and abort
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - SLVERR and DECERR at every job phase (SG list, IV, AAD, payload, expected tag, data
+       write, tag write) end only that job; the engine stays ready
+     - ``top_errors``
+     - ``cg_job.x_ph_st.*_x_rd_*``, ``cg_job.x_ph_st.*_x_wr_*``
+     - tested
+   * - Descriptor read error and completion write error halt only their queue; recovery
+     - ``top_errors``
+     - none
+     - tested
+   * - Malformed descriptor (every check), invalid context
+     - ``top_malformed``
+     - ``cg_job.x_ph_st.dispatch_x_malformed``, ``cg_job.x_ph_st.dispatch_x_ctx_invalid``,
+       ``jice_sched_chk.c_malformed``, ``jice_sched_chk.c_ctx_invalid``
+     - tested
+   * - SG list lengths not adding up to the field (SG_MISMATCH)
+     - ``top_sg_mismatch``
+     - ``cg_job.cp_st.sg_mismatch``, ``cg_job.x_ph_st.sg_x_sg_mismatch`` (not hit in the
+       coverage run, which predates the test)
+     - tested
+   * - Tag failure ends the job with AUTH_FAIL, plaintext written
+     - ``top_tag_fail``
+     - ``cg_job.x_ph_st.none_x_auth_fail``
+     - tested
+   * - Stop and flush of a queue while the others run; aborted jobs complete ABORTED
+     - ``top_flush`` (a read of the flushed queue's job is held until the flush, so a job
+       is always aborted)
+     - ``cg_job.cp_st.aborted`` (not hit in the coverage run, which predates the held read)
+     - tested
+   * - Acceptance: injected bus errors at every phase leave the engine ready and the GHASH
+       accumulators free
+     - ``top_errors``, ``top_err_last_beat`` (jobs after the error must match the model,
+       which needs free slots)
+     - ``cg_job.x_ph_st.*``
+     - tested
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - APB4 register file in the 100 MHz domain with handshake CDC; register map, access
+       rules, PSLVERR
+     - ``top_regs``, ``common_cdc`` (both directions, 500 and 100 MHz)
+     - ``jice_hs_cdc.dst_drop_c`` (never hit)
+     - partly tested: no test resets the source side during an access
+   * - Per-queue ring registers; interrupt status, enables and coalescing by count and
+       timer
+     - ``top_irq``, ``top_regs``
+     - none
+     - tested
+   * - Queue scheduler: weighted round robin between rings
+     - ``common_arb_sparse``, ``common_arb_busy`` (the arbiter against a model, fairness
+       bound); ``top_random`` runs random weights but checks no ratio
+     - ``jice_sched_sel.c_take_b2b``
+     - partly tested: the share of each queue at the top level is not measured
+   * - Descriptor prefetch of four per queue
+     - every top-level test (traffic); ``top_perf_la_64b`` depends on it
+     - none
+     - partly tested: no check of the prefetch depth
+   * - Read DMA: 16 outstanding bursts of up to 16 beats, ID-tagged, reorder buffer,
+       unaligned gather realignment
+     - ``top_backpressure`` (R beats of bursts interleaved and reordered, latency jitter),
+       ``top_random``; the burst rules by ``dv/sva/jice_axi_sva.sv``
+     - none
+     - partly tested: the number of outstanding bursts is not checked against the limit
+   * - Write DMA: unaligned scatter with byte strobes, response tracking, tag and
+       completion writes
+     - ``top_random``, ``top_backpressure`` (B delays), ``top_errors`` (write errors)
+     - ``cg_job.cp_dst_sg.*``
+     - tested
+   * - Inline stream port
+     - none
+     - none
+     - not built
+   * - Job formatter: J0 from a 96-bit IV or GHASH(IV), counter blocks, AAD and text
+       padding, partial last-block masks, the length block
+     - ``top_random``, ``top_vectors``, ``top_gmac_empty``
+     - ``cg_job.x_iv_dir.*``, ``cg_job.x_part.*``
+     - tested; SCI||PN for MACsec is not built
+   * - Context store: key, H powers, mode in single-port SRAM; usage policy; zeroize
+     - ``top_keys``, ``top_malformed``, ``top_regs`` (attribute window)
+     - ``cg_key.x_cmd_rsp.*``
+     - tested; transmit PN exhaustion and receive replay state are not built (inline)
+   * - H-power unit reusing a GHASH multiplier (side port), interlock against jobs waiting
+       on the context
+     - ``ghash_ivh_side`` (side port under full load), ``top_install_hpow``
+     - ``jice_ctx_keyport.drain_wait_c``
+     - tested
+   * - AES: unrolled (zonal-gateway) and iterative with four blocks interleaved
+       (body-controller), on-the-fly key expansion, mixed key sizes in flight, a new key
+       every cycle
+     - ``aes_fips`` (FIPS-197 examples), ``aes_random`` (random key and size on every
+       token, throughput), ``aes_reset``
+     - none
+     - tested
+   * - Parallel GHASH: q lanes, pipelined Karatsuba multipliers, tail power selection,
+       ping-pong accumulators with no bubble between jobs, IV-hash port
+     - ``ghash_basic``, ``ghash_b2b`` (exact latencies, no idle cycle), ``ghash_ivh_side``,
+       ``ghash_reset``
+     - none
+     - tested
+   * - Tag unit: E(K, J0) combine, truncation, constant-time compare
+     - ``top_tag_fail``, every decryption of ``top_random``
+     - ``cg_job.cp_tl.*``
+     - partly tested: constant time is by construction (a full-width XOR and OR reduce);
+       no test measures it
+   * - Common cells: FIFOs, skid buffer, arbiters, credit counter, synchronizers, reset
+       synchronizer, clock gate, RAM wrappers and ASAP7 macro tiling
+     - ``common_fifo_*``, ``common_arb_*``, ``common_credit``, ``common_cdc``,
+       ``common_misc``, ``common_ram_asap7``; proofs ``make formal`` (arbiters, FIFO,
+       credit counter)
+     - ``jice_rr_arb.gnt_fallen_c``, ``jice_wrr_arb.gnt_fallen_c``
+     - tested; some proved properties lack their concurrent twin (:doc:`coverage`)
+   * - Reference model
+     - ``model_selftest`` (FIPS-197, the GCM test cases, the vectors file)
+     - none
+     - tested
+
+Configurations
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - zonal-gateway and body-controller from parameters alone
+     - every test of the suite in both configurations (``top_perf_*`` at zonal-gateway
+       only, where the targets are defined); ``make lint`` and ``make elab`` per
+       configuration
+     - per-configuration lines of ``dv/coverage/cover_points.txt``
+     - tested
+   * - An elaboration assertion rejects multiplier latencies longer than q
+     - none: no run elaborates a configuration with ``GF_MUL_STAGES > GHASH_LANES``
+     - none
+     - no test
+
+Targets
+-------
+
+Each figure is measured by the named test in ``make test`` at zonal-gateway against the
+memory model with a 50-cycle read latency; the test fails when the target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Target
+     - Tests
+     - Cover points
+     - Status
+   * - AES-256-GCM, 4 KiB jobs with 32-byte AAD: at least 0.92 output beats per cycle
+     - ``top_perf_la_4k``
+     - none
+     - tested
+   * - 64-byte jobs with 16-byte AAD, a new key every job over eight queues: one per 10
+       cycles
+     - ``top_perf_la_64b``
+     - none
+     - known failure (11.94 cycles per completion measured)
+   * - Inline encryption, AES-256: at most 72 cycles from the first ingress beat to the
+       first egress beat
+     - none
+     - none
+     - not built
+   * - ICV within 16 cycles of the last payload beat
+     - none
+     - none
+     - not built
+   * - AES unit throughput (unrolled one block per cycle; iterative four blocks per 4*Nr
+       cycles) and GHASH with no bubble between jobs
+     - ``aes_random``, ``ghash_b2b``
+     - none
+     - tested
+
+Corner cases of the requirement
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Corner case
+     - Tests
+     - Cover points
+     - Status
+   * - Job lengths of every residue modulo q, AAD and text both ending in partial blocks
+     - ``top_gmac_empty``, ``ghash_basic``, ``top_err_last_beat``
+     - ``cg_job.x_res.*``, ``cg_job.x_part.*``
+     - tested
+   * - GMAC-only jobs and empty jobs
+     - ``top_gmac_empty``, ``ghash_basic``
+     - ``cg_job.cp_kind.*``
+     - tested
+   * - A key install landing during the H-power computation while jobs queue behind it
+     - ``top_install_hpow``
+     - ``jice_ctx_keyport.drain_wait_c``
+     - tested
+   * - A non-96-bit IV stealing GHASH slots ahead of data
+     - ``ghash_ivh_side`` (IV hashes under full data load), ``top_random``,
+       ``top_vectors``
+     - ``cg_job.x_iv_dir.*``
+     - tested
+   * - A read error on the last beat of one job while the next job's accumulator fills
+     - ``top_err_last_beat``
+     - ``cg_job.x_ph_st.pld_x_rd_*``, ``cg_job.x_ph_st.etag_x_rd_*``
+     - tested
+
+Environment requirements
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Requirement
+     - Tests
+     - Cover points
+     - Status
+   * - Backpressure on every AXI channel
+     - ``top_backpressure``; ``common_fifo_backpressure``
+     - none
+     - tested
+   * - Reset under traffic
+     - ``top_reset`` (core reset), ``aes_reset``, ``ghash_reset``, ``common_misc``
+     - none
+     - partly tested: no APB-side reset under traffic
+   * - Random initial state, assertions on, fixed seeds
+     - every test (runner flags, :doc:`build`)
+     - none
+     - tested
+
+Sign-off checks
+---------------
+
+``make lint``, ``make elab`` and ``make test`` run in CI. ``make formal`` proves the
+arbiters, the FIFO and the credit counter; each proved property is also a concurrent
+assertion of the cell, run by ``tb_common``, except those listed as gaps in
+:doc:`coverage`. ``make coverage`` and ``make mutants`` are described with their latest
+figures in :doc:`coverage`. The netlist checks of the release (reset from X in Icarus
+and one top-level test on the synthesized netlist) are ``make gls`` (:doc:`synthesis`).
