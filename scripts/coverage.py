@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Code and functional coverage of the test suite (make coverage; doc/coverage.rst).
+"""Code and functional coverage of the test suite (make coverage; "Coverage and mutation targets").
 
 Runs scripts/run_tests.py --coverage (benches built with Verilator's line, branch and user
 coverage), merges the data files of the tests that passed with verilator_coverage, and

@@ -8,8 +8,8 @@
                                        killed or survived
 
 The table's header gives the draw command and its seed; formats and the verdict rules are
-in doc/coverage.rst. A copy is made per fault in <build>/<id>/ (the working tree without
-build/ and .git); the product files are never changed. Before the faults, each (test,
+in "Coverage and mutation targets". A copy is made per fault in <build>/<id>/ (the working
+tree without build/ and .git); the product files are never changed. Before the faults, each (test,
 configuration) is run on an unmutated copy: a fault whose test fails there is recorded as
 not run. A build error or a wall-clock time-out is not a kill; a test failure (a check, an
 assertion or the bench's cycle watchdog) is. A survivor with dv/mutants/<id>.eqy is handed
@@ -45,7 +45,7 @@ RESULT_RE = re.compile(r"^(PASS|FAIL) (\S+) (\S+): (.*)$")
 
 
 def candidates(commit):
-    """Lines of logic in the design files at a commit (see doc/coverage.rst for the rule)."""
+    """Lines of logic in the design files at a commit (rule: "Coverage and mutation targets")."""
     out = []
     for path in cov.design_files(cov.DESIGN_F):
         if path in ELAB_ONLY:

@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 """Build the testbenches with Verilator and run the test suite (make test).
 
-Reads dv/benches.txt, dv/tests/suite.txt and dv/tests/known_failures.txt (formats in
-the specification, "Build, lint and test flow"), builds each bench a selected test needs
-once per configuration in build/<config>/<bench>/, runs the tests in parallel with a wall-clock limit each, prints one
-PASS/FAIL line per test and closes with the line "N passed, N failed". With --coverage the
-benches are built with Verilator's line, branch and user coverage and each test writes its
-coverage data file next to its log (build/<config>/<bench>/<test>.dat; make coverage).
+Reads dv/benches.txt, dv/tests/suite.txt and dv/tests/known_failures.txt (formats in the
+specification, "Build, lint and test flow"), builds each bench a selected test needs once per
+configuration in build/<config>/<bench>/, runs the tests in parallel with a wall-clock limit
+each, prints one PASS/FAIL line per test and closes with the line "N passed, N failed". With
+--coverage the benches are built with Verilator's line, branch and user coverage and each test
+writes its coverage data file next to its log (build/<config>/<bench>/<test>.dat; make
+coverage).
 """
 import argparse
 import concurrent.futures
