@@ -263,9 +263,13 @@ section.
   against the reference model, 0 mismatches, 0 stray writes, every completion ``OK``.
   12.28 million core cycles, 2,262 s wall time on one core. Passed.
 
-The two acceptance runs were one ``make accept`` (both configurations, one job at a time:
-4,567 s wall time with the two bench builds), on the design as last committed when it was
-run, with the environment and tests described here. The run's closing line was
+The two acceptance runs above were one ``make accept`` (both configurations, one job at a
+time: 4,567 s wall time with the two bench builds) on the design of commit ``7635398``, with
+the environment and tests described here. ``make accept BUILD=<folder> JOBS=2`` was run again
+on the design of this release (commit ``965796a``, after the scheduler, DMA, formatter,
+context-store and register-file changes): 10,000 jobs checked per configuration, 0
+mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1,175 s
+(body-controller) of wall time; closing line ``2 passed, 0 failed``. The run's closing line was
 ``2 passed, 0 failed``; ``dv/tests/accept_known_failures.txt`` lists no test.
 
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the

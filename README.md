@@ -1,0 +1,185 @@
+# Jerez-ICE
+
+Jerez-ICE is a multi-context AES-GCM and GMAC crypto engine IP in SystemVerilog for
+automotive SoCs: a 128-bit datapath at one block per cycle, AES-128, -192 and -256 keys, up to
+256 key contexts, up to eight descriptor queues over scatter-gather AXI4 DMA, a key-load port,
+APB4 registers in their own clock domain, and an AXI4-Stream port for inline MACsec frame
+protection (not built yet, see the known issues). All variation is by parameters of
+`jice_top`; two parameter sets ship. The specification is in `doc/` (reStructuredText; its
+index page is "Jerez-ICE specification").
+
+## Block diagram
+
+```
+ pclk |  clk
+ APB4 -> jice_apb_if =handshake CDC=> jice_regs (rings, irq, coalescing) ------------> irq_o
+                                 |                        jice_ctx (1-port SRAMs,
+ key-load port -------------------------------------->   valid/hold flops, H powers)
+                                 |                           ^ one context read per job
+ AXI AR/R <-> jice_rdma <--- jice_sched (prefetch 4/queue, WRR, job table, completions)
+                | field items, destination segments          |
+                v                                            v
+ AXIS in --> (inline unit) --> jice_fmt [inline | HKEY | look-aside] -> token arbiter
+                                                                          |
+      +------------ jice_aes (unrolled or iterative) + companion FIFO <----+
+      v
+   jice_route --> jice_ghash (q lanes, ping-pong slots, IV hash, side port) --> jice_tag
+      | LA buffer          | IL buffer                                           |
+      v                    v                                                     |
+   jice_outseq (LA) <------+------------- tag results per channel ---------------+
+      v                    v
+ AXI AW/W/B <- jice_wdma  jice_outseq (IL) --> (inline unit) --> AXIS out
+```
+
+## Features
+
+- AES: composite-field GF((2^4)^2) S-box in three pipeline stages, four-stage round units,
+  on-the-fly key expansion beside the data (the key and key size may change every cycle, also
+  for AES-192); a fully unrolled pipeline (one block per cycle, the same latency for every key
+  size) or one iterative round unit with four blocks interleaved.
+- GHASH: Karatsuba GF(2^128) multipliers reduced by x^128+x^7+x^2+x+1, q lanes in the
+  modified Horner form (tail of n blocks closed with H^n..H, no block count in advance),
+  ping-pong accumulator slots per channel, an IV-hash slot for IVs that are not 96 bits, and a
+  multiplier side port for the H-power unit.
+- Tag unit: E(K,J0) combine, truncation to 4, 8 or 12..16 bytes, constant-time compare.
+- Look-aside path: descriptor rings with prefetch of four per queue, weighted round robin,
+  descriptor checks, a job table, completion records in ring order after their data's write
+  responses, stop and flush per queue; read DMA with one ID per outstanding burst, a reorder
+  buffer reserved at AR issue (RREADY always high), SG lists and gather realignment; write DMA
+  with unaligned scatter and byte strobes, tag and completion writes; the job formatter (J0
+  from a 96-bit IV or GHASH(IV), inc32 counters, padding and masks, LEN block, expected tag)
+  with the token arbiter and output-buffer credits.
+- Contexts and keys: key, H-power and state arrays behind the single-port RAM wrapper; keys
+  only over the key-load port (install, zeroize one, zeroize all); H = E(K,0^128) through the
+  AES and H^2..H^q through the GHASH side port; an install waits for the context's dispatched
+  jobs and holds new ones; usage policy (direction, path, queue). No register read returns key
+  or H bits.
+- Registers: APB4 in the 100 MHz `pclk_i` domain with one request/acknowledge crossing, every
+  register in the core domain: ID and configuration readback, per-queue ring registers,
+  interrupt status with per-queue count and timer coalescing, context attribute window, PN
+  event FIFO, inline statistics. `sw/` has the C register header (generated, with its
+  generator) and a small driver.
+- Common cells: synchronizers, reset synchronizer, handshake CDC, clock-gate wrapper with
+  test enable, RAM wrappers mapping arrays over 4,096 bits to ASAP7 fakeram/fakeregfile
+  macros, FIFOs, skid buffer, round-robin and weighted round-robin arbiters, credit counter.
+
+## Configurations
+
+| parameter | zonal-gateway | body-controller |
+|---|---|---|
+| AXI4 and stream data width | 128 | 64 |
+| AES | unrolled, 128/192/256 | iterative, 128/256 |
+| GHASH lanes q / multiplier stages | 4 / 2 | 2 / 2 |
+| contexts / queues | 256 / 8 | 16 / 2 |
+| outstanding reads / job slots | 16 / 16 | 4 / 4 |
+| AXI address width | 40 | 32 |
+
+The sets are `cfg/zonal-gateway.cfg` and `cfg/body-controller.cfg`; every target takes
+`CONFIG=<name>` and runs both without it. Integration: the specification's "Integration guide".
+
+## Build and test
+
+The test command, the one `.ci/run` calls:
+
+```
+make lint test elab
+```
+
+`lint`: Verible format and lint, Verilator `-Wall` and slang on each configuration (waivers
+with reasons in `lint/`). `test`: the unit and top-level tests of `dv/tests/suite.txt` on
+fixed seeds from random initial state with assertions on, closing with `N passed, N failed`.
+`elab`: Yosys with `read_slang` per configuration, failing on a latch, loop, undriven or
+multiply driven net. Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`,
+Python 3. Other targets (not in CI): `make formal`, `make coverage`, `make mutants`,
+`make accept`, `make synth`, `make synth-unit`, `make pnr`, `make gls` (specification:
+"Build, lint and test flow", "Coverage and mutation targets", "Synthesis and timing").
+
+## Measured results
+
+Each figure names the make target that measured it; the specification pages named hold the
+details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle memory model.
+
+| what | target | measured | by |
+|---|---|---|---|
+| `make lint test elab`, both configurations | pass | lint and elab pass; 84 passed, 0 failed, 1 expected failure (`top_perf_la_64b`) | `make lint test elab` |
+| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.982 | `make test TESTS='^top_perf_la_4k$'` |
+| 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | **11.94 (missed)** | `make test TESTS='^top_perf_la_64b$'` |
+| unrolled AES, mixed key sizes and bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles | `make test TESTS='^aes_random$' CONFIG=zonal-gateway` |
+| iterative AES (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 blocks in 604 cycles, 4 in <= 40 | `make test TESTS='^aes_random$' CONFIG=body-controller` |
+| acceptance: random jobs against the model | 10,000 per configuration, 0 mismatches | 10,000 per configuration, 0 mismatches, on this release's RTL | `make accept` |
+| inline latency, ICV after last beat | <= 72 cycles, <= 16 cycles | not measured: inline port not built | - |
+| timing of jice_top, zonal-gateway, slow corner, before placement | no negative slack at 2 ns | 504,511 cells, worst setup slack +441 ps | `make synth CONFIG=zonal-gateway` |
+| layout of jice_aes, body-controller | routed, no DRC, no negative slack | routed, 0 DRC, setup +777.6 ps, hold -2.2 ps at the fast corner (**fails**) | `make pnr CONFIG=body-controller UNIT=jice_aes` |
+| netlist from X through reset in Icarus (body-controller) | every control output known | passed (steps of the target run one by one) | `make gls` |
+| formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 | `make formal` |
+| line and branch coverage | 90% | 99.4% lines, 98.2% branches; 81 of 87 cover points hit (on an earlier commit, see the known issues) | `make coverage` |
+| one-line RTL faults | 30 killed, at most 2 waived | 23 killed, 1 waived, 6 survive (**fails**; earlier commit) | `make mutants` |
+
+Coverage, mutants, formal, acceptance, synthesis, layout and netlist checks are not part of
+CI (the specification's "Coverage and mutation targets", "Verification" and "Synthesis and
+timing" say what each run was made on).
+
+## Known issues
+
+One list: features not built, missed targets, failing tests and known weaknesses, a line and
+a reason each.
+
+- **Inline stream port not built.** Its specification is "Inline stream unit"; in the RTL
+  the ingress holds TREADY low and the egress is idle, the formatter's inline token input,
+  the inline output sequencer and the register file's PN-event and statistics inputs are
+  tied off, and no inline context access exists in the context store. So use case 2 (MACsec
+  frame protection, replay window, TX PN and threshold events), its acceptance with scapy
+  frames through the engine, and the 72-cycle and 16-cycle inline targets are not met. The
+  scapy vectors (`dv/tests/cases/macsec_vectors.txt`) are checked only against the
+  reference model (`model_selftest`).
+- **Small-job target missed:** 11.94 cycles per completion against 10 (`top_perf_la_64b`,
+  listed in `dv/tests/known_failures.txt`). Each of the 16 job slots is held about 189
+  cycles (memory, AES, GHASH, tag, write responses), so 16 slots give about 11.9; with 24
+  slots a private run measured 10.71, then the 16 read reorder regions limit. Two attempts
+  made; more slots and regions, or freeing the slot at the job's end record, are the paths
+  left.
+- **Layout not passed:** `make pnr` has laid out `jice_aes` only (fast-corner hold -2.2 ps
+  on two paths into the companion FIFO macro, before `HOLD_SLACK_MARGIN` was set; the flow
+  then stopped at the GDS merge, since fixed in `syn/config.mk` but not rerun); the other
+  units were not laid out.
+- **Netlist test not run:** `make gls`'s top-level test on the 308,035-cell body-controller
+  netlist did not get through Verilator's translation in 73 minutes; only the Icarus reset
+  check has passed.
+- **Synthesis figures predate the last RTL changes** of the scheduler, DMA engines,
+  formatter and register file ("Synthesis and timing" says which run measured what).
+- **H powers remain after zeroize-all** in GHASH's slot and operand registers and in the
+  job-slot H-power RAM until overwritten (specification, "Context store, key-load port and
+  H-power unit", "What zeroize-all leaves outside the context store"); keys in the
+  formatter's response storage after a single zeroize stay until overwritten.
+- **No clock gating instantiated:** the registers have valid-driven enables for the
+  integrator's clock-gate insertion; `jice_clk_gate` is not used by any unit.
+- **An abort arriving after a job's LEN token is ignored** (the job completes with its own
+  status; specification, "Job formatter").
+- **Clock rule:** `pclk_i` must not be faster than `clk_i` (`jice_hs_cdc`, asserted in
+  simulation).
+- **Prefetched descriptors survive a queue disable** and are dispatched from the old ring on
+  re-enable unless the queue is flushed first (specification, "Registers").
+- **AXI address width 32..40 only** (39 on a 64-bit bus), narrower than a general AXI4 master.
+- **`make mutants` fails:** of the 30 faults, 23 are killed, M24 is waived (the route
+  stage's pad-byte mask is unreachable from the look-aside path) and 6 survive: M01 (an
+  install delayed by other contexts' dispatches), M06, M07, M28 and M29 (AXI cache and
+  protection attributes unchecked, memory filled with zeros), and M14 (equivalence proof
+  not finished). Measured on an earlier commit; the RTL changes since then move some drawn
+  lines (M16's line is gone with the arbiter rewrite) and the tests added since then
+  (install under traffic, held flush read) were not run against the survivors.
+- **`make coverage` fails on cover points:** 6 of 87 were not hit (aborted and SG-mismatch
+  completions, the handshake CDC's drop point); the run predates `top_flush`'s held read and
+  `top_sg_mismatch`, which produce the first two, and was not repeated. Line and branch
+  coverage pass (99.4%, 98.2%).
+- **Six properties proved by `make formal`** (credit counter, FIFO, weighted arbiter) were
+  listed as lacking an equal concurrent assertion in the cell at the coverage run; the
+  assertions were added since and are run by the common-cell tests, the list was not
+  re-checked.
+- **CI time:** `.ci/run` took 12.5 minutes on this machine, over the ten the requirement aims at.
+- **Coverage, mutants, formal and acceptance are not in CI:** the requirement adds them once
+  every unit runs at the top level, which waits for the inline port.
+- **Test weaknesses:** `top_iv_steal` checks only that short jobs with long IVs queue
+  behind a streaming job, not that GHASH cycles were shared; acceptance jobs carry no tag
+  failure (`top_tag_fail` covers those); the route stage's pad-byte mask cannot be reached
+  by a look-aside test (waived mutant, `dv/mutants/waivers.txt`); the expected tag arriving
+  after its GHASH sum is reached only by the inline channel.
