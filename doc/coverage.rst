@@ -149,6 +149,25 @@ Verdict
 Measured results
 ----------------
 
+Run again on commit ``482cf21`` (the design of this release)
+  ``make coverage BUILD=build/cov JOBS=3`` on a ``git archive`` copy of the commit, both
+  configurations, every test of the suite: 84 passed, 0 failed, the known failure
+  ``top_perf_la_64b`` adds no data. Lines 942 of 955 hit (98.6%), branches 1,317 of 1,332
+  (98.9%) after 55 excluded points; lowest unit ``fmt`` with 92.4% of lines. Cover points:
+  185 of 187 (point, configuration) pairs hit; ``jice_hs_cdc.dst_drop_c`` (an answer
+  dropped after a source-side reset) was never hit, since no test resets one side during
+  an access, so the target fails. The run also reported ``jice_rr_arb.gnt_fallen_c`` missing
+  and ``rtl/common/jice_rr_arb.sv`` without data: the round-robin arbiter is now a wrapper of
+  ``jice_wrr_arb``, whose point covers both; ``dv/coverage/`` was changed to say so after
+  the run, and the run was not repeated. The aborted and SG-mismatch points missed below are
+  hit in this run (``top_flush``'s held read, ``top_sg_mismatch``).
+  ``make mutants MUTANTS="M01 M06 M07 M14 M16 M28 M29"`` on the same copy: M06 killed by
+  ``top_install_hpow``, M16 killed at its statement's new place in ``jice_wrr_arb.sv``, M14
+  equivalent by eqy, M01, M07, M28 and M29 survive, so the target fails (results in
+  ``dv/mutants/mutants.tsv``). The other 23 faults were not run again on this commit.
+
+The figures below are of the earlier run.
+
 What was run
   Both targets were run on the design, tests and benches of commit
   ``76353984d8fa30270724cce58fd631e39ed0fa21``, exported with ``git archive`` into a folder

@@ -112,8 +112,8 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | layout of jice_aes, body-controller | routed, no DRC, no negative slack | routed, 0 DRC, setup +777.6 ps, hold -2.2 ps at the fast corner (**fails**) | `make pnr CONFIG=body-controller UNIT=jice_aes` |
 | netlist from X through reset in Icarus (body-controller) | every control output known | passed (steps of the target run one by one) | `make gls` |
 | formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 | `make formal` |
-| line and branch coverage | 90% | 99.4% lines, 98.2% branches; 81 of 87 cover points hit (on an earlier commit, see the known issues) | `make coverage` |
-| one-line RTL faults | 30 killed, at most 2 waived | 23 killed, 1 waived, 6 survive (**fails**; earlier commit) | `make mutants` |
+| line and branch coverage | 90% | 98.6% lines, 98.9% branches; 185 of 187 cover points hit (**fails** on one point) | `make coverage` |
+| one-line RTL faults | 30 killed, at most 2 waived | 24 killed, 1 waived, 1 proved equivalent, 4 survive (**fails**) | `make mutants` |
 
 Coverage, mutants, formal, acceptance, synthesis, layout and netlist checks are not part of
 CI (the specification's "Coverage and mutation targets", "Verification" and "Synthesis and
@@ -160,17 +160,16 @@ a reason each.
 - **Prefetched descriptors survive a queue disable** and are dispatched from the old ring on
   re-enable unless the queue is flushed first (specification, "Registers").
 - **AXI address width 32..40 only** (39 on a 64-bit bus), narrower than a general AXI4 master.
-- **`make mutants` fails:** of the 30 faults, 23 are killed, M24 is waived (the route
-  stage's pad-byte mask is unreachable from the look-aside path) and 6 survive: M01 (an
-  install delayed by other contexts' dispatches), M06, M07, M28 and M29 (AXI cache and
-  protection attributes unchecked, memory filled with zeros), and M14 (equivalence proof
-  not finished). Measured on an earlier commit; the RTL changes since then move some drawn
-  lines (M16's line is gone with the arbiter rewrite) and the tests added since then
-  (install under traffic, held flush read) were not run against the survivors.
-- **`make coverage` fails on cover points:** 6 of 87 were not hit (aborted and SG-mismatch
-  completions, the handshake CDC's drop point); the run predates `top_flush`'s held read and
-  `top_sg_mismatch`, which produce the first two, and was not repeated. Line and branch
-  coverage pass (99.4%, 98.2%).
+- **`make mutants` fails:** of the 30 faults, 24 are killed, M24 is waived (the route
+  stage's pad-byte mask is unreachable from the look-aside path), M14 is proved equivalent
+  by eqy, and 4 survive: M01 (an install delayed by other contexts' dispatches, a latency
+  effect no test bounds), M07 (write-data pad and skip modes that look redundant, not
+  proved), M28 and M29 (memory filled with zeros; AXI cache and protection attributes not
+  checked). The 7 rows that had survived or moved were run on this release's RTL; the other
+  23 results are of an earlier commit.
+- **`make coverage` fails on one cover point:** `jice_hs_cdc.dst_drop_c` (an answer dropped
+  after a reset of one side) is never hit: no test resets one clock domain during an APB
+  access. Line and branch coverage pass (98.6%, 98.9%).
 - **Six properties proved by `make formal`** (credit counter, FIFO, weighted arbiter) were
   listed as lacking an equal concurrent assertion in the cell at the coverage run; the
   assertions were added since and are run by the common-cell tests, the list was not
