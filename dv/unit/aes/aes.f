@@ -6,8 +6,8 @@ rtl/pkg/jice_pkg.sv
 -f rtl/aes/aes.f
 -f dv/model/model.f
 +incdir+dv/unit/aes
-+incdir+dv/unit/shared
-dv/unit/shared/jice_unit_watchdog.sv
++incdir+dv/unit/bench
+dv/unit/bench/jice_unit_watchdog.sv
 dv/unit/aes/tb_aes_if.sv
 dv/unit/aes/tb_aes_pkg.sv
 dv/unit/aes/tb_aes.sv

@@ -6,8 +6,8 @@ rtl/pkg/jice_pkg.sv
 -f rtl/ghash/ghash.f
 -f dv/model/model.f
 +incdir+dv/unit/ghash
-+incdir+dv/unit/shared
-dv/unit/shared/jice_unit_watchdog.sv
++incdir+dv/unit/bench
+dv/unit/bench/jice_unit_watchdog.sv
 dv/unit/ghash/tb_ghash_if.sv
 dv/unit/ghash/tb_ghash_pkg.sv
 dv/unit/ghash/tb_ghash.sv
