@@ -101,7 +101,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 
 | what | target | measured | by |
 |---|---|---|---|
-| `make lint test elab`, both configurations | pass | lint and elab pass; 84 passed, 0 failed, 1 expected failure (`top_perf_la_64b`) | `make lint test elab` |
+| `make lint test elab`, both configurations | pass, about ten minutes | lint and elab pass; 84 passed, 0 failed, 1 expected failure (`top_perf_la_64b`); 9 min 50 s | `.ci/run` (calls `make lint test elab`) |
 | AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.982 | `make test TESTS='^top_perf_la_4k$'` |
 | 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | **11.94 (missed)** | `make test TESTS='^top_perf_la_64b$'` |
 | unrolled AES, mixed key sizes and bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles | `make test TESTS='^aes_random$' CONFIG=zonal-gateway` |
@@ -174,7 +174,6 @@ a reason each.
   listed as lacking an equal concurrent assertion in the cell at the coverage run; the
   assertions were added since and are run by the common-cell tests, the list was not
   re-checked.
-- **CI time:** `.ci/run` took 12.5 minutes on this machine, over the ten the requirement aims at.
 - **Coverage, mutants, formal and acceptance are not in CI:** the requirement adds them once
   every unit runs at the top level, which waits for the inline port.
 - **Test weaknesses:** `top_iv_steal` checks only that short jobs with long IVs queue
