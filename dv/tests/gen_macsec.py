@@ -31,11 +31,12 @@ Rerun from the repository root:
     build/venv/bin/python dv/tests/gen_macsec.py --check    # compares with the file
 """
 
-import argparse
 import logging
-import os
 import random
 import sys
+
+import gen_common
+from gen_common import hexs
 
 logging.getLogger("scapy").setLevel(logging.ERROR)
 
@@ -95,9 +96,6 @@ HEADER = """\
 # Frames: {count}
 """
 
-
-def hexs(b):
-    return b.hex() if b else "-"
 
 
 class Frame:
@@ -417,26 +415,7 @@ def render():
 
 
 def main():
-    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-    default = os.path.join(root, "dv", "tests", "cases", "macsec_vectors.txt")
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--out", default=default, help="output file (default: %(default)s)")
-    ap.add_argument("--check", action="store_true",
-                    help="compare with the output file instead of writing it")
-    args = ap.parse_args()
-    text = render()
-    if args.check:
-        with open(args.out, encoding="ascii") as f:
-            if f.read() != text:
-                print(f"gen_macsec: {args.out} differs from the generator output")
-                return 1
-        print(f"gen_macsec: {args.out} matches the generator output")
-        return 0
-    with open(args.out, "w", encoding="ascii") as f:
-        f.write(text)
-    print(f"gen_macsec: wrote {text.count(chr(10)) - HEADER.count(chr(10))} frames to "
-          f"{args.out}")
-    return 0
+    return gen_common.main("gen_macsec", __doc__, "macsec_vectors.txt", "frames", HEADER, render)
 
 
 if __name__ == "__main__":

@@ -15,12 +15,13 @@ Rerun from the repository root:
     build/venv/bin/python dv/tests/gen_vectors.py --check    # compares with the file
 """
 
-import argparse
 import ctypes
 import ctypes.util
-import os
 import random
 import sys
+
+import gen_common
+from gen_common import hexs
 
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 
@@ -196,9 +197,6 @@ def compute(ossl, rng, job):
     return bits, key, iv, aad, pt, ct, tag
 
 
-def hexs(b):
-    return b.hex() if b else "-"
-
 
 def render():
     rng = random.Random(SEED)
@@ -212,26 +210,7 @@ def render():
 
 
 def main():
-    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-    default = os.path.join(root, "dv", "tests", "cases", "gcm_vectors.txt")
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--out", default=default, help="output file (default: %(default)s)")
-    ap.add_argument("--check", action="store_true",
-                    help="compare with the output file instead of writing it")
-    args = ap.parse_args()
-    text = render()
-    if args.check:
-        with open(args.out, encoding="ascii") as f:
-            if f.read() != text:
-                print(f"gen_vectors: {args.out} differs from the generator output")
-                return 1
-        print(f"gen_vectors: {args.out} matches the generator output")
-        return 0
-    with open(args.out, "w", encoding="ascii") as f:
-        f.write(text)
-    print(f"gen_vectors: wrote {text.count(chr(10)) - HEADER.count(chr(10))} vectors to "
-          f"{args.out}")
-    return 0
+    return gen_common.main("gen_vectors", __doc__, "gcm_vectors.txt", "vectors", HEADER, render)
 
 
 if __name__ == "__main__":
