@@ -17,26 +17,10 @@ class jice_test_install_hpow extends jice_test_key_base;
     super.new(n, e);
   endfunction
 
-  function int unsigned jobs_of(int unsigned c);
-    int unsigned n;
-    n = 0;
-    foreach (env.q[k]) begin
-      foreach (env.q[k].pending[i]) if (env.q[k].pending[i].spec.ctx == c) n++;
-      foreach (env.q[k].inflight[i]) if (env.q[k].inflight[i].spec.ctx == c) n++;
-    end
-    return n;
-  endfunction
-
-  function jice_job_spec spec_on(int unsigned c, string label);
-    jice_job_spec s;
-    s = env.gen.rand_spec();
-    s.ctx = c;
-    s.aad = jice_job_gen::rand_bytes($urandom_range(80, 0));
-    if (s.dir == DIR_DEC) env.gen.make_dec(s, jice_job_gen::rand_bytes($urandom_range(200, 0)));
-    else s.pld = jice_job_gen::rand_bytes($urandom_range(200, 0));
-    s.label = label;
-    return s;
-  endfunction
+  // Sizes of the jobs on the installed context, small enough that several fit in one
+  // install's time.
+  localparam int unsigned AAD_MAX = 80;
+  localparam int unsigned PLD_MAX = 200;
 
   task round(int unsigned c, int unsigned delay);
     jice_ctx_info_t          nw;
@@ -46,24 +30,25 @@ class jice_test_install_hpow extends jice_test_key_base;
     krsp_e                   st;
     longint unsigned         acc;
     longint unsigned         t_rsp;
-    jice_job                 built [$];
-    jice_job                 early [$];
+    jice_job                 built      [$];
+    jice_job                 early      [$];
     int                      tag;
     longint unsigned         n0;
     int unsigned             lead;
+    string                   held_label;
     ks = cfg.rand_ks();
     k  = jice_ctx_table::rand_key();
     nw = info_of(ks, k, jice_ctx_table::allow_all());
     // Jobs of c rung just before the install, with the current key.
-    for (int unsigned n = 0; n < 3; n++) early.push_back(env.build_submit(spec_on(c, "before")));
+    for (int unsigned n = 0; n < 3; n++)
+      early.push_back(env.build_submit(spec_on(c, "before", AAD_MAX, PLD_MAX)));
     foreach (early[n]) while (!early[n].submitted) @(posedge env.ctl.clk);
     // Jobs held behind the install, built and predicted with the new key.
     saved = env.ctxs.get(c);
     env.ctxs.info[c] = nw;
+    held_label = $sformatf("rung %0d cycles after an install's acceptance", delay);
     for (int unsigned n = 0; n < 6; n++) begin
-      built.push_back(env.gen.build(
-                      spec_on(c, $sformatf("rung %0d cycles after an install's acceptance", delay))
-                      ));
+      built.push_back(env.gen.build(spec_on(c, held_label, AAD_MAX, PLD_MAX)));
     end
     env.ctxs.info[c] = saved;
     tag = new_tag();
@@ -84,7 +69,8 @@ class jice_test_install_hpow extends jice_test_key_base;
         // acceptance), never a mixture.
         for (int unsigned n = 0; n < 6; n++) begin
           repeat ($urandom_range(24, 6)) @(posedge env.ctl.clk);
-          tracked.push_back(env.build_submit(spec_on(c, "rung around an install")));
+          tracked.push_back(env.build_submit(spec_on(c, "rung around an install", AAD_MAX, PLD_MAX)
+                            ));
         end
       end
       begin

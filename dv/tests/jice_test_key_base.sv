@@ -39,6 +39,30 @@ class jice_test_key_base extends jice_test_base;
     return x;
   endfunction
 
+  // Jobs of context c not yet completed: pending or in flight on any queue.
+  function int unsigned jobs_of(int unsigned c);
+    int unsigned n;
+    n = 0;
+    foreach (env.q[k]) begin
+      foreach (env.q[k].pending[i]) if (env.q[k].pending[i].spec.ctx == c) n++;
+      foreach (env.q[k].inflight[i]) if (env.q[k].inflight[i].spec.ctx == c) n++;
+    end
+    return n;
+  endfunction
+
+  // A random job on context c with up to aad_max AAD bytes and up to pld_max payload bytes.
+  function jice_job_spec spec_on(int unsigned c, string label, int unsigned aad_max,
+                                 int unsigned pld_max);
+    jice_job_spec s;
+    s     = env.gen.rand_spec();
+    s.ctx = c;
+    s.aad = jice_job_gen::rand_bytes($urandom_range(aad_max, 0));
+    if (s.dir == DIR_DEC) env.gen.make_dec(s, jice_job_gen::rand_bytes($urandom_range(pld_max, 0)));
+    else s.pld = jice_job_gen::rand_bytes($urandom_range(pld_max, 0));
+    s.label = label;
+    return s;
+  endfunction
+
   // Random jobs on the generator's context pool until gen_stop.
   task traffic();
     jice_job j;

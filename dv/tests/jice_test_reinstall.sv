@@ -18,27 +18,10 @@ class jice_test_reinstall extends jice_test_key_base;
     super.new(n, e);
   endfunction
 
-  function int unsigned jobs_of(int unsigned c);
-    int unsigned n;
-    n = 0;
-    foreach (env.q[k]) begin
-      foreach (env.q[k].pending[i]) if (env.q[k].pending[i].spec.ctx == c) n++;
-      foreach (env.q[k].inflight[i]) if (env.q[k].inflight[i].spec.ctx == c) n++;
-    end
-    return n;
-  endfunction
-
-  // A random job on c, small enough that several fit in one install's time.
-  function jice_job_spec spec_on(int unsigned c, string label);
-    jice_job_spec s;
-    s     = env.gen.rand_spec();
-    s.ctx = c;
-    s.aad = jice_job_gen::rand_bytes($urandom_range(64, 0));
-    if (s.dir == DIR_DEC) env.gen.make_dec(s, jice_job_gen::rand_bytes($urandom_range(160, 0)));
-    else s.pld = jice_job_gen::rand_bytes($urandom_range(160, 0));
-    s.label = label;
-    return s;
-  endfunction
+  // Sizes of the jobs on the installed context, small enough that several fit in one
+  // install's time.
+  localparam int unsigned AAD_MAX = 64;
+  localparam int unsigned PLD_MAX = 160;
 
   // A job on c built and predicted with info x (tag t), and with y (tag u) as its second
   // candidate.
@@ -48,7 +31,7 @@ class jice_test_reinstall extends jice_test_key_base;
     jice_job        j;
     saved            = env.ctxs.get(c);
     env.ctxs.info[c] = x;
-    j                = env.gen.build(spec_on(c, label));
+    j                = env.gen.build(spec_on(c, label, AAD_MAX, PLD_MAX));
     if (saved.valid) env.ctxs.info[c] = saved;
     else env.ctxs.info.delete(c);
     j.cand_tag[0] = t;
@@ -87,7 +70,8 @@ class jice_test_reinstall extends jice_test_key_base;
     gap = $urandom_range(70, 10);
     // The traffic leaves c alone during the round; its jobs are placed by the round.
     env.gen.ctx_pool = others;
-    for (int unsigned n = 0; n < 3; n++) early.push_back(env.build_submit(spec_on(c, "before")));
+    for (int unsigned n = 0; n < 3; n++)
+      early.push_back(env.build_submit(spec_on(c, "before", AAD_MAX, PLD_MAX)));
     foreach (early[n]) while (!early[n].submitted) @(posedge env.ctl.clk);
     // Every job of c not yet completed may end with either new key.
     t1 = new_tag();
@@ -137,7 +121,7 @@ class jice_test_reinstall extends jice_test_key_base;
       env.gen.ctx_tag[c] = t2;
     end
     // A job rung after both, predicted with the second key only.
-    after = env.build_submit(spec_on(c, "after two installs"));
+    after = env.build_submit(spec_on(c, "after two installs", AAD_MAX, PLD_MAX));
     while (jobs_of(c) > 0) repeat (16) @(posedge env.ctl.clk);
     foreach (held[n]) if (held[n].completed && held[n].matched == 0) n_first_used++;
   endtask
