@@ -220,12 +220,110 @@ Array                       Kind    zonal-gateway       body-controller
 context key                 1-port  256 x 256           16 x 256
 context H powers            1-port  256 x 512           16 x 256
 context state               1-port  256 x 256           16 x 256
-read reorder buffer         1r1w    256 x 128 (+flags)  64 x 64 (+flags)
+read reorder, field         1r1w    128 x 128 (+flags)  64 x 64 (+flags)
+read reorder, control       1r1w    96 x 128 (+flags)   64 x 64 (+flags)
 descriptor prefetch buffer  1r1w    32 x 512            8 x 512
 AES companion FIFO          1r1w    64 x 145            64 x 145
 output buffers (per chan.)  1r1w    64 x 139            16 x 139
-job-slot H powers           1r1w    24 x 512            8 x 256
+job-slot H powers           1r1w    32 x 512            8 x 256
 ==========================  ======  ==================  ==================
 
 The three context arrays share an index and are read together. Per-context valid and
 install-pending bits are flops, so the interlock never reads the SRAM.
+
+Performance
+-----------
+
+The requirement's targets at zonal-gateway, against a memory with a 50-cycle read latency:
+4 KiB AES-256-GCM jobs with 32-byte AAD at 0.92 output beats per cycle or more, and 64-byte
+jobs with 16-byte AAD and a new key every job across eight queues at one completion per 10
+cycles or fewer.
+
+A 64-byte job with a 96-bit inline IV needs 9 R beats (4 descriptor beats, 1 AAD, 4
+payload), 2.25 read bursts (a quarter of a four-descriptor burst, the AAD, the payload), one
+context read, 7 tokens, 6 W beats and one job slot. At one job per 10 cycles the R channel is
+90 % busy, so the read latency must be covered by bursts in flight: a burst holds its ARID
+from its take to two cycles after its last R beat (one cycle to the AR, 50 cycles of
+latency, its beats, the registered beat and the registered free-ID search), about 56 cycles
+for an average burst, so 16 IDs carry about 2.8 bursts per 10 cycles when the R channel
+adds no queueing. Every other per-job resource is freed at its last use:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Resource
+     - Freed
+   * - ARID
+     - at the burst's last R beat (reusable 2 cycles after its RVALID)
+   * - reorder-buffer words
+     - one by one, as the consumer reads them
+   * - GHASH accumulator slot
+     - when the job's last group issues
+   * - tag unit E(K,J0) and expected tag
+     - when the result is loaded for the output sequencer
+   * - job slot: job RAM word, job-table record, job-slot H powers, write DMA B count
+     - 2 cycles after the write DMA's done (the write DMA counts the job's B responses per
+       slot until then); the completion write carries only queue and IRQ bit
+
+Timeline of one 64-byte job at steady state, counted from the take of its slot (averages
+over the jobs whose slot was freed in cycles 13,000 to 16,000 of ``top_perf_la_64b``,
+counted with counters in a copy of the design, not by a make target):
+
+===============================================  ========  ================================
+Event                                            cycle     what the interval holds
+===============================================  ========  ================================
+take (slot allocated)                            0
+read DMA takes the job                           6         descriptor checks, job RAM,
+                                                           output register (6 inherent)
+first field AR                                   45        job queues, planner, burst
+                                                           split (14 inherent), the rest
+                                                           waiting for a free ARID
+formatter takes the job                          104       jobs ahead of it in order
+first field item at the formatter                131       read latency 50, R channel 91 %
+                                                           busy, the formatter's order
+J0 token                                         133       J0 at once (96-bit IV)
+last token (LEN)                                 141       7 tokens
+GHASH sum to the tag unit                        203       AES 57, route 1, GHASH 4
+tag result taken by the output sequencer         205       2
+write DMA done (last B of data and tag)          224       W, tag write, B (1..12 cycles in
+                                                           the model), in-order done
+slot free                                        226       2
+===============================================  ========  ================================
+
+About 165 of the 226 cycles are the latencies of the stages; the rest is waiting at the
+throughput limit, the read IDs and the R channel (ARIDs busy 15.0 of 16 on average, R beats
+on 91 % of the cycles), since 24 job slots let the read DMA run that far ahead. 21.9 of the
+24 slots are busy on average, so the slots are not the limit: at the measured lifetime they
+allow one job per 9.4 cycles. The R channel's own floor is 9 cycles per job (9 beats).
+
+Limits that this arrangement removes: 16 job slots held for about 189 cycles (11.9 cycles
+per job; now ``JOB_SLOTS`` = 24 at zonal-gateway, the most that ``MAX_SLOTS`` = 32 leaves
+beside 8 inline frames); reorder regions of 16 beats tied to the ARIDs and held until the
+formatter had read them (ARIDs now free at the last R beat, storage reserved per beat); and
+the one read port of the reorder buffer shared by the descriptor beats (which arrive in
+bursts of 16) and the field stream (now a field RAM with its own port; with the shared port
+``top_perf_la_64b`` measured 9.93 cycles per job). The formatter takes 7 tokens in about 8.4
+cycles per job with a new key each job (:doc:`units/fmt`, "Throughput and per-job overhead")
+and the write DMA about 6 W beats, both below the read side's rate; the descriptor prefetch
+holds four per queue (the requirement's figure) and fetches them in one burst, so the eight
+queues keep about 32 descriptors ready against a refill round trip of about 60 cycles.
+
+Measured figures (zonal-gateway, 50-cycle memory; each by the make target named):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 10 45
+
+   * - What
+     - Target
+     - Measured
+   * - 64-byte jobs, 16-byte AAD, new key each job, eight queues (``make test
+       CONFIG=zonal-gateway TESTS='^top_perf_la_64b$'``)
+     - <= 10
+     - 9.65 cycles per completion; R beats on 91.2 % of the cycles, 15.0 bursts outstanding
+       on average, peak 16
+   * - 4 KiB AES-256-GCM jobs, 32-byte AAD (``make test CONFIG=zonal-gateway
+       TESTS='^top_perf_la_4k$'``)
+     - >= 0.92
+     - 0.985 output beats per cycle; R beats on 99.3 % of the cycles

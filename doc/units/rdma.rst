@@ -23,12 +23,13 @@ Structure
                                         ^ segments                 |
                                         |                 jice_rr_arb (registered)
                                         |                          v
-                                        |       AR stage: region allocation, order FIFOs
+                                        |   AR stage: free ARID, ring room, order FIFOs
                                         |                          |            AR --> AXI
-   R --> R register --> reorder buffer (jice_ram_1r1w, region = ARID) <----------- R
-                          |  read port, fixed priority DESC > DST > SGL > FLD
+   R --> R register --> jice_rdma_rob: ID table, field RAM and control RAM  <-------- R
+                          |  (jice_ram_1r1w), arrived flags; field RAM port: FLD alone;
+                          |  control RAM port: fixed priority DESC > DST > SGL
            +--------------+-------------+-------------------+
-    jice_rdma_rdeng x4 (one per consumer: head record, beat index, skip, region free)
+    jice_rdma_rdeng x4 (one per consumer: its ring, head record, beat index, skip)
            |              |             |                   |
     jice_rdma_desc   jice_rdma_dst  jice_rdma_sgl      jice_rdma_fld (realigner)
      drd_* -> sched   dst_* -> wdma  segments -> plan   fld_* -> fmt
@@ -36,8 +37,10 @@ Structure
 =====================  ======================================================================
 Module                 Function
 =====================  ======================================================================
-``jice_rdma``          top: AR arbitration and AR register, region free list, R register,
-                       reorder buffer, read-port priority, per-slot error table
+``jice_rdma``          top: AR arbitration and AR register, ring sizes, per-slot error table
+``jice_rdma_rob``      ARID free list and per-ID write address, R register, the two RAMs of
+                       the reorder buffer, arrived flag per word, read ports, read data
+                       registers
 ``jice_rdma_jobq``     job intake and preparation (source total, destination total, tag
                        address), three job queues (SGL lists, DST list, plan)
 ``jice_rdma_lstrd``    SG list reader: list bursts of up to 8 entries with credits, or a
@@ -45,7 +48,8 @@ Module                 Function
 ``jice_rdma_plan``     extent sequencer: IV, AAD, payload, tag extents of a job from its
                        pointers or from its AAD and source segments; SG length check
 ``jice_rdma_burst``    extent to burst: span splitting, ARLEN, beat offsets, stop cut
-``jice_rdma_rdeng``    consumer read engine: head record, reorder-buffer reads, skip, free
+``jice_rdma_rdeng``    consumer read engine: its reorder-buffer ring (reservation, read
+                       pointer, room count), head record, reads, skip
 ``jice_rdma_desc``     descriptor request split (64-bit bus) and descriptor assembly
 ``jice_rdma_sgl``      AAD and source SG entries to the segment queue of the planner
 ``jice_rdma_dst``      destination SG entries (or the pass-through segment) to ``dst_o``,
@@ -54,7 +58,13 @@ Module                 Function
 =====================  ======================================================================
 
 Terms: ``BB`` = AXI data bytes (16 or 8); a *span* is ``16 * BB`` bytes (256 or 128), the
-largest burst. A *region* is 16 beats of the reorder buffer; region *r* belongs to ARID *r*.
+largest burst. A *ring* is the part of the reorder buffer that belongs to one consumer.
+
+Read IDs and reorder storage are separate resources. An ARID is held from the AR's take
+until its burst's last R beat has been registered, whatever the consumer's progress; the
+words of the reorder buffer are held from the AR's take until the consumer has read (or
+discarded) each of them. So a 1-beat read holds one word, and a formatter that lags holds
+words of the field ring, never IDs.
 
 AR issue
 --------
@@ -63,54 +73,91 @@ Four sources each hold one registered candidate (a burst or a marker, below) unt
 taken: descriptor requests, SGL list reads, DST list reads and field reads. A ``jice_rr_arb``
 (four requesters, registered grant) picks among the *eligible* sources; a source is eligible
 when its candidate is valid, its consumer's order FIFO has room, and, for a burst, the AR
-register has room and a region is free (for field bursts also: fewer than
-``RD_MAX_OUTSTANDING - 1`` regions held by field bursts). The take is checked again against
-the current eligibility, so a source that cannot proceed never blocks the others.
+register has room, an ARID is free and the consumer's ring has room for ARLEN + 1 beats (a
+registered count compared with the registered candidate's ARLEN, no add before the compare).
+The take is checked again against the current eligibility, so a source that cannot proceed
+never blocks the others.
 
 The AR register is a ``jice_skid`` (two entries): its input ready is a flop, so
-``m_axi_arready_i`` ends there and never reaches the eligibility, the grant, the region
-search or the order-FIFO pushes in the same cycle; while ARREADY is high the AR leaves one
-cycle after the take. On a take the AR register is loaded (ARID = the region, ARADDR beat aligned, ARLEN, ARSIZE =
-full width, INCR, AxCACHE/AxPROT of the queue), the region leaves the free list, and the
-burst's record (region, ARLEN and the consumer's fields) is pushed into the consumer's order
-FIFO. A *marker* takes no region and issues no AR; only its record is pushed: it keeps
-something in order with the bursts of the same consumer (a pass-through destination segment,
-the end of a list or a job cut short by an error).
+``m_axi_arready_i`` ends there and never reaches the eligibility, the grant, the ID search
+or the order-FIFO pushes in the same cycle; while ARREADY is high the AR leaves one cycle
+after the take. On a take the AR register is loaded (ARID = the free ID, ARADDR beat
+aligned, ARLEN, ARSIZE = full width, INCR, AxCACHE/AxPROT of the queue); the ID leaves the
+free list and records the address of the first word reserved for the burst (the ring's
+write pointer) and the ring's mask; the ring's write pointer advances by ARLEN + 1 and its
+room count falls by as much; the burst's record (ARLEN and the consumer's fields) is pushed
+into the consumer's order FIFO. A *marker* takes no ID and no word and issues no AR; only its
+record is pushed: it keeps something in order with the bursts of the same consumer (a
+pass-through destination segment, the end of a list or a job cut short by an error).
 
-The free list is a bit vector; the next free region is found from the vector as updated in
-the same cycle (allocation removed, releases added) and registered, so one burst can issue
-every cycle. ``m_axi_rready_o`` is 1 out of reset: every burst has its region reserved.
+The ID free list is a bit vector; the next free ID is found from the vector as updated in
+the same cycle (allocation removed, the release of the registered last beat added) and
+registered, so one burst can issue every cycle and an ID is taken again two cycles after its
+last beat's RVALID. ``m_axi_rready_o`` is 1 out of reset: every beat of every issued burst
+has its word reserved.
 
-Deadlock freedom: field bursts can hold at most ``RD_MAX_OUTSTANDING - 1`` regions, so one
-region is always left for descriptor and list reads. Descriptor, SGL and DST consumers never
-wait for their downstream: ``sched`` takes every descriptor (``drd_ready_i`` is constant 1),
-and list bursts are issued only with credits for every entry they return (entries in flight
-plus entries queued never exceed the queue depth). Their regions therefore always drain, and
-the field stream, which waits for ``fmt``, cannot starve them.
+Deadlock freedom. Each consumer has its own ring and its own order FIFO, and reserves in its
+ring only at the take of one of its own bursts, so no consumer's storage is ever held by
+another consumer's data. The descriptor, SGL and DST consumers never wait for their
+downstream: ``sched`` takes every descriptor (``drd_ready_i`` is constant 1; the descriptor
+FIFO space check counts what is in flight), and list bursts are issued only with credits
+for every entry they return (entries in flight plus entries queued never exceed the queue
+depth). Their rings therefore always drain. The IDs are shared, but an ID is released by the
+R channel alone, at its burst's last beat, which the memory sends whether or not any consumer
+reads; RREADY never falls. So a descriptor or list burst that waits for an ID waits only for
+the memory to finish bursts already issued, and for at most three takes of the round robin
+after an ID is free; a field stream held back by ``fmt`` fills only the field ring and its
+order FIFO and cannot starve descriptor or list reads.
 
 Reorder buffer
 --------------
 
-``jice_ram_1r1w`` of ``RD_MAX_OUTSTANDING * 16`` words of ``AXI_DATA_W + 2`` bits (data and
-RRESP): 256 x 130 at zonal-gateway, 64 x 66 at body-controller. Word address =
-``{region, beat}``. The R channel is registered; the registered beat is written at
-``{RID, count[RID]}`` and ``count[RID]`` advances (beats of one ID arrive in order, so a
-per-region count is enough; bursts of different IDs may interleave). RLAST is checked
-against the region's ARLEN by an assertion.
+Two ``jice_ram_1r1w`` of ``AXI_DATA_W + 2`` bits per word (data and RRESP): the *field
+RAM* is the field ring; the *control RAM* holds the descriptor and list rings, each a power
+of two at a base aligned to its size, so a word address is the base ORed with the ring
+offset:
 
-Read port: each consumer's read engine requests a read when its head record's next beat has
-arrived (``count[region] > beat``) and its downstream has room; a fixed priority DESC, DST,
-SGL, FLD grants the port combinationally. The low-rate consumers go first; their bandwidth is
-bounded by the R channel, so the field stream takes every other cycle. Read data is
-registered once more after the RAM output (two cycles from read to the consumer). A region is
-freed in the cycle its last beat is read, or when a skipped record's beats have all arrived.
+=========  ===================================  ================  ================
+Ring       Size (beats)                         zonal-gateway     body-controller
+=========  ===================================  ================  ================
+FLD        ``max(64, 8 * RD_MAX_OUTSTANDING)``  field RAM 128     field RAM 64
+DESC       FLD / 2                              control RAM 64    control RAM 32
+                                                at 0              at 0
+SGL, DST   16                                   16 at 64, 80      16 at 32, 48
+RAMs                                            128 x 130,        64 x 66,
+                                                96 x 130          64 x 66
+=========  ===================================  ================  ================
 
-Read engine (``jice_rdma_rdeng``): holds the head record; for a burst it reads beats 0..ARLEN,
-emitting one element per beat (first/last flags, lane range); for a marker it emits one
-element without a read; when the consumer asks it to stop (the job's slot is in error), it
-waits until all beats of the burst have arrived, frees the region and emits one *skip*
-element. Elements without a read go through the same two-cycle delay as read beats, so a
-consumer sees its elements in record order.
+The field ring covers the 50-cycle read latency at one beat per cycle with room for the
+formatter to lag by a few jobs; the descriptor ring holds four descriptor bursts of 16 beats
+at zonal-gateway (two at body-controller); a list ring holds the largest list burst (16
+beats on a 64-bit bus), which on a 128-bit bus is the 16 entries that the list credits allow
+in flight. Every ring holds at least one burst of 16 beats. With its own RAM
+the field stream has a read port of its own: descriptor beats (four per job for small
+jobs), which arrive in bursts of 16, never hold the field stream back.
+
+R channel: registered (``jice_rdma_rob``); the registered beat is written into its ID's RAM
+at its ID's write address, which then advances inside the ID's ring (offset incremented
+under the ring mask), and the word's *arrived* flag is set. Beats of one ID arrive in order,
+so one address per ID is enough; bursts of different IDs may interleave. RLAST is checked
+against the ID's ARLEN by an assertion, and releases the ID.
+
+Read ports: each consumer's read engine requests a read when the word at its ring's read
+pointer has arrived and its downstream has room. The field engine has the field RAM's port
+to itself; on the control RAM's port a fixed priority DESC, DST, SGL grants combinationally.
+Read data is registered once more after each RAM's output (two cycles from read to the
+consumer). A word is freed (its arrived
+flag cleared, its ring's room count raised by one the next cycle) in the cycle it is read or
+discarded. No loop searches the RAM: the next word of each consumer is at its read pointer,
+since its ring is filled and drained in the consumer's AR order.
+
+Read engine (``jice_rdma_rdeng``): holds the ring (write pointer, read pointer, room count)
+and the head record; for a burst it reads beats 0..ARLEN at the read pointer, emitting one
+element per beat (first/last flags, lane range); for a marker it emits one element without a
+read; when the consumer asks it to stop (the job's slot is in error), it discards each
+remaining beat of the burst as it arrives (the stop is kept for the rest of the burst) and
+emits one *skip* element with the last. Elements without a read go through the same
+two-cycle delay as read beats, so a consumer sees its elements in record order.
 
 Job intake and read plan
 ------------------------
@@ -222,8 +269,12 @@ Timing
 No add wider than 25 bits; every add result is registered before a compare (list check,
 burst split, segment clip). The rotate amount and byte masks of the realigner are computed a
 stage ahead of the rotator. Reorder-buffer read data is registered before any logic. The AR
-grant is registered (``jice_rr_arb``). The read-port priority, the free-region search (16-bit
-priority encode) and the per-region beat-count multiplexer are the deepest control paths.
+grant is registered (``jice_rr_arb``). The ring room check compares a registered count with
+the registered candidate's 4-bit ARLEN; the count's update (ARLEN + 1 out, one word back) is
+an 8-bit add into the register. The deepest control paths are the control RAM's read-port
+priority after the arrived-flag select of each engine (at most a 128-to-1 multiplexer, from
+the registered read pointer), the free-ID search (16-bit priority encode) and the per-ID
+write-address multiplexer and increment in front of the RAM's write port.
 
 Throughput
 ----------
@@ -232,17 +283,16 @@ Throughput
   beat per cycle; descriptor and AAD beats share the read port by priority.
 * 64-byte jobs with 16-byte AAD and an inline IV: two field bursts per job (one AAD, one
   payload when it does not cross a 256-byte boundary) plus a quarter of a descriptor burst
-  (the scheduler fetches four descriptors per burst, :doc:`sched`); each takes one AR cycle,
-  and up to 15 field bursts are outstanding. Each burst holds a region from its AR until its
-  last beat is read, whatever its length: 16 regions at 2.25 bursts per job allow one job
-  per 10 cycles only while a region is held at most about 71 cycles (50 of them the memory
-  latency). ``top_perf_la_64b`` (``make test CONFIG=zonal-gateway
-  TESTS='^top_perf_la_64b$'``) measures R beats on 74 % of the cycles and 11.4 bursts
-  outstanding at the memory (2.28 bursts per job were counted in a copy of the design, not
-  by a make target); there the job slots are the limit (:doc:`sched`, "Latency and
-  throughput").
-* 4 KiB jobs: ``top_perf_la_4k`` measures 0.982 output beats per cycle (target 0.92), R
-  beats on 99.6 % of the cycles.
+  (the scheduler fetches four descriptors per burst, :doc:`sched`); each takes one AR cycle.
+  A burst holds its ARID from its take to two cycles after its last R beat, about 56 cycles
+  on average with the 50-cycle memory, and 9 R beats per job keep the R channel 90 % busy at
+  one job per 10 cycles. ``top_perf_la_64b`` (``make test CONFIG=zonal-gateway
+  TESTS='^top_perf_la_64b$'``) measures 9.65 cycles per completion with R beats on 91.2 % of
+  the cycles and 15.0 bursts outstanding at the memory on average (peak 16): the IDs and the
+  R channel are the limit (:doc:`../architecture`, "Performance", has the timeline).
+* 4 KiB jobs: ``top_perf_la_4k`` (``make test CONFIG=zonal-gateway
+  TESTS='^top_perf_la_4k$'``) measures 0.985 output beats per cycle (target 0.92), R beats
+  on 99.3 % of the cycles, 4.4 bursts outstanding on average (the R channel is the limit).
 * SG jobs: a list burst every two cycles per reader; the planner takes up to three cycles per
   segment. A job's first AAD or source segment is needed before its field extents, so an SG
   job waits for its list latency unless the list reader ran ahead during the previous job.
@@ -251,11 +301,15 @@ Assertions
 ----------
 
 ``JICE_ASSERT_HS`` on ``drd_req``, ``job``, ``fld``, ``dst``, ``drd`` and AR; AR rules (ARLEN
-at most 15, no 4 KB crossing, ARID a region held, ARSIZE and ARBURST constant); R beats only
-for held regions, RLAST exactly on beat ARLEN, never more beats than ARLEN + 1; free-list
-consistency (no allocation of a held region, no release of a free one, field regions within
-their cap); read only of arrived beats; list credits within the queue depth; error items
-only once per job; realigner carry count below 16.
+at most 15, no 4 KB crossing, ARSIZE and ARBURST constant); a burst taken only with a free ID
+and ring room; R beats only for held IDs, RLAST exactly on beat ARLEN, never more beats than
+ARLEN + 1; ID free-list consistency (no allocation of a held ID, no release of a free one);
+a beat written only into a word without one, a word drained only once it has arrived and by
+one consumer; per ring, the room count within the ring size, a reservation only with room, a
+drain only of a reserved word, and reserved words equal to the distance of the write and read
+pointers; read only of arrived beats, no read while a burst is being discarded; list
+credits within the queue depth; error items only once per job; realigner carry count below
+16.
 
 Known limitations
 -----------------
@@ -269,8 +323,11 @@ Known limitations
 * List pointers are taken as 16-byte aligned (bits [3:0] ignored).
 * A destination SG list error can reach the completion after the job's field stream ended;
   then only the write DMA's status shows it (the formatter has already finished the job).
-* Field bursts hold at most ``RD_MAX_OUTSTANDING - 1`` regions. With four outstanding reads
-  (body-controller) and a 50-cycle read latency a long field stream is bounded near three
-  16-beat bursts per read round trip, about 0.7 beats per cycle.
+* With four outstanding reads (body-controller) and a 50-cycle read latency a long field
+  stream is bounded near four 16-beat bursts per read round trip, about 0.9 beats per cycle,
+  less the descriptor and list bursts that share the IDs.
+* The order FIFO of each consumer holds ``2 * RD_MAX_OUTSTANDING + 4`` records; a consumer
+  with that many records not yet drained (bursts of one beat, or markers) waits for the
+  FIFO, not for its ring.
 * A job stopped while the burst stage holds its next candidate still issues that one burst;
   its beats are discarded.

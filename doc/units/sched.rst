@@ -18,7 +18,7 @@ Parameters
 Parameter         Range           Meaning
 ================  ==============  ====================================================
 ``NUM_QUEUES``    2 .. 8          descriptor rings (zonal-gateway 8, body-controller 2)
-``JOB_SLOTS``     2 .. 32         look-aside job slots (16, 4)
+``JOB_SLOTS``     2 .. 32         look-aside job slots (24, 4)
 ``NUM_CTX``       2 .. 256        key contexts (256, 16)
 ``AXI_ADDR_W``    32 .. 64        AXI address width; pointer bits at or above it are
                                   a descriptor error (40, 32)
@@ -118,10 +118,10 @@ Count: ``cnt = min(avail, space, lim)``, where
 Batching: while the queue holds a descriptor (``pf_cnt != 0``), it requests only when
 ``space >= min(avail, lim)``, so that no burst is cut short by the buffer space; an empty
 buffer requests whatever fits. Each descriptor burst takes one of the read DMA's outstanding
-reads and one reorder-buffer region whatever its length, so one-descriptor refills after
-every take would spend a read on four beats where four descriptors take sixteen; with short
-jobs the outstanding reads are the limit (:doc:`rdma`, "Throughput"). A software post of
-fewer descriptors (``avail`` below 4) is fetched at once.
+reads (an ARID, held about as long as the read latency) whatever its length, so
+one-descriptor refills after every take would spend a read on four beats where four
+descriptors take sixteen; with short jobs the outstanding reads are the limit (:doc:`rdma`,
+"Throughput"). A software post of fewer descriptors (``avail`` below 4) is fetched at once.
 
 A ``jice_rr_arb`` picks among the wanting queues (grant registered); the take is validated
 against the current want. One request is in the request path at a time:
@@ -169,9 +169,14 @@ cycle: weights are kept, and one queue dispatches at most every other cycle.
 
 Completion ring space: a queue may dispatch one more job when
 ``(cr_disp & mask) != ((cr_cons - 1) & mask)``, that is, when the written, unconsumed entries
-plus the jobs in flight plus one fit in the ``2^log2 - 1`` usable entries. ``cr_cons - 1`` is
-registered, and the comparison is registered; both lag by one cycle. The comparison is
-current for the next take of the queue because that take is at least two cycles later.
+plus the jobs in flight plus one fit in the ``2^log2 - 1`` usable entries, and
+``(cr_disp & mask) != ((cr_prod - 1) & mask)``. Software may take a record that it sees in
+memory before the record's B response has advanced ``cr_prod``, so ``cr_cons`` can pass
+``cr_prod``; the second compare keeps the jobs in flight below the ring size, so that
+``cr_disp - cr_prod`` stays their count. ``cr_cons - 1`` and ``cr_prod - 1`` are registered,
+and the comparison is registered; they lag by one and two cycles. The comparison is current
+for the next take of the queue because that take is at least two cycles later, and
+``cr_prod`` only advances, so its lag can only delay a take.
 
 At the take (cycle t): the free list gives the slot; the prefetch RAM is read at the
 queue's head; the head advances; the slot is marked busy with the queue, the context and
@@ -239,7 +244,7 @@ Dispatch outputs
 ----------------
 
 ``jice_sched_out`` stores each ``job_t`` once, in a ``jice_ram_1r1w`` of ``JOB_SLOTS``
-words (zonal-gateway 16 x 511 bits), written at t+3. The slot is pushed into three
+words (zonal-gateway 24 x 511 bits), written at t+3. The slot is pushed into three
 ``jice_fifo`` of slot numbers (towards rdma, fmt, wdma; ``JOB_SLOTS`` deep, so they never
 fill) in the cycle of the RAM write; a FIFO shows a push in the next cycle, so a read of the
 slot always comes at least one cycle after its write. Each output is a ``job_t`` register
@@ -360,14 +365,14 @@ Completions: one per cycle through the pipeline, bounded by the write DMA.
 
 Job slots bound short jobs: at most ``JOB_SLOTS`` jobs are between take and slot free, so
 the completion rate is at most ``JOB_SLOTS`` / (slot lifetime). A 64-byte job's lifetime
-with the 50-cycle memory is about 189 cycles at zonal-gateway: take to its first AR about
-19, AR to its first field item at the formatter about 76 (memory latency, R-channel
-queueing, in-order delivery), tokens about 11, last token to done about 82 (AES and route
-58, GHASH and tag 6, the write DMA's W, B and in-order done 17), done to slot free 2. With
-16 slots that is 11.9 cycles per completion, against the requirement's 10 (``make test
-CONFIG=zonal-gateway TESTS='^top_perf_la_64b$'``, 11.94 measured; the lifetime split was
-measured with counters in a copy of the design, not by a make target). The target is in
-the known-issues list.
+with the 50-cycle memory is about 226 cycles at zonal-gateway in ``top_perf_la_64b``, of
+which about 165 are the stages' latencies and the rest waiting for read IDs and the R
+channel (:doc:`../architecture`, "Performance", gives the timeline, counted with counters in
+a copy of the design, not by a make target). With 24 slots that bounds the rate at one job
+per 9.4 cycles; on average 21.9 slots are busy, and ``make test CONFIG=zonal-gateway
+TESTS='^top_perf_la_64b$'`` measures 9.65 cycles per completion (target 10), bound by the
+read side. ``JOB_SLOTS`` + ``INLINE_FRAMES`` is at most ``MAX_SLOTS`` = 32 (``SLOT_W`` = 5),
+so 24 is the most beside zonal-gateway's 8 inline frames.
 
 Memories
 --------
@@ -376,7 +381,7 @@ Memories
 Array                  Kind       zonal-gateway         body-controller
 =====================  =========  ====================  ====================
 prefetch buffer        1r1w       32 x 512              8 x 512
-job RAM                1r1w       16 x 511              4 x 511
+job RAM                1r1w       24 x 511              4 x 511
 =====================  =========  ====================  ====================
 
 Everything else is in flops: per-slot fields (about 100 bits a slot, cookie included),

@@ -1,13 +1,15 @@
 // jice_rdma: AXI4 read DMA of Jerez-ICE.
 // Function: four read sources (descriptor prefetch, SGL lists, DST lists, field extents)
 //           offer registered AR candidates; a registered round robin picks among those that
-//           can proceed; each burst takes a reorder-buffer region of 16 beats whose index is
-//           its ARID, and its record enters the consumer's order FIFO. R beats are written
-//           into the reorder buffer (jice_ram_1r1w) at {RID, beat}; RREADY stays high. Four
-//           read engines deliver each consumer's beats in AR order (read-port priority DESC,
-//           DST, SGL, FLD): descriptors to sched, segments to the planner, destination
-//           segments to the write DMA, field items through the gather realigner to the
-//           formatter. A per-slot error table keeps each job's first error and stops it.
+//           can proceed. A burst takes a free ARID (free again at its last R beat) and
+//           exactly its beats in its consumer's ring of the reorder buffer (freed as the
+//           consumer drains them); its record enters the consumer's order FIFO. R beats are
+//           written at their ID's reserved words; RREADY stays high. Four read engines
+//           deliver each consumer's beats in AR order (the field RAM's read port for FLD, the
+//           control RAM's with priority DESC, DST, SGL): descriptors to sched, segments to the
+//           planner, destination segments to the write DMA, field items through the gather
+//           realigner to the formatter. A per-slot error table keeps each job's first error
+//           and stops it.
 // Latency:  AR one cycle after the grant (AR register is a skid buffer with a registered
 //           ready); R beat to reorder buffer two cycles; buffer read to consumer two cycles.
 // Handshakes: AXI AR valid/ready from a register; every unit port valid/ready as in the
@@ -73,9 +75,23 @@ module jice_rdma #(
 
   localparam int unsigned NREG = RD_MAX_OUTSTANDING;
   localparam int unsigned RW = $clog2(NREG);
-  localparam int unsigned ODEPTH = NREG + 4;
+  localparam int unsigned ODEPTH = 2 * NREG + 4;
   localparam int unsigned BB = AXI_DATA_W / 8;
-  localparam int unsigned ROBW = AXI_DATA_W + 2;
+  // Reorder-buffer rings, one per consumer, each a power of two at a base aligned to its
+  // size, so a word address is the base ORed with the ring offset. The field ring is the
+  // field RAM; the descriptor and list rings share the control RAM (largest first). The
+  // field ring covers the read latency at one beat per cycle with room for the formatter to
+  // lag; a list ring holds the largest list burst (16 beats on a 64-bit bus), which on a
+  // 128-bit bus is the 16 entries the list credits allow in flight.
+  localparam int unsigned FLD_BEATS = (NREG * 8 > 64) ? NREG * 8 : 64;
+  localparam int unsigned DESC_BEATS = FLD_BEATS / 2;
+  localparam int unsigned LST_BEATS = 16;
+  localparam int unsigned FLD_BASE = 0;
+  localparam int unsigned DESC_BASE = 0;
+  localparam int unsigned SGL_BASE = DESC_BEATS;
+  localparam int unsigned DST_BASE = DESC_BEATS + LST_BEATS;
+  localparam int unsigned CTL_DEPTH = DESC_BEATS + 2 * LST_BEATS;
+  localparam int unsigned AW = $clog2((FLD_BEATS > CTL_DEPTH) ? FLD_BEATS : CTL_DEPTH);
   localparam int unsigned DPW = $bits(desc_rec_t);
   localparam int unsigned LPW = $bits(lst_rec_t);
   localparam int unsigned FPW = $bits(fld_rec_t);
@@ -96,124 +112,111 @@ module jice_rdma #(
   // Declarations
   // ---------------------------------------------------------------------------------------
   // sources
-  logic      [   NUM_SRC-1:0]      cand_vld;
-  ar_cand_t                        cand          [  NUM_SRC];
-  logic      [   NUM_SRC-1:0]      cand_take;
-  desc_rec_t                       desc_rec;
-  lst_rec_t                        sgl_rec;
-  lst_rec_t                        dst_rec;
-  fld_rec_t                        fld_rec;
+  logic      [   NUM_SRC-1:0] cand_vld;
+  ar_cand_t                   cand          [  NUM_SRC];
+  logic      [   NUM_SRC-1:0] cand_take;
+  desc_rec_t                  desc_rec;
+  lst_rec_t                   sgl_rec;
+  lst_rec_t                   dst_rec;
+  fld_rec_t                   fld_rec;
   // AR stage
-  logic      [   NUM_SRC-1:0]      elig;
-  logic      [   NUM_SRC-1:0]      gnt;
-  logic      [        SW-1:0]      gnt_idx;
-  logic                            gnt_vld;
-  logic                            take;
-  logic                            take_burst;
-  ar_cand_t                        cand_sel;
-  logic                            ar_free;
-  logic                            ar_skid_ready;
-  ar_cand_t                        ar_out;
-  logic      [        RW-1:0]      arid_out;
-  logic      [   NUM_SRC-1:0]      ord_ready;
-  // regions
-  logic      [      NREG-1:0]      free_q;
-  logic      [      NREG-1:0]      free_d;
-  logic      [      NREG-1:0]      alloc_oh;
-  logic      [      NREG-1:0]      rel_oh;
-  logic      [        RW-1:0]      nxt_q;
-  logic                            nxt_vld_q;
-  logic      [      NREG-1:0][4:0] cnt_q;
-  logic      [      NREG-1:0][3:0] rlen_q;
-  logic      [          RW:0]      fld_use_q;
-  logic                            fld_cap_ok;
-  // R channel and reorder buffer
-  logic                            r_vld_q;
-  logic      [        RW-1:0]      r_id_q;
-  logic      [AXI_DATA_W-1:0]      r_data_q;
-  logic      [           1:0]      r_resp_q;
-  logic                            r_last_q;
-  logic                            rob_re;
-  logic      [        RW+3:0]      rob_raddr;
-  logic      [      ROBW-1:0]      rob_rdata;
-  logic                            rob_pend_q;
-  logic      [AXI_DATA_W-1:0]      rob_data_q;
-  logic      [           1:0]      rob_resp_q;
+  logic      [   NUM_SRC-1:0] elig;
+  logic      [   NUM_SRC-1:0] gnt;
+  logic      [        SW-1:0] gnt_idx;
+  logic                       gnt_vld;
+  logic                       take;
+  logic                       take_burst;
+  ar_cand_t                   cand_sel;
+  logic                       ar_free;
+  logic                       ar_skid_ready;
+  ar_cand_t                   ar_out;
+  logic      [        RW-1:0] arid_out;
+  logic      [   NUM_SRC-1:0] ord_ready;
+  // read IDs and reorder-buffer rings
+  logic      [        RW-1:0] nxt_id;
+  logic                       nxt_id_vld;
+  logic      [   NUM_SRC-1:0] ring_room;
+  logic      [        AW-1:0] ring_wptr     [  NUM_SRC];
+  logic      [        AW-1:0] ring_mask     [  NUM_SRC];
+  logic      [AXI_DATA_W-1:0] fld_data_q;
+  logic      [           1:0] fld_resp_q;
+  logic      [AXI_DATA_W-1:0] ctl_data_q;
+  logic      [           1:0] ctl_resp_q;
   // read engines
-  logic      [   NUM_SRC-1:0]      eng_cur_vld;
-  logic      [   NUM_SRC-1:0]      eng_stop;
-  logic      [   NUM_SRC-1:0]      eng_space;
-  logic      [   NUM_SRC-1:0]      eng_req;
-  logic      [   NUM_SRC-1:0]      eng_gnt;
-  logic      [        RW+3:0]      eng_addr      [  NUM_SRC];
-  logic      [   NUM_SRC-1:0]      eng_free;
-  logic      [        RW-1:0]      eng_free_r    [  NUM_SRC];
-  logic      [   NUM_SRC-1:0]      el_vld;
-  el_kind_e                        el_kind       [  NUM_SRC];
-  logic      [   NUM_SRC-1:0]      el_first;
-  logic      [   NUM_SRC-1:0]      el_last;
-  logic      [           1:0]      el_infl       [  NUM_SRC];
-  logic      [       DPW-1:0]      desc_cur;
-  logic      [       LPW-1:0]      sgl_cur;
-  logic      [       LPW-1:0]      dst_cur;
-  logic      [       FPW-1:0]      fld_cur;
-  logic      [       DPW-1:0]      desc_el;
-  logic      [       LPW-1:0]      sgl_el;
-  logic      [       LPW-1:0]      dst_el;
-  logic      [       FPW-1:0]      fld_el;
-  lst_rec_t                        sgl_cur_r;
-  lst_rec_t                        dst_cur_r;
-  fld_rec_t                        fld_cur_r;
-  lst_rec_t                        dst_el_r;
-  fld_rec_t                        fld_el_r;
+  logic      [   NUM_SRC-1:0] eng_cur_vld;
+  logic      [   NUM_SRC-1:0] eng_stop;
+  logic      [   NUM_SRC-1:0] eng_space;
+  logic      [   NUM_SRC-1:0] eng_req;
+  logic      [   NUM_SRC-1:0] eng_gnt;
+  logic      [        AW-1:0] eng_addr      [  NUM_SRC];
+  logic      [   NUM_SRC-1:0] eng_arrived;
+  logic      [   NUM_SRC-1:0] eng_drain;
+  logic      [   NUM_SRC-1:0] el_vld;
+  el_kind_e                   el_kind       [  NUM_SRC];
+  logic      [   NUM_SRC-1:0] el_first;
+  logic      [   NUM_SRC-1:0] el_last;
+  logic      [           1:0] el_infl       [  NUM_SRC];
+  logic      [       DPW-1:0] desc_cur;
+  logic      [       LPW-1:0] sgl_cur;
+  logic      [       LPW-1:0] dst_cur;
+  logic      [       FPW-1:0] fld_cur;
+  logic      [       DPW-1:0] desc_el;
+  logic      [       LPW-1:0] sgl_el;
+  logic      [       LPW-1:0] dst_el;
+  logic      [       FPW-1:0] fld_el;
+  lst_rec_t                   sgl_cur_r;
+  lst_rec_t                   dst_cur_r;
+  fld_rec_t                   fld_cur_r;
+  lst_rec_t                   dst_el_r;
+  fld_rec_t                   fld_el_r;
   // error table
-  logic      [ JOB_SLOTS-1:0]      err_vld_q;
-  status_e                         err_st_q      [JOB_SLOTS];
-  phase_e                          err_ph_q      [JOB_SLOTS];
-  logic                            clr;
-  logic      [    SLOT_W-1:0]      clr_slot;
-  err_rep_t                        rep           [        4];
-  status_e                         dst_el_st;
-  status_e                         fld_el_st;
-  phase_e                          fld_el_ph;
+  logic      [ JOB_SLOTS-1:0] err_vld_q;
+  status_e                    err_st_q      [JOB_SLOTS];
+  phase_e                     err_ph_q      [JOB_SLOTS];
+  logic                       clr;
+  logic      [    SLOT_W-1:0] clr_slot;
+  err_rep_t                   rep           [        4];
+  status_e                    dst_el_st;
+  status_e                    fld_el_st;
+  phase_e                     fld_el_ph;
   // job queue and planner links
-  logic                            sglj_vld;
-  logic                            sglj_rdy;
-  lst_job_t                        sglj;
-  logic                            dstj_vld;
-  logic                            dstj_rdy;
-  lst_job_t                        dstj;
-  logic                            planj_vld;
-  logic                            planj_rdy;
-  plan_job_t                       planj;
-  logic                            sglq_vld;
-  logic                            sglq_rdy;
-  lst_job_t                        sglq;
-  logic                            dstq_vld;
-  logic                            dstq_rdy;
-  lst_job_t                        dstq;
-  logic                            planq_vld;
-  logic                            planq_rdy;
-  plan_job_t                       planq;
-  logic                            seg_vld;
-  logic                            seg_rdy;
-  seg_t                            seg;
-  logic                            ext_vld;
-  logic                            ext_rdy;
-  extent_t                         ext;
-  logic      [    SLOT_W-1:0]      sglrd_slot;
-  logic      [    SLOT_W-1:0]      dstrd_slot;
-  logic      [    SLOT_W-1:0]      plan_slot;
-  logic      [    SLOT_W-1:0]      burst_slot;
-  logic      [           4:0]      sgl_qcnt;
-  logic      [           4:0]      dst_qcnt;
-  logic                            sgl_rel;
-  logic      [           3:0]      sgl_rel_n;
-  logic                            dst_rel;
-  logic      [           3:0]      dst_rel_n;
-  logic      [           1:0]      sglq_cnt;
-  logic      [           2:0]      dstq_cnt;
-  logic      [           1:0]      planq_cnt;
+  logic                       sglj_vld;
+  logic                       sglj_rdy;
+  lst_job_t                   sglj;
+  logic                       dstj_vld;
+  logic                       dstj_rdy;
+  lst_job_t                   dstj;
+  logic                       planj_vld;
+  logic                       planj_rdy;
+  plan_job_t                  planj;
+  logic                       sglq_vld;
+  logic                       sglq_rdy;
+  lst_job_t                   sglq;
+  logic                       dstq_vld;
+  logic                       dstq_rdy;
+  lst_job_t                   dstq;
+  logic                       planq_vld;
+  logic                       planq_rdy;
+  plan_job_t                  planq;
+  logic                       seg_vld;
+  logic                       seg_rdy;
+  seg_t                       seg;
+  logic                       ext_vld;
+  logic                       ext_rdy;
+  extent_t                    ext;
+  logic      [    SLOT_W-1:0] sglrd_slot;
+  logic      [    SLOT_W-1:0] dstrd_slot;
+  logic      [    SLOT_W-1:0] plan_slot;
+  logic      [    SLOT_W-1:0] burst_slot;
+  logic      [           4:0] sgl_qcnt;
+  logic      [           4:0] dst_qcnt;
+  logic                       sgl_rel;
+  logic      [           3:0] sgl_rel_n;
+  logic                       dst_rel;
+  logic      [           3:0] dst_rel_n;
+  logic      [           1:0] sglq_cnt;
+  logic      [           2:0] dstq_cnt;
+  logic      [           1:0] planq_cnt;
 
   // Error flag of a slot (slots at or above JOB_SLOTS never occur; asserted).
   function automatic logic slot_err(logic [JOB_SLOTS-1:0] v, logic [SLOT_W-1:0] s);
@@ -395,8 +398,8 @@ module jice_rdma #(
       .space_o     (eng_space[SRC_DESC]),
       .el_valid_i  (el_vld[SRC_DESC]),
       .el_rec_i    (desc_rec_t'(desc_el)),
-      .rob_data_i  (rob_data_q),
-      .rob_resp_i  (rob_resp_q),
+      .rob_data_i  (ctl_data_q),
+      .rob_resp_i  (ctl_resp_q),
       .drd_valid_o (drd_valid_o),
       .drd_ready_i (drd_ready_i),
       .drd_desc_o  (drd_desc_o),
@@ -409,14 +412,14 @@ module jice_rdma #(
   // ---------------------------------------------------------------------------------------
   // The AR register is a skid buffer: ar_free is its registered input ready, so
   // m_axi_arready_i ends at the skid and never reaches the eligibility, the grant, the
-  // region search or the order-FIFO pushes in the same cycle.
-  assign ar_free    = ar_skid_ready;
-  assign fld_cap_ok = (fld_use_q < (RW + 1)'(NREG - 1));
+  // ID search or the order-FIFO pushes in the same cycle. A burst needs a free ID and room
+  // for exactly its beats in its consumer's ring (a registered count against the
+  // candidate's ARLEN).
+  assign ar_free = ar_skid_ready;
 
   for (genvar c = 0; c < NUM_SRC; c++) begin : g_elig
     assign elig[c] = cand_vld[c] && ord_ready[c] &&
-                     (cand[c].marker || (ar_free && nxt_vld_q &&
-                                         ((c != SRC_FLD) || fld_cap_ok)));
+                     (cand[c].marker || (ar_free && nxt_id_vld && ring_room[c]));
     assign cand_take[c] = take && (gnt_idx == SW'(c));
   end
 
@@ -443,7 +446,7 @@ module jice_rdma #(
       .rst_ni     (rst_ni),
       .in_valid_i (take_burst),
       .in_ready_o (ar_skid_ready),
-      .in_data_i  ({cand_sel, nxt_q}),
+      .in_data_i  ({cand_sel, nxt_id}),
       .out_valid_o(m_axi_arvalid_o),
       .out_ready_i(m_axi_arready_i),
       .out_data_o ({ar_out, arid_out})
@@ -454,137 +457,55 @@ module jice_rdma #(
   end else begin : g_id_same
     assign m_axi_arid_o = arid_out;
   end
-  assign m_axi_araddr_o  = ar_out.addr[AXI_ADDR_W-1:0];
-  assign m_axi_arlen_o   = 8'(ar_out.arlen);
-  assign m_axi_arsize_o  = 3'($clog2(BB));
+  assign m_axi_araddr_o = ar_out.addr[AXI_ADDR_W-1:0];
+  assign m_axi_arlen_o = 8'(ar_out.arlen);
+  assign m_axi_arsize_o = 3'($clog2(BB));
   assign m_axi_arburst_o = 2'b01;
-  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arlock_o = 1'b0;
   assign m_axi_arcache_o = ar_out.cache;
-  assign m_axi_arprot_o  = ar_out.prot;
+  assign m_axi_arprot_o = ar_out.prot;
 
   // ---------------------------------------------------------------------------------------
-  // Region free list: the next free region is found from the updated vector and registered
+  // Read IDs, R channel and reorder buffer
   // ---------------------------------------------------------------------------------------
-  always_comb begin
-    alloc_oh = '0;
-    if (take_burst) alloc_oh[nxt_q] = 1'b1;
-    rel_oh = '0;
-    for (int unsigned c = 0; c < NUM_SRC; c++) begin
-      if (eng_free[c]) rel_oh[eng_free_r[c]] = 1'b1;
-    end
-    free_d = (free_q & ~alloc_oh) | rel_oh;
-  end
+  assign ring_mask[SRC_FLD] = AW'(FLD_BEATS - 1);
+  assign ring_mask[SRC_DESC] = AW'(DESC_BEATS - 1);
+  assign ring_mask[SRC_SGL] = AW'(LST_BEATS - 1);
+  assign ring_mask[SRC_DST] = AW'(LST_BEATS - 1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q    <= '1;
-      nxt_q     <= '0;
-      nxt_vld_q <= 1'b1;
-      fld_use_q <= '0;
-    end else begin
-      free_q    <= free_d;
-      nxt_vld_q <= (free_d != '0);
-      nxt_q     <= '0;
-      for (int i = NREG - 1; i >= 0; i--) begin
-        if (free_d[i]) nxt_q <= RW'(i);
-      end
-      fld_use_q <= fld_use_q + (RW + 1)'(take_burst && (gnt_idx == SW'(SRC_FLD))) -
-                   (RW + 1)'(eng_free[SRC_FLD]);
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // R channel into the reorder buffer
-  // ---------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_vld_q <= 1'b0;
-    end else begin
-      r_vld_q <= m_axi_rvalid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m_axi_rvalid_i) begin
-      r_id_q   <= m_axi_rid_i[RW-1:0];
-      r_data_q <= m_axi_rdata_i;
-      r_resp_q <= m_axi_rresp_i;
-      r_last_q <= m_axi_rlast_i;
-    end
-  end
-
-  // RREADY is constant: reorder-buffer space is reserved when the AR is issued, so every
-  // beat has a place. It is high in reset too (no AR is outstanding then).
-  assign m_axi_rready_o = 1'b1;
-
-  // Beats arrived per region: cleared at allocation, one more per written beat.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cnt_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NREG; r++) begin
-        if (alloc_oh[r]) begin
-          cnt_q[r] <= '0;
-        end else if (r_vld_q && (r_id_q == RW'(r))) begin
-          cnt_q[r] <= cnt_q[r] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned r = 0; r < NREG; r++) begin
-      if (alloc_oh[r]) rlen_q[r] <= cand_sel.arlen;
-    end
-  end
-
-  jice_ram_1r1w #(
-      .DEPTH(NREG * 16),
-      .WIDTH(ROBW)
+  jice_rdma_rob #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ID_W  (AXI_ID_W),
+      .NREG      (NREG),
+      .FLD_DEPTH (FLD_BEATS),
+      .CTL_DEPTH (CTL_DEPTH),
+      .AW        (AW)
   ) u_rob (
-      .clk_i  (clk_i),
-      .we_i   (r_vld_q),
-      .waddr_i({r_id_q, cnt_q[r_id_q][3:0]}),
-      .wdata_i({r_resp_q, r_data_q}),
-      .re_i   (rob_re),
-      .raddr_i(rob_raddr),
-      .rdata_o(rob_rdata)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .m_axi_rid_i   (m_axi_rid_i),
+      .m_axi_rdata_i (m_axi_rdata_i),
+      .m_axi_rresp_i (m_axi_rresp_i),
+      .m_axi_rlast_i (m_axi_rlast_i),
+      .m_axi_rvalid_i(m_axi_rvalid_i),
+      .m_axi_rready_o(m_axi_rready_o),
+      .id_valid_o    (nxt_id_vld),
+      .id_o          (nxt_id),
+      .alloc_i       (take_burst),
+      .alloc_fld_i   (gnt_idx == SW'(SRC_FLD)),
+      .alloc_waddr_i (ring_wptr[gnt_idx]),
+      .alloc_mask_i  (ring_mask[gnt_idx]),
+      .alloc_arlen_i (cand_sel.arlen),
+      .eng_req_i     (eng_req),
+      .eng_addr_i    (eng_addr),
+      .eng_gnt_o     (eng_gnt),
+      .eng_arrived_o (eng_arrived),
+      .eng_drain_i   (eng_drain),
+      .fld_data_o    (fld_data_q),
+      .fld_resp_o    (fld_resp_q),
+      .ctl_data_o    (ctl_data_q),
+      .ctl_resp_o    (ctl_resp_q)
   );
-
-  // Read port: fixed priority DESC, DST, SGL, FLD.
-  always_comb begin
-    eng_gnt = '0;
-    if (eng_req[SRC_DESC]) begin
-      eng_gnt[SRC_DESC] = 1'b1;
-    end else if (eng_req[SRC_DST]) begin
-      eng_gnt[SRC_DST] = 1'b1;
-    end else if (eng_req[SRC_SGL]) begin
-      eng_gnt[SRC_SGL] = 1'b1;
-    end else if (eng_req[SRC_FLD]) begin
-      eng_gnt[SRC_FLD] = 1'b1;
-    end
-    rob_raddr = '0;
-    for (int unsigned c = 0; c < NUM_SRC; c++) begin
-      if (eng_gnt[c]) rob_raddr = eng_addr[c];
-    end
-  end
-
-  assign rob_re = (eng_req != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rob_pend_q <= 1'b0;
-    end else begin
-      rob_pend_q <= rob_re;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rob_pend_q) begin
-      rob_data_q <= rob_rdata[AXI_DATA_W-1:0];
-      rob_resp_q <= rob_rdata[AXI_DATA_W+:2];
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // Read engines
@@ -617,28 +538,31 @@ module jice_rdma #(
   assign eng_space[SRC_DST] = 1'b1;
 
   jice_rdma_rdeng #(
-      .NREG (NREG),
-      .PW   (DPW),
-      .DEPTH(ODEPTH)
+      .PW        (DPW),
+      .DEPTH     (ODEPTH),
+      .ROB_AW    (AW),
+      .RING_BASE (DESC_BASE),
+      .RING_BEATS(DESC_BEATS)
   ) u_eng_desc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (take && (gnt_idx == SW'(SRC_DESC))),
       .push_ready_o  (ord_ready[SRC_DESC]),
       .push_marker_i (cand_sel.marker),
-      .push_region_i (nxt_q),
       .push_arlen_i  (cand_sel.arlen),
       .push_payload_i(desc_rec),
+      .room_arlen_i  (cand[SRC_DESC].arlen),
+      .ring_room_o   (ring_room[SRC_DESC]),
+      .ring_wptr_o   (ring_wptr[SRC_DESC]),
       .cur_valid_o   (eng_cur_vld[SRC_DESC]),
       .cur_payload_o (desc_cur),
       .stop_i        (eng_stop[SRC_DESC]),
       .space_i       (eng_space[SRC_DESC]),
-      .arrived_i     (cnt_q),
+      .arrived_i     (eng_arrived[SRC_DESC]),
       .rd_req_o      (eng_req[SRC_DESC]),
       .rd_addr_o     (eng_addr[SRC_DESC]),
       .rd_gnt_i      (eng_gnt[SRC_DESC]),
-      .free_o        (eng_free[SRC_DESC]),
-      .free_region_o (eng_free_r[SRC_DESC]),
+      .drain_o       (eng_drain[SRC_DESC]),
       .el_valid_o    (el_vld[SRC_DESC]),
       .el_kind_o     (el_kind[SRC_DESC]),
       .el_first_o    (el_first[SRC_DESC]),
@@ -648,28 +572,31 @@ module jice_rdma #(
   );
 
   jice_rdma_rdeng #(
-      .NREG (NREG),
-      .PW   (LPW),
-      .DEPTH(ODEPTH)
+      .PW        (LPW),
+      .DEPTH     (ODEPTH),
+      .ROB_AW    (AW),
+      .RING_BASE (SGL_BASE),
+      .RING_BEATS(LST_BEATS)
   ) u_eng_sgl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (take && (gnt_idx == SW'(SRC_SGL))),
       .push_ready_o  (ord_ready[SRC_SGL]),
       .push_marker_i (cand_sel.marker),
-      .push_region_i (nxt_q),
       .push_arlen_i  (cand_sel.arlen),
       .push_payload_i(sgl_rec),
+      .room_arlen_i  (cand[SRC_SGL].arlen),
+      .ring_room_o   (ring_room[SRC_SGL]),
+      .ring_wptr_o   (ring_wptr[SRC_SGL]),
       .cur_valid_o   (eng_cur_vld[SRC_SGL]),
       .cur_payload_o (sgl_cur),
       .stop_i        (eng_stop[SRC_SGL]),
       .space_i       (eng_space[SRC_SGL]),
-      .arrived_i     (cnt_q),
+      .arrived_i     (eng_arrived[SRC_SGL]),
       .rd_req_o      (eng_req[SRC_SGL]),
       .rd_addr_o     (eng_addr[SRC_SGL]),
       .rd_gnt_i      (eng_gnt[SRC_SGL]),
-      .free_o        (eng_free[SRC_SGL]),
-      .free_region_o (eng_free_r[SRC_SGL]),
+      .drain_o       (eng_drain[SRC_SGL]),
       .el_valid_o    (el_vld[SRC_SGL]),
       .el_kind_o     (el_kind[SRC_SGL]),
       .el_first_o    (el_first[SRC_SGL]),
@@ -679,28 +606,31 @@ module jice_rdma #(
   );
 
   jice_rdma_rdeng #(
-      .NREG (NREG),
-      .PW   (LPW),
-      .DEPTH(ODEPTH)
+      .PW        (LPW),
+      .DEPTH     (ODEPTH),
+      .ROB_AW    (AW),
+      .RING_BASE (DST_BASE),
+      .RING_BEATS(LST_BEATS)
   ) u_eng_dst (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (take && (gnt_idx == SW'(SRC_DST))),
       .push_ready_o  (ord_ready[SRC_DST]),
       .push_marker_i (cand_sel.marker),
-      .push_region_i (nxt_q),
       .push_arlen_i  (cand_sel.arlen),
       .push_payload_i(dst_rec),
+      .room_arlen_i  (cand[SRC_DST].arlen),
+      .ring_room_o   (ring_room[SRC_DST]),
+      .ring_wptr_o   (ring_wptr[SRC_DST]),
       .cur_valid_o   (eng_cur_vld[SRC_DST]),
       .cur_payload_o (dst_cur),
       .stop_i        (eng_stop[SRC_DST]),
       .space_i       (eng_space[SRC_DST]),
-      .arrived_i     (cnt_q),
+      .arrived_i     (eng_arrived[SRC_DST]),
       .rd_req_o      (eng_req[SRC_DST]),
       .rd_addr_o     (eng_addr[SRC_DST]),
       .rd_gnt_i      (eng_gnt[SRC_DST]),
-      .free_o        (eng_free[SRC_DST]),
-      .free_region_o (eng_free_r[SRC_DST]),
+      .drain_o       (eng_drain[SRC_DST]),
       .el_valid_o    (el_vld[SRC_DST]),
       .el_kind_o     (el_kind[SRC_DST]),
       .el_first_o    (el_first[SRC_DST]),
@@ -710,28 +640,31 @@ module jice_rdma #(
   );
 
   jice_rdma_rdeng #(
-      .NREG (NREG),
-      .PW   (FPW),
-      .DEPTH(ODEPTH)
+      .PW        (FPW),
+      .DEPTH     (ODEPTH),
+      .ROB_AW    (AW),
+      .RING_BASE (FLD_BASE),
+      .RING_BEATS(FLD_BEATS)
   ) u_eng_fld (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (take && (gnt_idx == SW'(SRC_FLD))),
       .push_ready_o  (ord_ready[SRC_FLD]),
       .push_marker_i (cand_sel.marker),
-      .push_region_i (nxt_q),
       .push_arlen_i  (cand_sel.arlen),
       .push_payload_i(fld_rec),
+      .room_arlen_i  (cand[SRC_FLD].arlen),
+      .ring_room_o   (ring_room[SRC_FLD]),
+      .ring_wptr_o   (ring_wptr[SRC_FLD]),
       .cur_valid_o   (eng_cur_vld[SRC_FLD]),
       .cur_payload_o (fld_cur),
       .stop_i        (eng_stop[SRC_FLD]),
       .space_i       (eng_space[SRC_FLD]),
-      .arrived_i     (cnt_q),
+      .arrived_i     (eng_arrived[SRC_FLD]),
       .rd_req_o      (eng_req[SRC_FLD]),
       .rd_addr_o     (eng_addr[SRC_FLD]),
       .rd_gnt_i      (eng_gnt[SRC_FLD]),
-      .free_o        (eng_free[SRC_FLD]),
-      .free_region_o (eng_free_r[SRC_FLD]),
+      .drain_o       (eng_drain[SRC_FLD]),
       .el_valid_o    (el_vld[SRC_FLD]),
       .el_kind_o     (el_kind[SRC_FLD]),
       .el_first_o    (el_first[SRC_FLD]),
@@ -752,8 +685,8 @@ module jice_rdma #(
       .el_kind_i    (el_kind[SRC_SGL]),
       .el_last_i    (el_last[SRC_SGL]),
       .el_rec_i     (lst_rec_t'(sgl_el)),
-      .rob_data_i   (rob_data_q),
-      .rob_resp_i   (rob_resp_q),
+      .rob_data_i   (ctl_data_q),
+      .rob_resp_i   (ctl_resp_q),
       .rel_o        (sgl_rel),
       .rel_n_o      (sgl_rel_n),
       .queue_count_o(sgl_qcnt),
@@ -775,8 +708,8 @@ module jice_rdma #(
       .el_rec_i     (dst_el_r),
       .el_stop_i    (slot_err(err_vld_q, dst_el_r.slot)),
       .el_status_i  (dst_el_st),
-      .rob_data_i   (rob_data_q),
-      .rob_resp_i   (rob_resp_q),
+      .rob_data_i   (ctl_data_q),
+      .rob_resp_i   (ctl_resp_q),
       .rel_o        (dst_rel),
       .rel_n_o      (dst_rel_n),
       .queue_count_o(dst_qcnt),
@@ -800,8 +733,8 @@ module jice_rdma #(
       .el_rec_i     (fld_el_r),
       .el_status_i  (fld_el_st),
       .el_phase_i   (fld_el_ph),
-      .rob_data_i   (rob_data_q),
-      .rob_resp_i   (rob_resp_q),
+      .rob_data_i   (fld_data_q),
+      .rob_resp_i   (fld_resp_q),
       .rep_o        (rep[3]),
       .fld_valid_o  (fld_valid_o),
       .fld_ready_i  (fld_ready_i),
@@ -844,7 +777,7 @@ module jice_rdma #(
 
   logic unused_chk;
   assign unused_chk = ^{
-    gnt, rlen_q, r_last_q, m_axi_rid_i, sglq_cnt, dstq_cnt, planq_cnt, ar_out.marker, eng_cur_vld,
+    gnt, sglq_cnt, dstq_cnt, planq_cnt, ar_out.marker, eng_cur_vld,
     desc_cur, sgl_cur_r, dst_cur_r, fld_cur_r, el_kind[SRC_DESC], el_first[SRC_DESC],
     el_last[SRC_DESC], el_first[SRC_SGL], el_infl[SRC_DESC], el_infl[SRC_SGL], el_infl[SRC_DST]
   };
@@ -870,20 +803,11 @@ module jice_rdma #(
   `JICE_ASSERT(ar_len_a, m_axi_arvalid_o |-> m_axi_arlen_o <= 8'd15)
   `JICE_ASSERT(ar_align_a, m_axi_arvalid_o |-> m_axi_araddr_o[$clog2(BB)-1:0] == '0)
   `JICE_ASSERT(ar_4k_a, m_axi_arvalid_o |-> in_page(m_axi_araddr_o[11:0], m_axi_arlen_o))
-  // R only for held regions, never more beats than ARLEN + 1, RLAST on the last beat.
-  `JICE_ASSERT(r_id_a, m_axi_rvalid_i |-> (int'(m_axi_rid_i) < NREG))
-  `JICE_ASSERT(r_held_a, r_vld_q |-> !free_q[r_id_q])
-  `JICE_ASSERT(r_count_a, r_vld_q |-> cnt_q[r_id_q] <= 5'(rlen_q[r_id_q]))
-  `JICE_ASSERT(r_last_a, r_vld_q |-> r_last_q == (cnt_q[r_id_q] == 5'(rlen_q[r_id_q])))
-  // Free list: no allocation of a held region, no release of a free one, field cap kept.
-  `JICE_ASSERT(alloc_free_a, take_burst |-> free_q[nxt_q] && nxt_vld_q)
-  `JICE_ASSERT(release_held_a, (rel_oh & free_q) == '0)
-  `JICE_ASSERT(release_once_a, $countones(rel_oh) == $countones(eng_free))
-  `JICE_ASSERT(fld_cap_a, int'(fld_use_q) <= NREG - 1)
+  // A burst takes a free ID and room for all its beats in its consumer's ring.
+  `JICE_ASSERT(take_id_a, take_burst |-> nxt_id_vld)
+  `JICE_ASSERT(take_room_a, take_burst |-> ring_room[gnt_idx])
   `JICE_ASSERT(take_elig_a, take |-> gnt[gnt_idx])
   `JICE_ASSERT(ord_push_a, take |-> ord_ready[gnt_idx])
-  `JICE_ASSERT_ONEHOT0(rob_gnt_onehot_a, eng_gnt)
   `JICE_ASSERT(job_slot_a, job_valid_i |-> int'(job_i.slot) < JOB_SLOTS)
-  `JICE_ASSERT_KNOWN(rready_known_a, m_axi_rready_o)
 
 endmodule : jice_rdma

@@ -1,6 +1,7 @@
 // file list of rtl/rdma: read DMA (paths relative to the repository root)
 rtl/rdma/jice_rdma_pkg.sv
 rtl/rdma/jice_rdma_rdeng.sv
+rtl/rdma/jice_rdma_rob.sv
 rtl/rdma/jice_rdma_jobq.sv
 rtl/rdma/jice_rdma_lstrd.sv
 rtl/rdma/jice_rdma_plan.sv

@@ -6,7 +6,8 @@
 //           and phase, the restart (enable low, nothing in flight: indices resynchronised to
 //           cr_prod, then the halt clears), flush completion, completion events and idle.
 // Latency:  events update the registers at the next edge; cr_full_o lags cr_disp and
-//           cr_cons by one cycle; q_cpl_evt_o and q_flush_done_o are registered pulses.
+//           cr_cons by one cycle, cr_prod by two; q_cpl_evt_o and q_flush_done_o are
+//           registered pulses.
 // Handshakes: none.
 module jice_sched_qctl
   import jice_pkg::*;
@@ -64,6 +65,8 @@ module jice_sched_qctl
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] mask_d;
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cons_m1_q;  // (cr_cons - 1) & mask
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cons_m1_d;
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] prod_m1_q;  // (cr_prod - 1) & mask
+  logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] prod_m1_d;
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_disp_q;
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_disp_d;
   logic    [NUM_QUEUES-1:0][RING_IDX_W-1:0] cr_wr_q;
@@ -124,8 +127,13 @@ module jice_sched_qctl
   always_comb begin : p_indices
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       mask_d[q]    = ~({RING_IDX_W{1'b1}} << cr_log2_i[q]);
+      // Software may take a record it sees in memory before the record's B response has
+      // advanced cr_prod, so cr_cons can pass cr_prod: the second compare keeps the jobs in
+      // flight below the ring size, so that cr_disp - cr_prod stays their count. cr_prod
+      // only advances between restarts, so its lag here only delays a take.
       cons_m1_d[q] = (cr_cons_i[q] - RING_IDX_W'(1)) & mask_q[q];
-      cr_full_d[q] = (cr_disp_q[q] == cons_m1_q[q]);
+      prod_m1_d[q] = (cr_prod_q[q] - RING_IDX_W'(1)) & mask_q[q];
+      cr_full_d[q] = (cr_disp_q[q] == cons_m1_q[q]) || (cr_disp_q[q] == prod_m1_q[q]);
       cr_disp_d[q] = cr_disp_q[q];
       cr_wr_d[q]   = cr_wr_q[q];
       wr_phase_d[q] = wr_phase_q[q];
@@ -206,6 +214,7 @@ module jice_sched_qctl
     if (!rst_ni) begin
       mask_q        <= '0;
       cons_m1_q     <= '0;
+      prod_m1_q     <= '0;
       cr_disp_q     <= '0;
       cr_wr_q       <= '0;
       cr_prod_q     <= '0;
@@ -225,6 +234,7 @@ module jice_sched_qctl
     end else begin
       mask_q        <= mask_d;
       cons_m1_q     <= cons_m1_d;
+      prod_m1_q     <= prod_m1_d;
       cr_disp_q     <= cr_disp_d;
       cr_wr_q       <= cr_wr_d;
       cr_prod_q     <= cr_prod_d;
