@@ -57,7 +57,7 @@ GF_MUL_STAGES         2               2
 NUM_CTX               256             16
 NUM_QUEUES            8               2
 RD_MAX_OUTSTANDING    16              4
-JOB_SLOTS             16              4
+JOB_SLOTS             24              4
 INLINE_FRAMES         8               4
 ====================  ==============  ===============
 

@@ -233,9 +233,13 @@ Mapping of the arrays of the specification's memory table, as printed by the
        (256 x 256: 1 ``fakeram7_256x256``)
      - 16 x 274: 1 x 14 ``fakeram7_64x21``
        (16 x 256: flops)
-   * - read reorder buffer
+   * - read reorder buffer, field ring
      - 1r1w
-     - 256 x 130: 2 x 3 ``fakeregfile_128x64``
+     - 128 x 130: 1 x 3 ``fakeregfile_128x64``
+     - 64 x 66: 2 x 2 ``fakeregfile_32x46``
+   * - read reorder buffer, descriptor and list rings
+     - 1r1w
+     - 96 x 130: 1 x 3 ``fakeregfile_128x64``
      - 64 x 66: 2 x 2 ``fakeregfile_32x46``
    * - descriptor prefetch buffer
      - 1r1w
@@ -251,7 +255,7 @@ Mapping of the arrays of the specification's memory table, as printed by the
      - 16 x 139: flops
    * - job-slot H powers
      - 1r1w
-     - 24 x 512: 1 x 12 ``fakeregfile_32x46``
+     - 32 x 512: 1 x 12 ``fakeregfile_32x46``
      - 8 x 256: flops
 
 Tiles are given as rows x columns. The entries in parentheses are the mapping if the state
