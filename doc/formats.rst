@@ -203,25 +203,70 @@ through the AES so that no key bit stays in a pipeline register.
 Inline stream sideband (``il_sideband_t``, ingress tuser of the first beat)
 ---------------------------------------------------------------------------
 
+``tuser`` is 96 bits wide (``TUSER_W``) on the ingress and the egress.
+
 =========  ==========  ====================================================================
 Bits       Field       Meaning
 =========  ==========  ====================================================================
 7:0        CTX         context index
-39:8       PN          packet number of the frame (SecTAG PN)
-47:40      AAD_LEN     header bytes protected as AAD: DA, SA and SecTAG (and SCI if present)
-55:48      CONF_OFS    confidentiality offset in bytes (mode 3)
-57:56      MODE        0 bypass, 1 integrity only, 2 confidentiality, 3 confidentiality with
+71:8       PN          packet number of the frame (SecTAG PN), 64 bits; with 32-bit packet
+                       numbers (every context of this release) bits [71:40] are zero
+79:72      AAD_LEN     header bytes protected as AAD: DA, SA and SecTAG (and SCI if present)
+87:80      CONF_OFS    confidentiality offset in bytes (mode 3)
+89:88      MODE        0 bypass, 1 integrity only, 2 confidentiality, 3 confidentiality with
                        offset
-58         DIR         0 transmit (encrypt, append ICV), 1 receive (decrypt, strip and check
+90         DIR         0 transmit (encrypt, append ICV), 1 receive (decrypt, strip and check
                        the ICV)
-63:59      reserved    zero
+95:91      reserved    zero (ignored)
 =========  ==========  ====================================================================
 
-IV = SCI (64 bits, from the context) || PN (32 bits). Integrity only: A = the whole frame
+IV = SCI (64 bits, from the context) || PN (its low 32 bits). Integrity only: A = the whole frame
 (transmit) or the whole frame less the ICV (receive), no encryption. Confidentiality: A = the
 AAD_LEN header bytes; with offset, A also covers the CONF_OFS bytes after the header; P = the
 rest. Transmit appends the 16-byte ICV; receive strips the last 16 bytes as the ICV.
 
 Egress status (``il_egress_t``, egress tuser of the last beat): [7:0] status code (OK,
-AUTH_FAIL, CTX_INVALID, POLICY_DENIED, PN_INVALID, REPLAY), [15:8] context index. A frame that
-fails a check made before encryption leaves with its payload zeroed.
+AUTH_FAIL, CTX_INVALID, POLICY_DENIED, PN_INVALID, REPLAY), [15:8] context index, [95:16]
+zero; ``tuser`` is zero on every other beat. A frame that fails a check made before
+encryption leaves with every byte after the AAD_LEN header zeroed and, on transmit, a zero
+ICV.
+
+Packet-number rules (32-bit packet numbers, every context of this release; IEEE Std
+802.1AE-2018, clauses 10.5 and 10.6):
+
+* A frame that is not bypassed and whose PN is 0 or above 2^32-1 fails the check made before
+  the crypto with PN_INVALID (after CTX_INVALID and POLICY_DENIED in the check order): header
+  kept, rest zeroed, zero ICV on transmit, IL_DROP counted, no state change.
+* Transmit: the PN must be above the context's last transmitted PN (a 64-bit compare), else
+  PN_INVALID. A frame that passes stores its PN as the last transmitted PN. A PN at or above
+  the threshold counts in IL_PN_EXHAUST; when the last transmitted PN before it was below
+  the threshold, the frame also pushes the context index into the PN event FIFO (PN_EVT,
+  interrupt cause IRQ_STATUS[16]).
+* Receive, replay protection on: the frame fails with REPLAY when PN + window < next PN
+  (a 65-bit sum, no subtraction); REPLAY ranks above AUTH_FAIL. A frame with a good ICV and
+  PN >= next PN sets next PN = PN + 1 on 64 bits, without a modulo: after PN 2^32-1 the next
+  PN is 2^32, so the SA is exhausted and every later 32-bit PN is a replay while replay
+  protection is on.
+
+Context state word (``ctx_state_t``)
+------------------------------------
+
+The non-key state of a context, 320 bits, read with the key and H powers by every context
+read and changed by install, zeroize, the attribute window (:doc:`registers`) and the inline
+unit's PN updates. The reserved bits are not stored (the state array is 308 bits wide) and
+read as zero.
+
+===========  ============  ==================================================================
+Bits         Field         Meaning
+===========  ============  ==================================================================
+63:0         SCI           secure channel identifier; IV bits [95:32] of inline frames
+127:64       TX_PN         last transmitted PN (64 bits; a 32-bit PN context uses [95:64])
+191:128      PN_THRESH     PN threshold of the exhaustion event
+255:192      RX_NEXT_PN    receive next PN: one above the highest PN received good
+287:256      REPLAY_WIN    replay window
+303:288      POLICY        usage policy (``policy_t``), set by install
+305:304      KEY_SIZE      key size, set by install
+306          HAS_KEY       a key has been installed since the last zeroize
+307          REPLAY_EN     replay check enable
+319:308      reserved      zero, not stored
+===========  ============  ==================================================================

@@ -36,9 +36,10 @@ package jice_pkg;
   localparam int unsigned RING_LOG2_W = 4;  // ring size as log2(entries), 1..15
   localparam int unsigned POLICY_W = 16;
   localparam int unsigned SCI_W = 64;
-  localparam int unsigned PN_W = 32;
+  localparam int unsigned PN_W = 64;  // packet number fields; a 32-bit PN uses [31:0]
+  localparam int unsigned PN32_W = 32;  // PN of a context without extended packet numbers
   localparam int unsigned WINDOW_W = 32;
-  localparam int unsigned TUSER_W = 64;  // AXI4-Stream ingress and egress tuser
+  localparam int unsigned TUSER_W = 96;  // AXI4-Stream ingress and egress tuser
   localparam int unsigned WEIGHT_W = 4;  // WRR weight per queue
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned DESC_W = DESC_BYTES * 8;
@@ -380,9 +381,10 @@ package jice_pkg;
   // ---------------------------------------------------------------------------------------
   // Context store
   // ---------------------------------------------------------------------------------------
-  // Non-key state word of a context (one 256-bit RAM word).
+  // Non-key state word of a context (one 320-bit RAM word). The three PN fields are 64 bits
+  // wide; a context without extended packet numbers uses their low 32 bits.
   typedef struct packed {
-    logic [43:0]         rsvd;
+    logic [11:0]         rsvd;
     logic                replay_en;
     logic                has_key;     // a key has been installed since the last zeroize
     key_size_e           key_size;
@@ -420,17 +422,17 @@ package jice_pkg;
   // Inline stream sideband (tuser of the first ingress beat) and egress status
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [4:0]       rsvd;      // [63:59]
-    dir_e             dir;       // [58] 0 transmit (encrypt), 1 receive (decrypt)
-    ms_mode_e         mode;      // [57:56]
-    logic [7:0]       conf_ofs;  // [55:48] confidentiality offset in bytes
-    logic [7:0]       aad_len;   // [47:40] header bytes: DA, SA, SecTAG
-    logic [PN_W-1:0]  pn;        // [39:8]
+    logic [4:0]       rsvd;      // [95:91]
+    dir_e             dir;       // [90] 0 transmit (encrypt), 1 receive (decrypt)
+    ms_mode_e         mode;      // [89:88]
+    logic [7:0]       conf_ofs;  // [87:80] confidentiality offset in bytes
+    logic [7:0]       aad_len;   // [79:72] header bytes: DA, SA, SecTAG
+    logic [PN_W-1:0]  pn;        // [71:8] packet number; [71:40] zero for a 32-bit PN
     logic [CTX_W-1:0] ctx;       // [7:0]
   } il_sideband_t;
 
   typedef struct packed {
-    logic [TUSER_W-17:0] rsvd;    // [63:16]
+    logic [TUSER_W-17:0] rsvd;    // [95:16]
     logic [CTX_W-1:0]    ctx;     // [15:8]
     status_e             status;  // [7:0] on the last egress beat
   } il_egress_t;
