@@ -420,6 +420,18 @@ Context store and key-load port: ``jice_ctx``
      input  logic [jice_pkg::CTX_W-1:0]   rd_idx_i,
      output logic                         rd_rsp_valid_o,
      output jice_pkg::ctx_rsp_t           rd_rsp_o,
+     // inline unit context reads: strict priority over the formatter's reads
+     input  logic                         il_rd_valid_i,
+     output logic                         il_rd_ready_o,
+     input  logic [jice_pkg::CTX_W-1:0]   il_rd_idx_i,
+     output logic                         il_rsp_valid_o,   // answer on rd_rsp_o, t+2
+     // inline unit PN updates: read-modify-write of one state field
+     input  logic                         il_upd_valid_i,
+     output logic                         il_upd_ready_o,
+     input  logic [jice_pkg::CTX_W-1:0]   il_upd_idx_i,
+     input  logic                         il_upd_rx_i,      // 0 tx_pn, 1 rx_next_pn
+     input  logic [jice_pkg::PN_W-1:0]    il_upd_pn_i,
+     output logic                         il_upd_done_o,    // pulse in the write's cycle
      // APB context attribute window (regs)
      input  logic                         attr_valid_i,
      output logic                         attr_ready_o,
@@ -506,7 +518,7 @@ Register file: ``jice_regs``
      input  jice_pkg::ctx_state_t         attr_rsp_i,
      input  logic                         attr_rsp_ctx_valid_i,
      input  logic                         attr_rsp_pending_i,
-     // inline unit events (tied off until the inline unit lands)
+     // inline unit events
      input  logic                         pn_evt_valid_i,
      input  logic [jice_pkg::CTX_W-1:0]   pn_evt_ctx_i,
      input  logic [6:0]                   il_stat_inc_i,    // one bit per statistics counter

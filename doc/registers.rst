@@ -113,15 +113,29 @@ Offset   Name           Access  Fields
 0x408    CTX_STATUS     RO      after READ: [0] VALID, [1] PENDING (install or zeroize in
                                 progress), [5:4] key size, [31:16] policy
 0x40C    CTX_WMASK      RW      [0] SCI, [1] TX_PN, [2] PN_THR, [3] RX_PN, [4] WINDOW, [5]
-                                REPLAY
+                                REPLAY; a PN bit selects the whole 64-bit field (both
+                                registers of its pair)
 0x410    CTX_SCI_LO     RW      SCI [31:0]
 0x414    CTX_SCI_HI     RW      SCI [63:32]
-0x418    CTX_TX_PN      RW      last transmitted PN
-0x41C    CTX_PN_THR     RW      PN threshold: a transmit PN at or above it pushes an event
-0x420    CTX_RX_PN      RW      receive next PN
+0x418    CTX_TX_PN      RW      last transmitted PN [31:0]
+0x41C    CTX_PN_THR     RW      PN threshold [31:0]: a transmit PN at or above the threshold
+                                counts in IL_PN_EXHAUST, and the first such PN (the last
+                                transmitted PN below the threshold) pushes an event
+0x420    CTX_RX_PN      RW      receive next PN [31:0]
 0x424    CTX_WINDOW     RW      replay window
 0x428    CTX_REPLAY     RW      [0] replay check enable
+0x42C    CTX_TX_PN_HI   RW      last transmitted PN [63:32]
+0x430    CTX_PN_THR_HI  RW      PN threshold [63:32]
+0x434    CTX_RX_PN_HI   RW      receive next PN [63:32]
 =======  =============  ======  ==============================================================
+
+The three packet-number fields of the state word are 64 bits wide, so that the registers and
+the state word stay as they are when extended packet numbers come. Every context of this
+release uses 32-bit packet numbers (:doc:`formats`, "Context state word"): a valid PN is
+1 .. 2^32-1, so software writes the high registers with zero, except that CTX_RX_PN_HI reads
+1 (next PN 2^32) once a receive frame with PN 2^32-1 has passed, and CTX_PN_THR_HI may be
+set to disable the threshold event. A write command writes each selected field whole from
+the low and high register of its pair, so both are set before CTX_CMD.
 
 Inline statistics
 -----------------

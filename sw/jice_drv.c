@@ -305,9 +305,12 @@ int jice_ctx_attr_read(struct jice_dev *dev, unsigned ctx, struct jice_ctx_attr 
   if (attr != NULL) {
     attr->sci = (uint64_t)reg_rd(dev, JICE_REG_CTX_SCI_LO) |
                 ((uint64_t)reg_rd(dev, JICE_REG_CTX_SCI_HI) << 32);
-    attr->tx_pn = reg_rd(dev, JICE_REG_CTX_TX_PN);
-    attr->pn_thr = reg_rd(dev, JICE_REG_CTX_PN_THR);
-    attr->rx_pn = reg_rd(dev, JICE_REG_CTX_RX_PN);
+    attr->tx_pn = (uint64_t)reg_rd(dev, JICE_REG_CTX_TX_PN) |
+                  ((uint64_t)reg_rd(dev, JICE_REG_CTX_TX_PN_HI) << 32);
+    attr->pn_thr = (uint64_t)reg_rd(dev, JICE_REG_CTX_PN_THR) |
+                   ((uint64_t)reg_rd(dev, JICE_REG_CTX_PN_THR_HI) << 32);
+    attr->rx_pn = (uint64_t)reg_rd(dev, JICE_REG_CTX_RX_PN) |
+                  ((uint64_t)reg_rd(dev, JICE_REG_CTX_RX_PN_HI) << 32);
     attr->window = reg_rd(dev, JICE_REG_CTX_WINDOW);
     attr->replay_en = (uint8_t)(reg_rd(dev, JICE_REG_CTX_REPLAY) & 1u);
   }
@@ -331,9 +334,13 @@ int jice_ctx_attr_write(struct jice_dev *dev, unsigned ctx, const struct jice_ct
   reg_wr(dev, JICE_REG_CTX_WMASK, wmask);
   reg_wr(dev, JICE_REG_CTX_SCI_LO, (uint32_t)attr->sci);
   reg_wr(dev, JICE_REG_CTX_SCI_HI, (uint32_t)(attr->sci >> 32));
-  reg_wr(dev, JICE_REG_CTX_TX_PN, attr->tx_pn);
-  reg_wr(dev, JICE_REG_CTX_PN_THR, attr->pn_thr);
-  reg_wr(dev, JICE_REG_CTX_RX_PN, attr->rx_pn);
+  /* Each PN bit of the mask stores the whole 64-bit field: both halves are written. */
+  reg_wr(dev, JICE_REG_CTX_TX_PN, (uint32_t)attr->tx_pn);
+  reg_wr(dev, JICE_REG_CTX_TX_PN_HI, (uint32_t)(attr->tx_pn >> 32));
+  reg_wr(dev, JICE_REG_CTX_PN_THR, (uint32_t)attr->pn_thr);
+  reg_wr(dev, JICE_REG_CTX_PN_THR_HI, (uint32_t)(attr->pn_thr >> 32));
+  reg_wr(dev, JICE_REG_CTX_RX_PN, (uint32_t)attr->rx_pn);
+  reg_wr(dev, JICE_REG_CTX_RX_PN_HI, (uint32_t)(attr->rx_pn >> 32));
   reg_wr(dev, JICE_REG_CTX_WINDOW, attr->window);
   reg_wr(dev, JICE_REG_CTX_REPLAY, attr->replay_en & 1u);
   /* Read-modify-write of the selected fields in the context; completes when stored. */

@@ -93,9 +93,9 @@ struct jice_cpl {
 /* Non-secret context attributes and the read-only context status. */
 struct jice_ctx_attr {
   uint64_t sci;
-  uint32_t tx_pn;
-  uint32_t pn_thr;
-  uint32_t rx_pn;
+  uint64_t tx_pn;    /* last transmitted PN; a 32-bit PN context uses the low half */
+  uint64_t pn_thr;   /* PN threshold */
+  uint64_t rx_pn;    /* receive next PN; 2^32 once a 32-bit PN context is exhausted */
   uint32_t window;
   uint8_t replay_en;
 };

@@ -77,11 +77,14 @@
 #define JICE_REG_CTX_WMASK           0x40Cu       /* RW */
 #define JICE_REG_CTX_SCI_LO          0x410u       /* RW */
 #define JICE_REG_CTX_SCI_HI          0x414u       /* RW */
-#define JICE_REG_CTX_TX_PN           0x418u       /* RW */
-#define JICE_REG_CTX_PN_THR          0x41Cu       /* RW */
-#define JICE_REG_CTX_RX_PN           0x420u       /* RW */
+#define JICE_REG_CTX_TX_PN           0x418u       /* RW, last transmitted PN [31:0] */
+#define JICE_REG_CTX_PN_THR          0x41Cu       /* RW, PN threshold [31:0] */
+#define JICE_REG_CTX_RX_PN           0x420u       /* RW, receive next PN [31:0] */
 #define JICE_REG_CTX_WINDOW          0x424u       /* RW */
 #define JICE_REG_CTX_REPLAY          0x428u       /* RW, [0] replay enable */
+#define JICE_REG_CTX_TX_PN_HI        0x42Cu       /* RW, TX PN [63:32] */
+#define JICE_REG_CTX_PN_THR_HI       0x430u       /* RW, PN threshold [63:32] */
+#define JICE_REG_CTX_RX_PN_HI        0x434u       /* RW, RX next PN [63:32] */
 #define JICE_CTXCMD_READ_BIT         0u
 #define JICE_CTXCMD_WRITE_BIT        1u
 #define JICE_CTXST_VALID_BIT         0u           /* usable by jobs */

@@ -18,8 +18,9 @@ Module                 Function
 =====================  =====================================================================
 ``jice_ctx``           unit top: connects the three modules below; cross-module assertions
 ``jice_ctx_store``     key, H-power and state arrays (``jice_ram_1p``), registered port
-                       arbiter, formatter read pipeline, internal operation sequencer
-                       (read-modify-write of the state word), APB attribute front end
+                       arbiter, read pipeline of the formatter and the inline unit,
+                       internal operation sequencer (read-modify-write of the state word,
+                       inline PN updates), APB attribute front end
 ``jice_ctx_keyport``   key-load command sequencer, request checks, valid and hold flops,
                        drain interlock, zeroize walk, reset initialization, responses
 ``jice_ctx_hpow``      HKEY and flush tokens towards the formatter's token arbiter, H
@@ -39,44 +40,62 @@ Array       Word                  Content
 key         256 bits              key bytes from bit 255 down; bits beyond the key size are
                                   stored as zero
 hpow        LANES x 128 bits      H^1 at [127:0], H^(k+1) at [128k +: 128]
-state       212 bits              ``ctx_state_t`` without its reserved field: attributes
-                                  (SCI, TX PN, PN threshold, RX next PN, replay window,
-                                  replay enable), key size, policy, has_key; the reserved
-                                  bits are not stored and read as zero
+state       308 bits              ``ctx_state_t`` (a 320-bit word, :doc:`../formats`,
+                                  "Context state word") without its 12 reserved bits:
+                                  attributes (SCI, 64-bit TX PN, PN threshold and RX next
+                                  PN, replay window, replay enable), key size, policy,
+                                  has_key; the reserved bits are not stored and read as
+                                  zero
 ==========  ====================  ============================================================
 
-The formatter's read returns the three words of one context together (``ctx_rsp_t``; the
-``hpow`` field is zero above ``LANES*128``). Per-context ``valid`` and ``hold``
+A context read (formatter or inline unit) returns the three words of one context together
+(``ctx_rsp_t``; the ``hpow`` field is zero above ``LANES*128``).
+
+With ``JICE_ASAP7`` the wrapper tiles the state array from the macro of least area
+(:doc:`common`): at zonal-gateway 256 x 308 bits as ten ``fakeram7_256x32`` columns (320
+bits of macro width), at body-controller 16 x 308 bits as fifteen ``fakeram7_64x21``
+columns; ``make lint`` elaborates both mappings. Per-context ``valid`` and ``hold``
 (install or zeroize pending) are flops (``ctx_valid_o``, ``ctx_hold_o``), so the scheduler's
 interlock never reads the SRAM.
 
-Port arbiter and formatter reads
---------------------------------
+Port arbiter and context reads
+------------------------------
 
-The RAM port has two users: the formatter's reads and the internal operation sequencer. The
-grant is a register, ``int_gnt_q``, computed in the previous cycle:
+The RAM port has three users: the inline unit's reads, the formatter's reads and the
+internal operation sequencer. The grant is a register, ``int_gnt_q``, computed in the
+previous cycle:
 
-* ``rd_ready_o = !int_gnt_q``. While the sequencer holds no grant, a formatter read is
-  accepted in every cycle it is requested (reads back to back pipeline one per cycle), and
-  the RAM address comes straight from ``rd_idx_i`` in the accepting cycle.
+* ``il_rd_ready_o = !int_gnt_q``; ``rd_ready_o = !int_gnt_q && !il_rd_valid_i``: the inline
+  unit's reads have strict priority over the formatter's (a formatter read waits one cycle
+  for an inline read; the inline unit reads once per frame). While the sequencer holds no
+  grant, a read is accepted in every cycle it is requested (reads back to back pipeline one
+  per cycle), and the RAM address comes straight from ``il_rd_idx_i`` or ``rd_idx_i`` in the
+  accepting cycle (a 3:1 multiplexer with the sequencer's index).
 * The sequencer asks for the port for one cycle per RAM access. The grant for the next cycle
   is given when the access belongs to a key command (install, zeroize: highest priority), or
-  when the formatter did not request in the current cycle, or when the sequencer was
-  refused once already. A formatter read therefore waits at most one cycle per internal
-  access, and an attribute access waits at most one cycle for the formatter.
-* Internal accesses are rare: an attribute read takes one, an attribute write two, an install
-  three (state read, key and state write, H-power write).
+  when no context read (formatter or inline) is requested in the current cycle, or when the
+  sequencer was refused once already. A context read therefore waits at most one cycle per
+  internal access, and an attribute access or inline PN update at most one cycle for the
+  readers.
+* Internal accesses are rare: an attribute read takes one, an attribute write or an inline
+  PN update two, an install three (state read, key and state write, H-power write).
 
-Formatter read latency: ``rd_valid_i && rd_ready_o`` in cycle *t*; RAM read in *t*; RAM
-output in *t+1*, registered; ``rd_rsp_valid_o`` and ``rd_rsp_o`` in *t+2* (a one-cycle
-pulse; the formatter takes every response). Responses are in request order. The register
-that holds the response is the SRAM output register, so no logic follows the macros.
+Read latency, both requesters: the read accepted in cycle *t*; RAM read in *t*; RAM output
+in *t+1*, registered; the answer on ``rd_rsp_o`` in *t+2* with a one-cycle pulse of
+``rd_rsp_valid_o`` (formatter) or ``il_rsp_valid_o`` (inline unit): a requester flag goes
+through the read pipeline beside the index, so there is at most one answer per cycle and
+the GHASH H-power writes of the two requesters (both from this register) never meet.
+Answers are in request order. The register that holds the answer is the SRAM output
+register, so no logic follows the macros.
 
 Internal operations and the read-modify-write
 ---------------------------------------------
 
 The sequencer runs one operation at a time, taken from the key-load sequencer first, then
-from the attribute front end:
+from the inline unit's update port, then from the attribute front end. ``il_upd_ready_o`` is
+high while the sequencer is idle, no key operation is requested and no attribute command is
+waiting that an IL_PN has already passed over: an attribute command goes before the second
+IL_PN that arrives while it waits, so inline traffic delays it by one IL_PN at most.
 
 ==============  ===============================================================================
 Operation       RAM accesses
@@ -91,7 +110,18 @@ SCRUB           read all three words of the last context of a zeroize walk (alre
 ATTR_RD         read state; respond with the word
 ATTR_WR         read state; write the word with the fields selected by ``attr_wmask_i``
                 replaced; respond with the word written
+IL_PN           read state; write the word with ``tx_pn`` (``il_upd_rx_i`` = 0) or
+                ``rx_next_pn`` (1) replaced by ``il_upd_pn_i`` (registered at the take);
+                ``il_upd_done_o`` pulses in the write's cycle; no response
 ==============  ===============================================================================
+
+An IL_PN replaces one field only, so an APB attribute write to any other field of the same
+context is never lost, and the inline unit's write never carries a stale copy of the word.
+Taken in cycle *t* without port conflicts, the IL_PN reads in *t* + 2 and writes in *t* + 5
+(``il_upd_done_o``); the sequencer is idle again in *t* + 6. An IL_PN may run while the
+key-load sequencer waits for a drain (it issues no operation then): a zeroize waits for the
+pending PN writes of its context (the inline unit's drain answer covers them), which needs
+them to run.
 
 A read-modify-write reads the state word into a register (``st_q``), merges in the next
 cycle and writes when granted; ``st_q`` holds until the write is granted. Consistency: only
@@ -139,8 +169,10 @@ Drain interlock
 
 ``drain_ctx_o`` and the context's ``hold`` (and, for zeroize, ``valid`` = 0) are set at the
 same clock edge, the edge after the check cycle. ``drain_busy_i`` is the scheduler's
-registered answer, one cycle behind ``drain_ctx_o`` (the top level ORs in the inline
-unit's). The first two samples after the edge are not used (``DRAIN_SETTLE`` = 2: one for
+registered answer, one cycle behind ``drain_ctx_o``, ORed at the top level with the inline
+unit's (a frame of the context admitted and not released, its context read pending, or a
+PN update of the context not yet written: :doc:`stream`, "MACsec state: logs, forwarding
+and order"). The first two samples after the edge are not used (``DRAIN_SETTLE`` = 2: one for
 the answer's register, one for a job whose dispatch was decided in the cycle before the hold
 was seen); then the context is drained when ``drain_busy_i`` is low in two consecutive
 cycles (``DRAIN_STABLE`` = 2). A high sample restarts the two-cycle count. Because hold is
@@ -255,8 +287,9 @@ other contexts running. Cycles from the accepting cycle to the response:
 ==============================  ===========================================================
 Event                           Cycles
 ==============================  ===========================================================
-formatter read                  2, one per cycle back to back (16 reads in 19 cycles)
+formatter or inline read        2, one per cycle back to back (16 reads in 19 cycles)
 attribute read / write          6 / 8 (``attr_valid_i`` accepted to ``attr_rsp_valid_o``)
+inline PN update                5 (take to ``il_upd_done_o``), one per 6 cycles
 install, context idle           94 to 105 (``LANES`` = 4), 85 to 95 (``LANES`` = 2)
 zeroize one, context idle       10 to 11
 zeroize all                     2,269 (256 contexts), 329 (16 contexts), flush included
@@ -268,7 +301,7 @@ write), the AES latency, about 12 cycles for the products and 5 for the H-power 
 A zeroize-all walk takes about 8 cycles per context (drain wait and zero write); the reset
 initialization about 4 (zero write only).
 
-Every RAM input is driven by a register or by the formatter's request through one 2:1
+Every RAM input is driven by a register or by a reader's request through one 3:1
 multiplexer; every RAM output goes into a register before any logic. The merge is an AND-OR
 of two registers. The per-context flops are updated from a decode of a registered index.
 
@@ -288,10 +321,12 @@ Valid/ready handshakes on every port (``JICE_ASSERT_HS``); at most one RAM user 
 and the grant only in an access state (arbiter one-hot); one command in progress (no request
 accepted outside idle; H, products and key-store completions only when expected); the
 response codes; the walk counter, drain counter, product counters and flush counter in
-range; ``hold`` one-hot outside zeroize-all and initialization; no formatter read of a
-context after its drain and before the end of its install or zeroize; reserved state bits
-zero on every attribute response (with the structural rule above, no key or H bit can reach
-``attr_rsp_o``).
+range; ``hold`` one-hot outside zeroize-all and initialization; no formatter or inline read
+and no inline PN update of a context after its drain and before the end of its install or
+zeroize; one read per cycle on the port and one answer per cycle to one requester; an
+attribute command passed over by one IL_PN at most; read and update indices in range;
+reserved state bits zero on every attribute response (with the structural rule above, no key
+or H bit can reach ``attr_rsp_o``).
 
 Limitations
 -----------
@@ -309,5 +344,7 @@ Limitations
   measures them.
 * An attribute access can be delayed by a formatter request for one cycle only; no test of
   the suite is shown to produce that conflict, so only the assertion covers the bound.
-* The inline unit has no port here to store the transmit PN or the receive replay state of a
-  frame into the state word; the attribute window is the only writer of those fields.
+* The inline unit's PN writes and the attribute window both write the PN fields; software
+  changes CTX_TX_PN or CTX_RX_PN of a context only while none of its frames is in flight
+  (:doc:`stream`, "Errors and special frames"), or a frame in flight writes its own value
+  later.

@@ -121,17 +121,24 @@ Register behavior
 * Q_JOBS: counts the completions written; a completion is seen as a change of
   ``q_stat_i.cr_prod`` (one per completion, one completion per cycle at most). Any write
   clears it; an increment in the clearing cycle is kept.
-* PN event FIFO: ``jice_fifo`` of depth 16 holding context indices; ``pn_evt_valid_i``
-  pushes ``pn_evt_ctx_i``; with the FIFO full the event is dropped and OVERFLOW set; a read of
-  PN_EVT pops one event (or returns VALID = 0 when empty) and clears OVERFLOW.
+* PN event FIFO: ``jice_fifo`` of depth 16 holding context indices; ``pn_evt_valid_i`` (a
+  pulse of the inline unit, one per threshold crossing) pushes ``pn_evt_ctx_i``; with the FIFO
+  full the event is dropped and OVERFLOW set; a read of PN_EVT pops one event (or returns
+  VALID = 0 when empty) and clears OVERFLOW.
 * Inline statistics: seven 32-bit wrapping counters, bit *k* of ``il_stat_inc_i`` counting
-  the register at ``0x500 + 4k``; a write clears (an increment in that cycle is kept).
+  the register at ``0x500 + 4k`` (the inline unit's order: TX_FRAMES, RX_FRAMES, AUTH_FAIL,
+  REPLAY, BYPASS, DROP, PN_EXHAUST; one pulse per frame, several bits at once allowed); the
+  input is registered, then added; a write clears (an increment in that cycle is kept).
 * Context window: CTX_SEL, CTX_WMASK and the attribute registers are plain RW registers.
-  CTX_CMD READ loads every attribute register and CTX_STATUS (VALID, PENDING from
-  ``attr_rsp_ctx_valid_i`` and ``attr_rsp_pending_i``, key size, policy) from the response.
-  WRITE sends the attribute registers with CTX_WMASK. With both bits set, the write is made
-  and the window is loaded from the word written. The APB write completes when the response
-  has come back.
+  The three 64-bit packet-number fields (TX PN, PN threshold, RX next PN) are each one
+  64-bit register of the core side, read and written as two APB registers: CTX_TX_PN,
+  CTX_PN_THR and CTX_RX_PN hold bits [31:0], CTX_TX_PN_HI, CTX_PN_THR_HI and CTX_RX_PN_HI
+  bits [63:32]. CTX_CMD READ loads every attribute register (both halves) and CTX_STATUS
+  (VALID, PENDING from ``attr_rsp_ctx_valid_i`` and ``attr_rsp_pending_i``, key size,
+  policy) from the response. WRITE sends the attribute registers with CTX_WMASK; a PN bit of
+  the mask selects the whole 64-bit field, so software sets both halves first. With both
+  bits set, the write is made and the window is loaded from the word written. The APB write
+  completes when the response has come back.
 
 Interrupts (``jice_irq``)
 -------------------------

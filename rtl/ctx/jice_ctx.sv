@@ -1,11 +1,13 @@
 // jice_ctx: context store of Jerez-ICE: key, H-power and state arrays in single-port SRAM,
 //           per-context valid and install-pending flops, the key-load port of the HSM
 //           (install, zeroize, zeroize-all), the H-power unit and the attribute window.
-// Latency:  formatter read: response two cycles after the accepting cycle, one read per
-//           cycle back to back (jice_ctx_store). Key commands: see jice_ctx_keyport; after
-//           reset every context is written with zeros before the first command is taken.
-// Handshakes: every valid/ready pair follows the AXI rule; rd_rsp_valid_o,
-//           attr_rsp_valid_o, h_valid_i and mul_rsp_valid_i have no backpressure.
+// Latency:  context read (formatter or inline unit): answer two cycles after the accepting
+//           cycle, one read per cycle back to back; inline PN update: il_upd_done_o five
+//           cycles after the take without conflicts (jice_ctx_store). Key commands: see
+//           jice_ctx_keyport; after reset every context is written with zeros first.
+// Handshakes: every valid/ready pair follows the AXI rule; rd_rsp_valid_o, il_rsp_valid_o,
+//           il_upd_done_o, attr_rsp_valid_o, h_valid_i and mul_rsp_valid_i have no
+//           backpressure. Inline reads have strict priority over the formatter's.
 // Security: no key or H bit reaches attr_rsp_o (its register is loaded only from the state
 //           array). The command key register is zeroed with every response, the H-power
 //           unit's H and operand registers at the end of every install; zeroize-all zeroes
@@ -35,6 +37,18 @@ module jice_ctx #(
     input  logic                 [jice_pkg::CTX_W-1:0] rd_idx_i,
     output logic                                       rd_rsp_valid_o,
     output jice_pkg::ctx_rsp_t                         rd_rsp_o,
+    // inline unit context reads: strict priority over the formatter's reads
+    input  logic                                       il_rd_valid_i,
+    output logic                                       il_rd_ready_o,
+    input  logic                 [jice_pkg::CTX_W-1:0] il_rd_idx_i,
+    output logic                                       il_rsp_valid_o,        // data on rd_rsp_o
+    // inline unit PN updates: read-modify-write of one state field
+    input  logic                                       il_upd_valid_i,
+    output logic                                       il_upd_ready_o,
+    input  logic                 [jice_pkg::CTX_W-1:0] il_upd_idx_i,
+    input  logic                                       il_upd_rx_i,           // 0 tx_pn, 1 rx
+    input  logic                 [ jice_pkg::PN_W-1:0] il_upd_pn_i,
+    output logic                                       il_upd_done_o,         // write's cycle
     // APB context attribute window (regs)
     input  logic                                       attr_valid_i,
     output logic                                       attr_ready_o,
@@ -149,6 +163,16 @@ module jice_ctx #(
       .rd_idx_i            (rd_idx_i),
       .rd_rsp_valid_o      (rd_rsp_valid_o),
       .rd_rsp_o            (rd_rsp_o),
+      .il_rd_valid_i       (il_rd_valid_i),
+      .il_rd_ready_o       (il_rd_ready_o),
+      .il_rd_idx_i         (il_rd_idx_i),
+      .il_rsp_valid_o      (il_rsp_valid_o),
+      .il_upd_valid_i      (il_upd_valid_i),
+      .il_upd_ready_o      (il_upd_ready_o),
+      .il_upd_idx_i        (il_upd_idx_i),
+      .il_upd_rx_i         (il_upd_rx_i),
+      .il_upd_pn_i         (il_upd_pn_i),
+      .il_upd_done_o       (il_upd_done_o),
       .attr_valid_i        (attr_valid_i),
       .attr_ready_o        (attr_ready_o),
       .attr_write_i        (attr_write_i),
@@ -207,9 +231,13 @@ module jice_ctx #(
   logic unused_lock;
   assign unused_lock = ^{lock_valid, lock_idx};
 
-  // No job of a context reads it between the end of its drain and the end of its install or
-  // zeroize (the scheduler holds it; jobs in flight have finished).
+  // No job or frame of a context reads it between the end of its drain and the end of its
+  // install or zeroize (the scheduler and the inline admission hold it; jobs and frames in
+  // flight have finished), and no PN write of it is pending (the drain covers them).
   `JICE_ASSERT(no_read_locked_a, rd_valid_i && rd_ready_o && lock_valid |-> (rd_idx_i != lock_idx))
+  `JICE_ASSERT(no_il_read_locked_a,
+               il_rd_valid_i && il_rd_ready_o && lock_valid |-> (il_rd_idx_i != lock_idx))
+  `JICE_ASSERT(no_il_upd_locked_a, il_upd_valid_i && lock_valid |-> (il_upd_idx_i != lock_idx))
   `JICE_ASSERT(key_busy_ready_a, kreq_ready_o |-> !key_busy_o)
 
 endmodule : jice_ctx

@@ -1,19 +1,20 @@
 // jice_ctx_store: context arrays (key, H powers, state) in three jice_ram_1p sharing one
-//           index, their registered port arbiter, the formatter read pipeline, the internal
-//           operation sequencer (install write, H-power write, zero, scrub, attribute read
-//           and read-modify-write) and the attribute front end.
-// Latency:  formatter read: accepted in cycle t, RAM read in t, response in t+2 (a pulse),
-//           one per cycle back to back. Attribute read 6 cycles, write 8 cycles from the
-//           accepting cycle to the response pulse, without port conflicts.
-// Handshakes: rd_valid_i/rd_ready_o and attr_valid_i/attr_ready_o are valid/ready;
-//           rd_ready_o is the inverse of the registered internal grant. Key operations:
-//           one request line per operation (at most one high), taken when kop_ready_o is
-//           high, kop_done_o pulses when the operation's last RAM access is done. Responses
-//           (rd_rsp_valid_o, attr_rsp_valid_o) have no backpressure.
-// Ordering: only the sequencer writes the RAMs and it runs one operation at a time, so
-//           nothing writes a state word between the read and the write of a merge; the
-//           merged word is written in one access, so a formatter read sees the whole old
-//           word or the whole new one.
+//           index, their registered port arbiter, the read pipeline of the formatter and the
+//           inline unit, the internal operation sequencer (install write, H-power write,
+//           zero, scrub, inline PN read-modify-write, attribute read and read-modify-write)
+//           and the attribute front end.
+// Latency:  context read (formatter or inline): accepted in t, RAM read in t, answer in t+2
+//           on rd_rsp_o (a pulse of rd_rsp_valid_o or il_rsp_valid_o), one per cycle back to
+//           back. Attribute read 6, write 8 cycles to the response; inline PN update: taken
+//           in t, il_upd_done_o in t+5 without port conflicts (the write's cycle).
+// Handshakes: rd_*, il_rd_*, il_upd_* and attr_* are valid/ready; il_rd_ready_o is the
+//           inverse of the registered internal grant, rd_ready_o also waits for an inline
+//           read. Key operations: one request line per operation (at most one high), taken
+//           when kop_ready_o is high, kop_done_o pulses when the last RAM access is done.
+//           Responses and il_upd_done_o have no backpressure.
+// Ordering: only the sequencer writes the RAMs, one operation at a time, so nothing writes a
+//           state word between the read and the write of a merge; the merged word is written
+//           in one access, so a context read sees the whole old word or the whole new one.
 `include "jice_assert.svh"
 
 module jice_ctx_store #(
@@ -28,6 +29,18 @@ module jice_ctx_store #(
     input logic [jice_pkg::CTX_W-1:0] rd_idx_i,
     output logic rd_rsp_valid_o,
     output jice_pkg::ctx_rsp_t rd_rsp_o,
+    // Inline unit context reads (strict priority over the formatter's), answer on rd_rsp_o
+    input logic il_rd_valid_i,
+    output logic il_rd_ready_o,
+    input logic [jice_pkg::CTX_W-1:0] il_rd_idx_i,
+    output logic il_rsp_valid_o,
+    // Inline unit PN updates: read-modify-write of tx_pn or rx_next_pn
+    input logic il_upd_valid_i,
+    output logic il_upd_ready_o,
+    input logic [jice_pkg::CTX_W-1:0] il_upd_idx_i,
+    input logic il_upd_rx_i,  // 0 tx_pn, 1 rx_next_pn
+    input logic [jice_pkg::PN_W-1:0] il_upd_pn_i,
+    output logic il_upd_done_o,  // pulse in the write's cycle
     // APB context attribute window
     input logic attr_valid_i,
     output logic attr_ready_o,
@@ -83,9 +96,10 @@ module jice_ctx_store #(
     MS_DONE = 3'd4   // operation finished: done pulse or attribute response
   } mo_state_e;
 
-  typedef enum logic {
-    OWN_KEY  = 1'b0,
-    OWN_ATTR = 1'b1
+  typedef enum logic [1:0] {
+    OWN_KEY  = 2'd0,  // key-load sequencer
+    OWN_ATTR = 2'd1,  // APB attribute window
+    OWN_IL   = 2'd2   // inline PN update
   } mo_owner_e;
 
   typedef enum logic [1:0] {
@@ -108,7 +122,11 @@ module jice_ctx_store #(
   logic                       op_zero_q;  // write data is zero
   logic                       op_oor_q;  // attribute index out of range: no RAM access
   logic                       take_key;
+  logic                       take_il;
   logic                       take_attr;
+  logic                       il_rx_q;  // IL_PN field: 0 tx_pn, 1 rx_next_pn
+  logic                       at_skip_q;
+  logic       [     PN_W-1:0] il_pn_q;
 
   at_state_e                  at_state_q;
   logic                       at_write_q;
@@ -123,6 +141,8 @@ module jice_ctx_store #(
   logic                       int_gnt_q;
   logic                       int_wait_q;
   logic                       fmt_use;
+  logic                       il_use;
+  logic                       rd_use;
   logic                       int_rd;
   logic                       int_wr;
 
@@ -147,9 +167,11 @@ module jice_ctx_store #(
   ctx_state_t                 mg_word;
 
   logic                       rd_pend_q;
+  logic                       rd_pend_il_q;  // the pending read is the inline unit's
   logic       [    CTX_W-1:0] rd_pidx_q;
   logic                       rsp_load;
   logic                       rsp_valid_q;
+  logic                       il_rsp_valid_q;
   logic       [    CTX_W-1:0] rsp_ctx_q;
   logic       [    KEY_W-1:0] rsp_key_q;
   logic       [       HW-1:0] rsp_hpow_q;
@@ -195,13 +217,31 @@ module jice_ctx_store #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Operation sequencer: key operations first, then the attribute command
+  // Operation sequencer: key operations first, then the inline PN update, then the
+  // attribute command; an attribute command passed over by one IL_PN goes before the next
+  // one, so inline traffic cannot hold it off. An IL_PN may run while the key-load
+  // sequencer waits for a drain (it issues no operation then), which a zeroize needs: it
+  // waits for the pending PN writes of its context.
   // ---------------------------------------------------------------------------------------
   assign kop_ready_o = (mo_state_q == MS_IDLE);
-  assign take_key    = kop_ready_o && (kop_ins_i || kop_hpw_i || kop_zero_i || kop_scrub_i);
-  assign take_attr   = kop_ready_o && !take_key && (at_state_q == AT_PEND);
-  assign kop_done_o  = (mo_state_q == MS_DONE) && (mo_own_q == OWN_KEY);
-  assign arsp_load   = (mo_state_q == MS_DONE) && (mo_own_q == OWN_ATTR);
+  assign take_key = kop_ready_o && (kop_ins_i || kop_hpw_i || kop_zero_i || kop_scrub_i);
+  assign il_upd_ready_o = kop_ready_o && !(kop_ins_i || kop_hpw_i || kop_zero_i || kop_scrub_i) &&
+                          !((at_state_q == AT_PEND) && at_skip_q);
+  assign take_il = il_upd_valid_i && il_upd_ready_o;
+  assign take_attr = kop_ready_o && !take_key && !take_il && (at_state_q == AT_PEND);
+
+  // The pending attribute command was passed over by an IL_PN.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_skip_q <= 1'b0;
+    end else if (take_attr) begin
+      at_skip_q <= 1'b0;
+    end else if (take_il && (at_state_q == AT_PEND)) begin
+      at_skip_q <= 1'b1;
+    end
+  end
+  assign kop_done_o = (mo_state_q == MS_DONE) && (mo_own_q == OWN_KEY);
+  assign arsp_load  = (mo_state_q == MS_DONE) && (mo_own_q == OWN_ATTR);
 
   always_comb begin
     mo_state_d = mo_state_q;
@@ -209,13 +249,16 @@ module jice_ctx_store #(
       MS_IDLE: begin
         if (take_key) begin
           mo_state_d = (kop_ins_i || kop_scrub_i) ? MS_RD : MS_WR;
+        end else if (take_il) begin
+          mo_state_d = MS_RD;
         end else if (take_attr) begin
           mo_state_d = at_oor ? MS_DONE : MS_RD;
         end
       end
       MS_RD:   if (int_gnt_q) mo_state_d = MS_RDW;
       MS_RDW:  mo_state_d = (op_wr_key_q || op_wr_hpow_q || op_wr_st_q) ? MS_WR : MS_DONE;
-      MS_WR:   if (int_gnt_q) mo_state_d = MS_DONE;
+      // An IL_PN ends with its write (il_upd_done_o); it has no response to give.
+      MS_WR:   if (int_gnt_q) mo_state_d = (mo_own_q == OWN_IL) ? MS_IDLE : MS_DONE;
       MS_DONE: mo_state_d = MS_IDLE;
       default: mo_state_d = MS_IDLE;
     endcase
@@ -243,6 +286,15 @@ module jice_ctx_store #(
         op_wr_st_q   <= kop_ins_i || kop_zero_i;
         op_zero_q    <= kop_zero_i;
         op_oor_q     <= 1'b0;
+      end else if (take_il) begin
+        mo_own_q     <= OWN_IL;
+        mo_idx_q     <= il_upd_idx_i;
+        op_rd_all_q  <= 1'b0;
+        op_wr_key_q  <= 1'b0;
+        op_wr_hpow_q <= 1'b0;
+        op_wr_st_q   <= 1'b1;
+        op_zero_q    <= 1'b0;
+        op_oor_q     <= 1'b0;
       end else if (take_attr) begin
         mo_own_q     <= OWN_ATTR;
         mo_idx_q     <= at_idx_q;
@@ -256,14 +308,23 @@ module jice_ctx_store #(
     end
   end
 
+  // The field and value of an IL_PN, held from its take to its write.
+  always_ff @(posedge clk_i) begin
+    if (take_il) begin
+      il_rx_q <= il_upd_rx_i;
+      il_pn_q <= il_upd_pn_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Port arbiter. The grant is a register: the sequencer asks in cycle t and, if granted,
-  // owns the port in t+1 (rd_ready_o low). Key operations always win; an attribute access
-  // yields to a formatter request once, then wins.
+  // owns the port in t+1 (both read readies low). Key operations always win; an attribute
+  // access or an IL_PN yields to a context read (formatter or inline) once, then wins.
+  // Between the two read requesters the inline unit has strict priority.
   // ---------------------------------------------------------------------------------------
   assign int_req   = ((mo_state_q == MS_RD) || (mo_state_q == MS_WR)) && !int_gnt_q;
   assign int_prio  = (mo_own_q == OWN_KEY);
-  assign int_gnt_d = int_req && (int_prio || !rd_valid_i || int_wait_q);
+  assign int_gnt_d = int_req && (int_prio || !(rd_valid_i || il_rd_valid_i) || int_wait_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,10 +336,13 @@ module jice_ctx_store #(
     end
   end
 
-  assign rd_ready_o = !int_gnt_q;
-  assign fmt_use    = rd_valid_i && !int_gnt_q;
-  assign int_rd     = int_gnt_q && (mo_state_q == MS_RD);
-  assign int_wr     = int_gnt_q && (mo_state_q == MS_WR);
+  assign il_rd_ready_o = !int_gnt_q;
+  assign rd_ready_o    = !int_gnt_q && !il_rd_valid_i;
+  assign il_use        = il_rd_valid_i && !int_gnt_q;
+  assign fmt_use       = rd_valid_i && rd_ready_o;
+  assign rd_use        = fmt_use || il_use;
+  assign int_rd        = int_gnt_q && (mo_state_q == MS_RD);
+  assign int_wr        = int_gnt_q && (mo_state_q == MS_WR);
 
   // ---------------------------------------------------------------------------------------
   // Merge of the state word: install replaces key size, policy and has_key; an attribute
@@ -295,6 +359,11 @@ module jice_ctx_store #(
       mg_new.key_size    = kop_key_size_i;
       mg_new.policy      = kop_policy_i;
       mg_new.policy.rsvd = '0;
+    end else if (mo_own_q == OWN_IL) begin
+      mg_mask.tx_pn      = {PN_W{!il_rx_q}};
+      mg_mask.rx_next_pn = {PN_W{il_rx_q}};
+      mg_new.tx_pn       = il_pn_q;
+      mg_new.rx_next_pn  = il_pn_q;
     end else begin
       mg_mask.sci        = {SCI_W{at_wmask_q[jice_reg_pkg::CTXW_SCI_BIT]}};
       mg_mask.tx_pn      = {PN_W{at_wmask_q[jice_reg_pkg::CTXW_TX_PN_BIT]}};
@@ -306,17 +375,25 @@ module jice_ctx_store #(
     end
   end
 
-  assign mg_word   = (st_q & ~mg_mask) | (mg_new & mg_mask);
+  assign mg_word = (st_q & ~mg_mask) | (mg_new & mg_mask);
 
   // ---------------------------------------------------------------------------------------
   // RAM port
   // ---------------------------------------------------------------------------------------
-  assign ram_addr  = int_gnt_q ? mo_idx_q[AW-1:0] : rd_idx_i[AW-1:0];
-  assign key_req   = fmt_use || (int_rd && op_rd_all_q) || (int_wr && op_wr_key_q);
+  always_comb begin
+    if (int_gnt_q) begin
+      ram_addr = mo_idx_q[AW-1:0];
+    end else if (il_rd_valid_i) begin
+      ram_addr = il_rd_idx_i[AW-1:0];
+    end else begin
+      ram_addr = rd_idx_i[AW-1:0];
+    end
+  end
+  assign key_req   = rd_use || (int_rd && op_rd_all_q) || (int_wr && op_wr_key_q);
   assign key_we    = int_wr && op_wr_key_q;
-  assign hp_req    = fmt_use || (int_rd && op_rd_all_q) || (int_wr && op_wr_hpow_q);
+  assign hp_req    = rd_use || (int_rd && op_rd_all_q) || (int_wr && op_wr_hpow_q);
   assign hp_we     = int_wr && op_wr_hpow_q;
-  assign st_req    = fmt_use || int_rd || (int_wr && op_wr_st_q);
+  assign st_req    = rd_use || int_rd || (int_wr && op_wr_st_q);
   assign st_we     = int_wr && op_wr_st_q;
   assign key_wdata = op_zero_q ? '0 : kop_key_i;
   assign hp_wdata  = op_zero_q ? '0 : kop_hpow_i;
@@ -367,24 +444,30 @@ module jice_ctx_store #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Formatter response: the SRAM output register of all three arrays. A scrub loads it too,
-  // without a response, so that no earlier key stays in it.
+  // Context read answer: the SRAM output register of all three arrays, shared by the
+  // formatter's and the inline unit's reads (a requester flag goes through the pipeline, so
+  // at most one answer per cycle). A scrub loads it too, without an answer, so that no
+  // earlier key stays in it.
   // ---------------------------------------------------------------------------------------
   assign rsp_load = rd_pend_q || ((mo_state_q == MS_RDW) && op_rd_all_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pend_q   <= 1'b0;
-      rsp_valid_q <= 1'b0;
+      rd_pend_q      <= 1'b0;
+      rd_pend_il_q   <= 1'b0;
+      rsp_valid_q    <= 1'b0;
+      il_rsp_valid_q <= 1'b0;
     end else begin
-      rd_pend_q   <= fmt_use;
-      rsp_valid_q <= rd_pend_q;
+      rd_pend_q      <= rd_use;
+      rd_pend_il_q   <= il_use;
+      rsp_valid_q    <= rd_pend_q && !rd_pend_il_q;
+      il_rsp_valid_q <= rd_pend_q && rd_pend_il_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fmt_use) begin
-      rd_pidx_q <= rd_idx_i;
+    if (rd_use) begin
+      rd_pidx_q <= il_use ? il_rd_idx_i : rd_idx_i;
     end
   end
 
@@ -398,6 +481,8 @@ module jice_ctx_store #(
   end
 
   assign rd_rsp_valid_o = rsp_valid_q;
+  assign il_rsp_valid_o = il_rsp_valid_q;
+  assign il_upd_done_o  = int_wr && (mo_own_q == OWN_IL);
   assign rd_rsp_o.ctx   = rsp_ctx_q;
   assign rd_rsp_o.key   = rsp_key_q;
   if (HW < HPOW_W) begin : g_hpow_pad
@@ -444,10 +529,21 @@ module jice_ctx_store #(
   `JICE_ASSERT_HS(rd_hs, rd_valid_i, rd_ready_o, rd_idx_i)
   `JICE_ASSERT_HS(attr_hs, attr_valid_i, attr_ready_o, {attr_write_i, attr_idx_i, attr_wmask_i,
                                                         attr_wdata_i})
+  `JICE_ASSERT_HS(il_rd_hs, il_rd_valid_i, il_rd_ready_o, il_rd_idx_i)
+  `JICE_ASSERT_HS(il_upd_hs, il_upd_valid_i, il_upd_ready_o, {
+                  il_upd_idx_i, il_upd_rx_i, il_upd_pn_i})
   `JICE_ASSERT_KNOWN(rd_valid_known_a, rd_valid_i)
+  `JICE_ASSERT_KNOWN(il_rd_valid_known_a, il_rd_valid_i)
+  `JICE_ASSERT_KNOWN(il_upd_valid_known_a, il_upd_valid_i)
   `JICE_ASSERT_KNOWN(attr_valid_known_a, attr_valid_i)
   // One RAM user per cycle; a grant is used by an access state.
-  `JICE_ASSERT_ONEHOT0(port_onehot_a, {fmt_use, int_rd, int_wr})
+  `JICE_ASSERT_ONEHOT0(port_onehot_a, {fmt_use, il_use, int_rd, int_wr})
+  // One answer per cycle, to one requester.
+  `JICE_ASSERT_ONEHOT0(rsp_onehot_a, {rsp_valid_q, il_rsp_valid_q})
+  // An attribute command is passed over by at most one IL_PN.
+  `JICE_ASSERT(attr_skip_a, at_skip_q |-> !take_il)
+  `JICE_ASSERT(il_upd_range_a, take_il |-> ({1'b0, il_upd_idx_i} < (CTX_W + 1)'(NUM_CTX)))
+  `JICE_ASSERT(il_rd_range_a, il_use |-> ({1'b0, il_rd_idx_i} < (CTX_W + 1)'(NUM_CTX)))
   `JICE_ASSERT(gnt_used_a, int_gnt_q |-> (mo_state_q == MS_RD) || (mo_state_q == MS_WR))
   // An attribute access yields to the formatter at most once.
   `JICE_ASSERT(gnt_wait_a, int_wait_q |-> int_gnt_d)

@@ -109,11 +109,14 @@ package jice_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_WMASK = 12'h40C;  // RW
   localparam logic [APB_ADDR_W-1:0] REG_CTX_SCI_LO = 12'h410;  // RW
   localparam logic [APB_ADDR_W-1:0] REG_CTX_SCI_HI = 12'h414;  // RW
-  localparam logic [APB_ADDR_W-1:0] REG_CTX_TX_PN = 12'h418;  // RW
-  localparam logic [APB_ADDR_W-1:0] REG_CTX_PN_THR = 12'h41C;  // RW
-  localparam logic [APB_ADDR_W-1:0] REG_CTX_RX_PN = 12'h420;  // RW
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_TX_PN = 12'h418;  // RW, last transmitted PN [31:0]
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_PN_THR = 12'h41C;  // RW, PN threshold [31:0]
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_RX_PN = 12'h420;  // RW, receive next PN [31:0]
   localparam logic [APB_ADDR_W-1:0] REG_CTX_WINDOW = 12'h424;  // RW
   localparam logic [APB_ADDR_W-1:0] REG_CTX_REPLAY = 12'h428;  // RW, [0] replay enable
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_TX_PN_HI = 12'h42C;  // RW, TX PN [63:32]
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_PN_THR_HI = 12'h430;  // RW, PN threshold [63:32]
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_RX_PN_HI = 12'h434;  // RW, RX next PN [63:32]
 
   localparam int unsigned CTXCMD_READ_BIT = 0;
   localparam int unsigned CTXCMD_WRITE_BIT = 1;
@@ -124,7 +127,8 @@ package jice_reg_pkg;
   localparam int unsigned CTXST_KEYSIZE_LSB = 4;  // [5:4] key_size_e
   localparam int unsigned CTXST_POLICY_LSB = 16;  // [31:16] policy_t
 
-  // CTX_WMASK fields: which attributes a write command stores
+  // CTX_WMASK fields: which attributes a write command stores (a PN bit selects the whole
+  // 64-bit field, both halves of its register pair)
   localparam int unsigned CTXW_SCI_BIT = 0;
   localparam int unsigned CTXW_TX_PN_BIT = 1;
   localparam int unsigned CTXW_PN_THR_BIT = 2;

@@ -109,6 +109,9 @@ module jice_regfile #(
     SEL_CTX_RX_PN,
     SEL_CTX_WINDOW,
     SEL_CTX_REPLAY,
+    SEL_CTX_TX_PN_HI,
+    SEL_CTX_PN_THR_HI,
+    SEL_CTX_RX_PN_HI,
     SEL_STAT
   } rsel_e;
 
@@ -209,6 +212,9 @@ module jice_regfile #(
         REG_CTX_RX_PN: sel = SEL_CTX_RX_PN;
         REG_CTX_WINDOW: sel = SEL_CTX_WINDOW;
         REG_CTX_REPLAY: sel = SEL_CTX_REPLAY;
+        REG_CTX_TX_PN_HI: sel = SEL_CTX_TX_PN_HI;
+        REG_CTX_PN_THR_HI: sel = SEL_CTX_PN_THR_HI;
+        REG_CTX_RX_PN_HI: sel = SEL_CTX_RX_PN_HI;
         REG_IL_TX_FRAMES, REG_IL_RX_FRAMES, REG_IL_AUTH_FAIL, REG_IL_REPLAY, REG_IL_BYPASS,
         REG_IL_DROP, REG_IL_PN_EXHAUST:
         sel = SEL_STAT;
@@ -415,9 +421,12 @@ module jice_regfile #(
         SEL_CTX_WMASK:  ctx_wmask_q  <= req_wdata_i[5:0];
         SEL_CTX_SCI_LO: ctx_sci_q[31:0] <= req_wdata_i;
         SEL_CTX_SCI_HI: ctx_sci_q[63:32] <= req_wdata_i;
-        SEL_CTX_TX_PN:  ctx_tx_pn_q  <= req_wdata_i;
-        SEL_CTX_PN_THR: ctx_pn_thr_q <= req_wdata_i;
-        SEL_CTX_RX_PN:  ctx_rx_pn_q  <= req_wdata_i;
+        SEL_CTX_TX_PN:  ctx_tx_pn_q[31:0] <= req_wdata_i;
+        SEL_CTX_PN_THR: ctx_pn_thr_q[31:0] <= req_wdata_i;
+        SEL_CTX_RX_PN:  ctx_rx_pn_q[31:0] <= req_wdata_i;
+        SEL_CTX_TX_PN_HI: ctx_tx_pn_q[63:32] <= req_wdata_i;
+        SEL_CTX_PN_THR_HI: ctx_pn_thr_q[63:32] <= req_wdata_i;
+        SEL_CTX_RX_PN_HI: ctx_rx_pn_q[63:32] <= req_wdata_i;
         SEL_CTX_WINDOW: ctx_window_q <= req_wdata_i;
         SEL_CTX_REPLAY: ctx_replay_q <= req_wdata_i[0];
         default: ;
@@ -521,19 +530,19 @@ module jice_regfile #(
   always_comb begin
     rword = '0;
     case (dsel_q)
-      SEL_ID:         rword = JICE_ID_VALUE;
-      SEL_VERSION:    rword = JICE_VERSION_VALUE;
-      SEL_CFG0:       rword = CFG0_VALUE;
-      SEL_CFG1:       rword = CFG1_VALUE;
-      SEL_CFG2:       rword = CFG2_VALUE;
-      SEL_CTRL:       rword[1:0] = ctrl_q;
+      SEL_ID:            rword = JICE_ID_VALUE;
+      SEL_VERSION:       rword = JICE_VERSION_VALUE;
+      SEL_CFG0:          rword = CFG0_VALUE;
+      SEL_CFG1:          rword = CFG1_VALUE;
+      SEL_CFG2:          rword = CFG2_VALUE;
+      SEL_CTRL:          rword[1:0] = ctrl_q;
       SEL_STATUS: begin
         rword[STATUS_IDLE_BIT]               = idle_q;
         rword[STATUS_KEY_BUSY_BIT]           = key_busy_q;
         rword[STATUS_HALTED_LSB+:NUM_QUEUES] = halted;
       end
-      SEL_IRQ_STATUS: rword = irq_status;
-      SEL_IRQ_ENABLE: rword = irq_enable;
+      SEL_IRQ_STATUS:    rword = irq_status;
+      SEL_IRQ_ENABLE:    rword = irq_enable;
       SEL_PN_EVT: begin
         rword[PN_EVT_VALID_BIT]      = pn_out_valid;
         rword[PN_EVT_CTX_LSB+:CTX_W] = pn_out_valid ? pn_out_ctx : '0;
@@ -542,19 +551,22 @@ module jice_regfile #(
         rword[PN_CW-1:0] = pn_count;
         rword[8]         = pn_ovf_q;
       end
-      SEL_QUEUE:      rword = q_rdata[dq_q[QIW-1:0]];
-      SEL_CTX_SEL:    rword[CTX_W-1:0] = ctx_sel_q;
-      SEL_CTX_STATUS: rword = ctx_status_q;
-      SEL_CTX_WMASK:  rword[5:0] = ctx_wmask_q;
-      SEL_CTX_SCI_LO: rword = ctx_sci_q[31:0];
-      SEL_CTX_SCI_HI: rword = ctx_sci_q[63:32];
-      SEL_CTX_TX_PN:  rword = ctx_tx_pn_q;
-      SEL_CTX_PN_THR: rword = ctx_pn_thr_q;
-      SEL_CTX_RX_PN:  rword = ctx_rx_pn_q;
-      SEL_CTX_WINDOW: rword = ctx_window_q;
-      SEL_CTX_REPLAY: rword[0] = ctx_replay_q;
-      SEL_STAT:       rword = stat_q[dstat_q];
-      default:        rword = '0;
+      SEL_QUEUE:         rword = q_rdata[dq_q[QIW-1:0]];
+      SEL_CTX_SEL:       rword[CTX_W-1:0] = ctx_sel_q;
+      SEL_CTX_STATUS:    rword = ctx_status_q;
+      SEL_CTX_WMASK:     rword[5:0] = ctx_wmask_q;
+      SEL_CTX_SCI_LO:    rword = ctx_sci_q[31:0];
+      SEL_CTX_SCI_HI:    rword = ctx_sci_q[63:32];
+      SEL_CTX_TX_PN:     rword = ctx_tx_pn_q[31:0];
+      SEL_CTX_PN_THR:    rword = ctx_pn_thr_q[31:0];
+      SEL_CTX_RX_PN:     rword = ctx_rx_pn_q[31:0];
+      SEL_CTX_TX_PN_HI:  rword = ctx_tx_pn_q[63:32];
+      SEL_CTX_PN_THR_HI: rword = ctx_pn_thr_q[63:32];
+      SEL_CTX_RX_PN_HI:  rword = ctx_rx_pn_q[63:32];
+      SEL_CTX_WINDOW:    rword = ctx_window_q;
+      SEL_CTX_REPLAY:    rword[0] = ctx_replay_q;
+      SEL_STAT:          rword = stat_q[dstat_q];
+      default:           rword = '0;
     endcase
   end
 

@@ -60,7 +60,7 @@ module jice_regs #(
     input jice_pkg::ctx_state_t attr_rsp_i,
     input logic attr_rsp_ctx_valid_i,
     input logic attr_rsp_pending_i,
-    // inline unit events (tied off until the inline unit lands)
+    // inline unit events
     input logic pn_evt_valid_i,
     input logic [jice_pkg::CTX_W-1:0] pn_evt_ctx_i,
     input logic [6:0] il_stat_inc_i,  // one bit per statistics counter
