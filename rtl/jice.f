@@ -13,4 +13,5 @@ rtl/pkg/jice_reg_pkg.sv
 -f rtl/fmt/fmt.f
 -f rtl/ctx/ctx.f
 -f rtl/regs/regs.f
+-f rtl/stream/stream.f
 -f rtl/top/top.f

@@ -76,7 +76,7 @@ File                       Function
 ``jice_stream_split.sv``   field split (A with header and offset, P, held-back ICV) and
                            realignment into 16-byte blocks
 ``jice_stream_tok.sv``     token generator (J0, AAD, TEXT, LEN, TAG, NULL), key register,
-                           check FIFO, token output register
+                           check FIFO pop, token output register
 ``jice_stream_eg.sv``      egress re-pack, ICV insertion, zero fill, status on the last beat,
                            statistics events, egress output register
 =========================  ==================================================================
@@ -115,7 +115,7 @@ FCS. ``B`` = ``STRM_DATA_W/8``.
   ``n`` = 1 .. *B* (contiguous from lane 0). Anything else is a protocol violation
   (asserted, not otherwise detected).
 * ``tuser`` of the first beat is the sideband ``il_sideband_t``; ``tuser`` of later beats is
-  ignored. Reserved sideband bits [63:59] are ignored.
+  ignored. Reserved sideband bits [95:91] are ignored.
 * A frame has 1 .. ``IL_MAX_FRAME`` bytes; a longer frame is a protocol violation (asserted).
 * Egress: the same byte order; ``tkeep`` all ones but on the last beat, which has lanes
   ``0 .. n-1``, ``n`` = 1 .. *B*, or none at all for a frame of zero bytes (a receive frame
@@ -158,21 +158,27 @@ Record           Fields
                  mode, dir, ``alen`` = *H* + *O* (9 bits; all of the frame in integrity and
                  bypass mode, flag ``a_all``), ``bypass``
 ``il_beat_t``    one ingress beat in internal order: ``data[127:0]`` (beat byte *k* at
-                 ``[127-8k -: 8]``; a 64-bit stream uses bytes 0..7), ``nbytes`` 1..16,
-                 ``first``, ``last``, ``sb`` (``il_sideband_t``, meaningful with ``first``)
-``il_item_t``    one split item: ``kind`` (``IT_A``, ``IT_P``, ``IT_ICV``), ``data[127:0]``
-                 (block order, zero beyond ``nbytes``), ``nbytes`` 0..16, ``fin`` (the
+                 ``[127-8k -: 8]``, zero beyond ``nbytes``; a 64-bit stream uses bytes
+                 0..7), ``nbytes`` 1..16, ``first``, ``last``, ``sb`` (``il_sideband_t``,
+                 meaningful with ``first``), ``alen`` (*H* + *O*, 9 bits, formed at the
+                 ingress so that the split compares it without an add; with ``first``)
+``il_item_t``    one split item: ``kind`` (``IT_A``, ``IT_P``, ``IT_ICV``), ``slot`` (the
+                 frame's inline slot, checked by the token generator), ``data[127:0]``
+                 (block order, zero beyond ``nbytes``), ``nbytes`` 1..16, ``fin`` (the
                  frame's last item), ``a_bytes`` and ``p_bytes`` (``IL_LEN_W`` bits, with
-                 ``fin``)
-``il_frame_t``   frame record (frame table entry): slot, ctx, dir, bypass, aad_len, pn,
-                 ``pn_inc`` = PN + 1, ``ctx_ok``, ``chk_done``, ``pre_status``, ``exhaust``,
-                 ``rx_next`` (copy), ``rep_sum`` = PN + window (33 bits), ``replay_en``,
-                 ``len_done``, ``eg_len`` (egress bytes before any zero fill), ``fill``
-                 (zero bytes to append)
+                 ``fin``); the ICV item of a receive frame of fewer than 16 bytes has
+                 ``nbytes`` = *L* and zero data (no TAG is formed from it)
+``il_frame_t``   frame record (frame table entry): slot, ctx, dir, bypass, aad_len, pn (64
+                 bits), ``pn_inc`` = PN + 1 (64 bits), ``ctx_ok``, ``chk_done``,
+                 ``pre_status``, ``exhaust``, ``rx_next`` (copy, 64 bits), ``rep_sum`` = PN
+                 + window (65 bits), ``replay_en``, ``len_done``, ``eg_len`` (the frame's
+                 egress bytes, ICV or zero ICV included), ``fill`` (zero bytes a frame
+                 failing a pre-crypto check appends after its header)
 ``il_chk_t``     check result, check stage to token generator: slot, dir, bypass, status
                  (``ST_OK`` or the pre-check failure), aad_len, key, key size, J0 high 96
                  bits (SCI || PN)
-``il_upd_t``     PN update: ctx, value, ``issued``, ``done``, retire count
+``il_upd_t``     PN update log entry: ctx, value (64 bits), ``issued`` (loaded into the
+                 update port register), ``done`` (written), retire count
 ===============  =============================================================================
 
 Ports
@@ -268,20 +274,26 @@ Ingress (``jice_stream_in``)
      output logic                         beat_valid_o,
      input  logic                         beat_ready_i,
      output jice_stream_pkg::il_beat_t    beat_o,
-     output logic                         in_frame_o      // a frame is partly taken
+     output logic                         in_frame_o      // a frame is partly taken, or a
+                                                          // beat waits in the skid
    );
 
 * A ``jice_skid`` of one ``il_beat_t``: ``beat_o`` is a register; ``s_axis_tready_o`` is the
-  skid's registered ready AND a gate register that is set while ``il_enable_i`` is high or a
-  frame is partly taken on ``s_axis`` (the port takes no new frame with INLINE_EN low; a
-  frame already started is taken to its end).
-* Per beat: byte *k* of the beat = lane *k*; ``nbytes`` = the number of set ``tkeep`` bits
-  from lane 0; ``first`` when no frame is in progress; ``last`` = ``tlast``; ``sb`` =
-  ``tuser`` (used only with ``first``).
+  skid's registered ready AND a gate register loaded each cycle with ``il_enable_i`` OR
+  "a frame is partly taken after this cycle" (the port takes no new frame from the cycle
+  after INLINE_EN is seen low; a frame already started is taken to its end).
+* Per beat: byte *k* of the beat = lane *k*, lanes without ``tkeep`` zero; ``nbytes`` = the
+  number of set ``tkeep`` bits; ``first`` when no frame is in progress; ``last`` =
+  ``tlast``; ``sb`` = ``tuser``; ``alen`` = AAD_LEN + CONF_OFS in mode 3, else AAD_LEN (an
+  8-bit add before the skid register; both used only with ``first``).
 * Latency 1: a beat accepted in cycle *t* is on ``beat_o`` in *t* + 1. One beat per cycle.
+* ``in_frame_o``: a frame is partly taken on ``s_axis`` or a beat is in the skid (a first
+  beat waiting for admission counts, so the unit's idle has no gap before the frame is
+  recorded).
 * Assertions: ``tkeep`` contiguous from lane 0 and all ones before the last beat; no beat
-  with ``tkeep`` zero; frame length at most ``IL_MAX_FRAME`` (a 14-bit count); the AXI4-Stream
-  handshake (payload stable while valid and not ready).
+  with ``tkeep`` zero; frame length at most ``IL_MAX_FRAME`` (a simulation-only count, the
+  design does not detect it); the AXI4-Stream handshake (payload stable while valid and not
+  ready); the gate never closes inside a frame.
 
 Admission (``jice_stream_admit``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -294,8 +306,9 @@ Admission (``jice_stream_admit``)
      parameter int unsigned INLINE_FRAMES = 8
    ) (
      input  logic clk_i, input logic rst_ni,
-     // first beat at the ingress head
+     // first beat at the ingress head that the split can take in this cycle
      input  logic                         first_valid_i,   // beat_valid_o && beat_o.first
+                                                           // && split beat_ready_o
      input  jice_pkg::il_sideband_t       first_sb_i,
      output logic                         first_ok_o,      // the frame may start this cycle
      // interlock flops of the context store
@@ -316,7 +329,10 @@ Admission (``jice_stream_admit``)
    );
 
 * Read index: the sideband context, or 0 for a bypass frame and for an index at or above
-  ``NUM_CTX``.
+  ``NUM_CTX``. The decode is ``il_decode`` of ``jice_stream_pkg``; ``adm_o`` is its result.
+* ``first_valid_i`` includes the split's ``beat_ready_o`` (which depends on registers and
+  the head beat only), so a frame is admitted exactly once, in the cycle its first beat
+  enters the split (asserted in ``jice_stream``).
 * ``first_ok_o`` = ``first_valid_i`` and a free slot and a check credit and the read request
   register free (or being taken), and ``ctx_hold_i`` clear for the read index, so that no
   inline read ever touches a context between its drain and the end of its install or
@@ -324,10 +340,15 @@ Admission (``jice_stream_admit``)
   register (head-of-line: later frames wait behind it, which keeps the arrival order).
 * In the cycle of ``first_ok_o``: the read request register loads (``rd_valid_o``,
   ``rd_idx_o`` = the read index), the slot pointer advances, and ``adm_*`` pulses with the
-  decoded frame, the slot ``JOB_SLOTS`` + pointer, and ``adm_ctx_ok_o`` = index below
-  ``NUM_CTX`` and ``ctx_valid_i[index]`` sampled in this cycle.
-* The slot pointer counts ``0 .. INLINE_FRAMES-1`` and wraps by compare and reset (no
-  modulo). Slots are freed in the same order by the egress.
+  decoded frame, the slot, and ``adm_ctx_ok_o`` = index below ``NUM_CTX`` and
+  ``ctx_valid_i[index]`` sampled in this cycle.
+* The slot register counts ``JOB_SLOTS .. JOB_SLOTS+INLINE_FRAMES-1`` and wraps by compare
+  (no add of an offset, no modulo); ``adm_slot_o`` is that register in every cycle, and the
+  split latches it with the frame's first beat. Slots are freed in the same order by the
+  egress.
+* Timing: the beat register, the range and bypass test of the index, two
+  ``NUM_CTX``:1 selections of the interlock flops, the AND with the room flags; then the
+  split's write enables and the skid's pop.
 * Every frame, bypass included, makes exactly one context read, so that answers pair with
   frames by order and every inline slot's H-power entry is written before its frame's first
   GHASH token (a bypass frame's AAD tokens pass GHASH too).
@@ -407,14 +428,15 @@ PN update log (``jice_stream_log``)
      input  logic                         push_i,
      input  logic [jice_pkg::CTX_W-1:0]   push_ctx_i,
      input  logic [jice_pkg::PN_W-1:0]    push_val_i,
-     output logic                         full_o,          // no room for a push next cycle
+     output logic                         full_o,          // no room for an appending push
+     output logic [$clog2(DEPTH+1)-1:0]   count_o,         // entries held (a register)
      // forwarding lookup: newest value of a context still in the log
      input  logic [jice_pkg::CTX_W-1:0]   look_ctx_i,
      output logic                         look_hit_o,
      output logic [jice_pkg::PN_W-1:0]    look_val_o,
      // oldest pending entry to the context store
      output logic                         wr_valid_o,
-     input  logic                         wr_take_i,       // issued on the update port
+     input  logic                         wr_take_i,       // loaded into the port register
      output logic [jice_pkg::CTX_W-1:0]   wr_ctx_o,
      output logic [jice_pkg::PN_W-1:0]    wr_val_o,
      input  logic                         wr_done_i,       // the issued entry was written
@@ -435,14 +457,14 @@ Split (``jice_stream_split``)
      input  logic clk_i, input logic rst_ni,
      // beats of the ingress head; a first beat only with the admission's first_ok
      input  logic                         beat_valid_i,
-     output logic                         beat_ready_o,
+     output logic                         beat_ready_o,    // registers and beat_i only
      input  jice_stream_pkg::il_beat_t    beat_i,
-     input  logic [jice_pkg::SLOT_W-1:0]  beat_slot_i,     // slot of the frame being split
-     // items to the token generator
+     input  logic [jice_pkg::SLOT_W-1:0]  beat_slot_i,     // slot of a first beat's frame
+     // items to the token generator (through a jice_skid)
      output logic                         item_valid_o,
      input  logic                         item_ready_i,
      output jice_stream_pkg::il_item_t    item_o,
-     // frame length to the frame table, at the frame's last beat
+     // frame length to the frame table, the cycle after the frame's last beat (flops)
      output logic                         len_valid_o,
      output logic [jice_pkg::SLOT_W-1:0]  len_slot_o,
      output logic [jice_stream_pkg::IL_LEN_W-1:0] len_bytes_o
@@ -465,7 +487,10 @@ Token generator (``jice_stream_tok``)
      input  logic                         il_tok_ready_i,
      output jice_pkg::tok_t               il_tok_o,
      output logic                         busy_o           // a frame is being tokenized
-   );
+   );                                                      // or a token waits
+
+The check FIFO is in ``jice_stream_state``; ``chk_valid_i`` / ``chk_i`` are its head and the
+handshake is the pop, at the frame's start.
 
 Egress (``jice_stream_eg``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -504,8 +529,10 @@ Valid/ready with the AXI rule (payload held while valid and not ready) on ``s_ax
 paths. No backpressure, one-cycle pulses: ``ctx_rsp_valid_i`` (the unit reserves room by
 credits), ``hp_we_o``, ``upd_done_i``, ``adm_valid_o``, ``len_valid_o``, ``pn_evt_valid_o``,
 ``il_stat_inc_o``, ``release_o``. The verdict is a request and a registered answer:
-``vd_valid_o`` for one cycle, ``vd_done_i`` in the next; the egress sends no new request
-before the answer. ``first_ok_o`` is combinational from registers (the ingress head, the
+``vd_valid_o`` (a flop) is held until ``vd_done_i``; the state unit takes it in a cycle in
+which the RX log has room for the frame's push (receive frames that passed the pre-crypto
+check) and answers with ``vd_done_o`` in the next cycle; it does not take a request in its
+answer's cycle. ``first_ok_o`` is combinational from registers (the ingress head, the
 interlock flops, the credit counters) and moves the first beat into the split in the same
 cycle.
 
@@ -520,23 +547,49 @@ block may be partial; no block holds bytes of two regions.
 
 * Regions from the first beat's sideband: ``alen`` = *H* + *O* (mode 2: *O* = 0); A = all of
   the body in integrity and bypass mode. The A region ends at ``alen`` or at the body's end,
-  whichever comes first.
-* Byte queue: ``BQ`` = 48 bytes (128-bit stream) or 40 bytes (64-bit): 16 for the block
-  being formed, 16 held back, one beat. A beat is taken when the queue has room for it; its
-  bytes are appended at the queue's write position (a byte shift by the fill level: two
-  levels of 4:1 multiplexers per byte lane at 128 bits).
-* Block release: the head block of the current region is released when its 16 bytes are in
-  the queue, or when the region ends inside the queue. On receive (not bypass) the last 16
-  bytes of the frame are the ICV and must not be released as A or P: a byte is released only
-  when 16 more bytes of the frame are in the queue, or when ``tlast`` has arrived and the
-  byte is not among the last 16. The ICV item is the last 16 bytes (fewer for a frame of
-  fewer than 16 bytes), ``kind`` = ``IT_ICV``, ``fin`` set.
-* A frame with no A or P bytes and no ICV cannot occur on transmit (*L* >= 1 byte). A
-  receive frame of at most 16 bytes yields only its ICV item.
-* ``len_valid_o`` pulses when the frame's last beat is taken, with *L*.
-* One item per cycle. At 128 bits the region boundary inside a beat and the ICV cost one
-  extra cycle each per frame, during which the queue absorbs the next beat; the ingress
-  stalls for about two cycles per receive frame and one per transmit frame.
+  whichever comes first; ``alen`` = 0 starts the frame in P.
+* Byte queue: ``QB_N`` = 4 blocks of 16 bytes (64 bytes, both stream widths), a circular
+  queue of blocks. Every frame and every region starts at a fresh block, so an item is
+  always one whole queue block: the read side selects the head block (4:1) and masks it to
+  the item's length, with no byte shift.
+* Write side, one beat per cycle: the beat's A bytes go to the write position, and in the
+  beat that holds the end of A its P bytes go to byte 0 of the next block. Each queue block
+  has one rotation amount per cycle, from registers: the write offset ``wbyte``, or
+  (-A bytes left) modulo 16 for the block that takes the P part; the data path is the beat
+  register, one 16:1 byte selection per byte lane (two levels of 4:1 multiplexers; 8:1 at 64
+  bits), the queue register. A writes never cross a block (frames start at a block and A
+  beats before the last are full); a P beat may write the rest of one block and the start of
+  the next. A beat is taken when the free blocks cover the blocks it opens (one, or two for a
+  beat with the end of A or a P beat that crosses a block); the free count is a register.
+* Read side: the head block of the current region is released when its 16 bytes are there,
+  or the rest of region A (``rem``) when that is at most 16, or after ``tlast`` the rest of
+  the body. On receive (not bypass) the count of releasable bytes starts at -16, so a byte is
+  released only with 16 more frame bytes behind it, or after ``tlast`` when it is not among
+  the last 16. The decision compares registers only (releasable bytes, ``rem`` and 16); the
+  counts after the release (bytes left, ``rem`` - 16, the A and P byte counts with the
+  block) are formed beside the decision from the same registers and only selected by it.
+* Timing: the beat is taken late in the cycle (through the admission's ``first_ok``), so
+  every count is formed both with and without the beat and ``take`` selects one; the
+  longest path of the four front modules together is 35 two-input gate levels (Yosys
+  ``ltp`` after generic mapping; 38 for ``jice_fmt`` by the same measure), which no
+  synthesis run has timed yet.
+* ICV: a 16-byte register holds the last 16 bytes written (at each beat: the old register
+  and the beat shifted by the beat's length, 16:1 per byte); at ``tlast`` it is the ICV. The
+  ICV item (``IT_ICV``, ``fin``) follows the last body item; its bytes in the queue are
+  dropped with the frame. A receive frame of at most 16 bytes yields only its ICV item (a
+  frame under 16 bytes: ``nbytes`` = *L*, zero data).
+* The write side may run one frame ahead of the read side: the next frame's first beats go
+  into free blocks while the read side finishes the previous frame's last blocks and ICV; a
+  third frame waits until the read side takes the second.
+* ``len_valid_o`` pulses in the cycle after the frame's last beat is taken, with *L*.
+* One item per cycle; the release decision sees only the item skid's registered ready, so
+  the token generator's ready does not reach the queue logic in the same cycle. A beat with
+  the end of A is taken in one cycle, but gives two items (the last A block and the first P
+  block), and a receive frame has its ICV item: per frame the items outnumber the beats by
+  at most one (transmit) or two (receive), which the queue absorbs; the ingress stalls only
+  when the queue is full.
+* Latency: a beat taken in cycle *t* is in the queue in *t* + 1, where the item it
+  completes is decided, and on ``item_o`` in *t* + 2.
 
 Items of a bypass frame: all bytes as A blocks (no hold-back, no ICV). Items of a frame whose
 check fails carry the frame as usual; the token generator uses only the header.
@@ -544,45 +597,64 @@ check fails carry the frame as usual; the token generator uses only the header.
 Check stage and frame table
 ---------------------------
 
-Frame table: ``INLINE_FRAMES`` records (flops, ``il_frame_t``), indexed by inline slot,
-written at admission (static fields), at the check (status, copies), at the frame's last
-beat (``len_done``, ``eg_len``, ``fill``), read in order by the egress (``head_o``: the record
-of the oldest frame, a registered pointer and an ``INLINE_FRAMES``:1 selection), freed by
-``release_i``. ``slot_free_o`` while fewer than ``INLINE_FRAMES`` frames are recorded.
+Frame table: ``INLINE_FRAMES`` records (flops, ``il_frame_t``), indexed by inline slot
+(admission order, a tail and a head pointer that wrap by compare), written at admission
+(static fields; PN + 1 one cycle later, below), at the check (status, copies; PN + window
+one cycle later), three cycles after the frame's last beat (``len_done``, ``eg_len``,
+``fill``), read in order by the egress (``head_o``: the record of the oldest frame, a
+registered pointer and an ``INLINE_FRAMES``:1 selection), freed by ``release_i``.
+``slot_free_o`` while fewer than ``INLINE_FRAMES`` frames are recorded.
 
-Context read pipeline. A read accepted in cycle *t* (``rd_valid_i && rd_ready_i``) enters a
-two-stage shift register {slot, ctx} aligned with the context store's read pipeline; stage 2
-meets ``ctx_rsp_valid_i`` in *t* + 2 (asserted: one answer per read, exactly two cycles
-after acceptance). In *t* + 1 the forwarding lookup of both logs for the frame's context is
-registered into stage 2 (the log contents and the pushes of cycle *t* + 1). ``hp_we_o`` =
-``ctx_rsp_valid_i``, ``hp_slot_o`` = stage 2's slot: the frame's H powers go into the GHASH
-job-slot RAM in the answer's cycle.
+Context read pipeline. The admitted frame's fields (slot, context, PN, direction, bypass,
+``ctx_ok``, *H*) wait in a register beside the admission's read request (one read is pending
+at a time). A read accepted in cycle *t* (``rd_valid_i && rd_ready_i``) moves them, with the
+read index, into a two-stage shift register aligned with the context store's read pipeline;
+stage 2 meets ``ctx_rsp_valid_i`` in *t* + 2 (asserted: one answer per read, exactly two
+cycles after acceptance, with the read index). In *t* + 1 the forwarding lookup of both logs
+for the frame's context is registered into stage 2 (the log contents and the pushes of cycle
+*t* + 1). ``hp_we_o`` = ``ctx_rsp_valid_i``, ``hp_slot_o`` = stage 2's slot: the frame's H
+powers go into the GHASH job-slot RAM in the answer's cycle.
 
 Check, in the answer's cycle *t* + 2 (the order of :doc:`../model`, "Inline frame
-semantics"):
+semantics", and the packet-number rules of :doc:`../formats`):
 
 #. Bypass: status ``ST_OK``, no other check, no state change.
 #. ``adm_ctx_ok`` clear (index at or above ``NUM_CTX``, or ``valid`` clear when admitted):
    ``ST_CTX_INVALID``.
 #. ``policy.allow_il`` clear, or ``allow_enc`` clear on transmit, or ``allow_dec`` clear on
    receive, or a key size that is 3 or outside ``KS_MASK``: ``ST_POLICY_DENIED``.
+#. PN 0 or above 2^32-1 (either direction): ``ST_PN_INVALID``.
 #. Transmit: last transmitted PN *T* = the TX log's forwarded value if it hit, else the
-   answer's ``tx_pn``; PN <= *T*: ``ST_PN_INVALID``.
+   answer's ``tx_pn``; PN <= *T* (64-bit compare): ``ST_PN_INVALID``.
 #. Otherwise ``ST_OK``. Transmit: push (ctx, PN) into the TX log (check-and-store: the PN is
    the context's last transmitted PN from this cycle on); ``exhaust`` = PN >= ``pn_thresh``;
    when also *T* < ``pn_thresh`` (the threshold is crossed by this frame),
    ``pn_evt_valid_o`` pulses in the next cycle with the context index. Receive: the record's
    ``rx_next`` = the RX push of this cycle when it is for the same context, else the RX
-   log's forwarded value if it hit, else the answer's ``rx_next_pn``; ``rep_sum`` = PN +
-   ``replay_win`` (33 bits); ``replay_en`` from the answer.
+   log's forwarded value if it hit, else the answer's ``rx_next_pn``; ``replay_en`` from the
+   answer.
 
-The check result (``il_chk_t``: status, key and key size from the answer, SCI || PN, slot,
-direction, bypass, *H*) goes into the check FIFO (``IL_CHK_DEPTH`` entries, first-word
-fall-through, bypassed when empty). Admission takes a check credit per frame, returned when
-the token generator pops the entry, so the answer, which has no backpressure, always finds
-room. Timing: the answer register, a 2:1 forwarding multiplexer, a 32-bit compare and the
-status priority; no add before a compare (PN + window and PN + 1 are added here and only
-registered).
+The check result (``il_chk_t``: status, key (zero unless ``ST_OK`` and not bypass) and key
+size from the answer, SCI || PN[31:0], slot, direction, bypass, *H*) goes to the token
+generator through the check FIFO (``jice_fifo``, ``IL_CHK_DEPTH`` entries of flops,
+first-word fall-through), which is bypassed when empty: ``chk_valid_o`` and ``chk_o`` show
+the result in the answer's cycle *t* + 2, and a result not taken in that cycle is stored and
+offered again, unchanged, from the FIFO. Admission takes a check credit per frame
+(``jice_credit``), returned when the token generator pops the entry, so the answer, which
+has no backpressure, always finds room.
+
+Timing: the answer register, a 2:1 forwarding multiplexer, 64-bit compares and the status
+priority, then the token generator's start decision; no add in the check. The 64-bit sums are
+split into registered 32-bit halves: PN + 1 (``pn_inc``) adds the low half in the admission
+cycle and the high half with its carry in the next; PN + ``replay_win`` (``rep_sum``, 65 bits)
+adds the low half in the check cycle and the high half in the next. Both are needed only at
+the verdict, dozens of cycles later.
+
+Length. ``len_valid_i`` (with *L*) may come in the frame's admission cycle (a frame of one
+beat). In the next cycle *L* - 16, *L* + 16 and *L* >= 16 are registered; then *N* (*L* on
+transmit and bypass, *L* - 16 or 0 on receive), ``eg_len`` (*N*, plus 16 on transmit) and
+min(*H*, *N*) are selected and registered; then ``fill`` = ``eg_len`` - min(*H*, *N*) is
+written with ``len_done``. ``fill`` is used only by a frame that fails its check.
 
 MACsec state: logs, forwarding and order
 ----------------------------------------
@@ -594,52 +666,64 @@ other fields are never lost. Between a frame's read and the word's write, other 
 same context may already be in flight; the logs and the per-frame copies keep every frame's
 view current:
 
-* Two logs (``jice_stream_log``, ``IL_LOG_DEPTH`` entries each): TX PN values and RX next-PN
-  values. A push appends (ctx, value); when the youngest entry has the same context and has
-  not yet been issued, the push replaces its value instead (coalescing: a run of frames of one
-  context costs one write). The oldest unissued entry of either log is offered on the update
-  port (the two logs alternate, one operation at a time); ``upd_done_i`` marks it written; an
-  entry leaves the log two cycles after its write, so every read accepted before the write
-  has made its lookup (lookups happen one cycle after acceptance) while the entry was there.
+* Two logs (``jice_stream_log``, ``IL_LOG_DEPTH`` entries each, in age order): TX PN values
+  and RX next-PN values. A push appends (ctx, value); when the youngest entry has the same
+  context and has not yet been issued, the push replaces its value instead (coalescing: a
+  run of frames of one context costs one write). Values of one context only rise, so the
+  newest entry is the current value.
+* Update master: when no write is in progress, the oldest unissued entry of a log is loaded
+  into the update port register (``upd_*_o`` from flops; the entry is then issued and no
+  push changes it); with both logs waiting, the log not served last goes first. One
+  ``IL_PN`` at a time: the next entry is loaded after ``upd_done_i``. ``upd_done_i`` marks
+  the issued entry written; an entry leaves the log two cycles after its write, so every
+  read accepted before the write has made its lookup (lookups happen one cycle after
+  acceptance) while the entry was there, and a read accepted after the write reads the new
+  word.
 * Lookup: the newest entry of the context (a compare per entry and a priority selection),
   registered.
-* Per-frame copy (receive): ``rx_next`` of every recorded receive frame whose check is done
-  is overwritten by each RX push of the same context in the cycle of the push. Together with
-  the lookup at the read and the snoop of the pushes in the two cycles of the read pipeline,
-  a frame's copy always equals the value the state word will hold once every earlier update
-  has been written.
+* Per-frame copy (receive): ``rx_next`` of every recorded frame of the context whose check
+  is done is overwritten by each RX push of that context in the cycle of the push. Together
+  with the lookup at the read and the snoop of the pushes in the two cycles of the read
+  pipeline, a frame's copy always equals the value the state word will hold once every
+  earlier update has been written.
 * Transmit check-and-store is made at the check, in arrival order; a later frame of the
   context checks against the forwarded PN, so two frames of one context can never both pass
   with the same or a falling PN.
 * Receive verdict at frame end, in order (the egress asks for the head frame only), one per
-  cycle. In the verdict cycle, from the record of the head frame and ``vd_status_i``:
+  two cycles at most. In the cycle the request is taken, from the record of the head frame
+  and ``vd_status_i``:
 
   - bypass: ``ST_OK``, statistics bit IL_BYPASS;
   - a pre-check failure: that status, IL_DROP;
   - transmit: ``vd_status_i`` (``ST_OK``), IL_TX_FRAMES and, with ``exhaust``,
     IL_PN_EXHAUST;
-  - receive: replay check passed = ``!replay_en`` or ``rep_sum`` >= ``rx_next`` (33-bit
+  - receive: replay check passed = ``!replay_en`` or ``rep_sum`` >= ``rx_next`` (65-bit
     compare; this equals PN >= max(next PN - window, 0), IEEE Std 802.1AE-2018, clause 10.6,
     without a subtraction); failed: ``ST_REPLAY``, IL_REPLAY (ranks above the ICV result);
-    else ``vd_status_i``: ``ST_AUTH_FAIL`` (IL_AUTH_FAIL) or ``ST_OK`` (IL_RX_FRAMES), and
-    with ``ST_OK`` and PN >= ``rx_next`` (a 32-bit compare beside the first) the RX log gets
-    (ctx, ``pn_inc``) in the same cycle (modulo 2^32, as the inline frame semantics define
-    it), which also updates the copies of the later frames of that context.
+    else ``vd_status_i``: ``ST_OK`` (IL_RX_FRAMES), any other status ``vd_status_i``
+    (IL_AUTH_FAIL: an ICV mismatch, or a receive frame of fewer than 16 bytes). With
+    ``ST_OK`` and PN >= ``rx_next`` (a 64-bit compare beside the first) the RX log gets
+    (ctx, ``pn_inc``) in the same cycle: next PN = PN + 1 on 64 bits, no modulo, so after
+    PN 2^32-1 the next PN is 2^32 and every later 32-bit PN is a replay while replay
+    protection is on. The push also updates the copies of the later frames of that context.
 
   ``vd_done_o``, ``vd_final_o`` and ``vd_stat_o`` are registered (next cycle).
-* Full logs: admission reserves a TX log entry for each transmit frame until its check
-  (``chk_credit_o`` is low while the free TX entries do not exceed the reservations), so the
-  check's push always finds room; the verdict of a receive frame waits while the RX log is
-  full (the egress holds the frame's last beat). The logs drain through the context store
-  independently of the stream, so a full log only delays.
+* Full logs: admission reserves a TX log entry for each transmit frame (not bypass) until
+  its check: ``chk_credit_o`` = a check credit is free and the TX log's entries plus the
+  reservations are below ``IL_LOG_DEPTH`` (a 4-bit sum of two registers), so the check's
+  push always finds room; the verdict of a receive frame that passed its check waits while
+  the RX log is full (the egress holds the frame's last beat). The logs drain through the
+  context store independently of the stream, so a full log only delays.
 
 Drain answer: ``drain_busy_o`` (registered) is set while a frame whose read index is
 ``drain_ctx_i`` is admitted and not yet answered, or a recorded frame uses that context (not
-bypass, index in range, from admission to release), or either log holds an entry of it.
-The top level ORs it with the scheduler's answer (:doc:`ctx`, "Drain interlock"). A zeroize
-therefore waits for the context's pending PN writes as well as its frames, so no PN write
-lands on a zeroed word. ``idle_o``: no recorded frame, the ingress not inside a frame, both
-logs empty.
+bypass, index in range, from admission to release), or either log holds an entry of it (an
+issued entry stays until two cycles after its write). The top level ORs it with the
+scheduler's answer (:doc:`ctx`, "Drain interlock"). A zeroize therefore waits for the
+context's pending PN writes as well as its frames, so no PN write lands on a zeroed word.
+``idle_o`` of ``jice_stream_state`` (registered): no recorded frame, no read pending or in
+the pipeline, both logs empty, no update in progress; the unit top adds the ingress not
+inside a frame and the token generator not busy.
 
 Token generation
 ----------------
@@ -649,8 +733,10 @@ the frame's start, loads the key register, and issues the frame's tokens from th
 per cycle while ``il_tok_ready_i`` is high (the formatter's arbiter takes an inline token
 whenever it has the credit and the spacing rule allows; :doc:`fmt`). Every token has
 ``comp.chan`` = ``CH_IL``, ``comp.slot`` = the frame's slot, ``comp.dir`` = the frame's
-direction (encryption on transmit), the key and key size of the frame (zero for frames that
-issue no J0 or TEXT), and ``comp.first`` on the frame's first GHASH-bound token.
+direction (encryption on transmit), the key size of the frame (``KS_128``, code 0, for
+frames that issue no J0 or TEXT), and ``comp.first`` on the frame's first GHASH-bound token.
+J0 and TEXT tokens carry the frame's key; every other token (AAD, LEN, TAG, NULL) carries a
+zero key, so the output register never holds a key after the frame's last token.
 
 Protected frame (check ``ST_OK``, not bypass):
 
@@ -675,7 +761,9 @@ the low word (inc32, NIST SP 800-38D, section 6.2); a frame of ``IL_MAX_FRAME`` 
 Other frames:
 
 * Pre-check failure: AAD tokens for the header only (the A blocks that start below *H*,
-  ``nbytes`` cut at *H*), every other item dropped up to the ``fin`` item, then NULL with
+  ``nbytes`` cut at *H* and ``data`` zeroed beyond it, so no byte after the header enters
+  the token stream), every other item dropped (one per cycle) up to the ``fin`` item, then
+  NULL with
   ``data[7:0]`` = the status, ``data[11:8]`` = ``PH_DISPATCH``, ``last``. No J0 and no TEXT:
   nothing is computed under the context's key and the frame's PN, so no ciphertext or tag of
   the frame leaves the engine.
@@ -689,7 +777,21 @@ The NULL has ``comp.first`` when no GHASH-bound token of the frame was issued (a
 zero bytes). The key register is loaded with the frame's key at its start and with zeros when
 its last token is issued, so no key stays in the unit after its frame. ``il_tok_o`` is a
 register loaded only with a token; the next frame's J0 can follow the previous frame's last
-token in the next cycle when its check result is there.
+token in the next cycle when its check result is there. A frame without J0 (bypass,
+pre-check failure) spends one cycle popping its check result before its first token.
+
+States: idle (pop the next check result; J0 in the same cycle for a protected frame), items
+(one AAD, TEXT or drop per item; on receive the ``IT_ICV`` item gives LEN and stays at the
+head), LEN (transmit, after the ``fin`` item, from its registered byte counts), TAG (receive,
+pops the ICV item), NULL (bypass and pre-check failure, after the ``fin`` item). Timing: the
+item skid's output register, the check FIFO head and the state decide the kind; the token
+register loads in the cycle ``il_tok_ready_i`` (a function of the formatter's registers and
+of ``il_tok_o``) allows it. The counter and the header count are registered increments.
+Assertions: the handshakes, the token order per frame (J0 first, AAD before TEXT, TEXT before
+LEN, TAG after LEN, ``last`` only on LEN, TAG or NULL, one NULL at most and never after LEN,
+``first`` exactly on the first GHASH-bound token), the item's slot equal to the frame's, no
+key in a check result that is not ``ST_OK``, a zero key register while idle and on every
+token other than J0 and TEXT.
 
 Egress re-pack, ICV and status
 ------------------------------
@@ -700,24 +802,34 @@ bytes into beats. Because the route stage zeroes bytes beyond ``nbytes`` and A, 
 are each counted from their own start, the egress needs only ``nbytes`` per item: byte *i*
 of the egress frame is the next unused byte in item order.
 
-* Egress queue: ``EQ`` = two beats plus 16 bytes. Items are appended at the write position;
-  a beat leaves from the queue's head into the output register (``m_axis_*`` from flops,
-  valid/ready, one beat per cycle).
-* A full beat may leave when the egress knows more bytes follow it: always on transmit (the
-  ICV, or the zero ICV, follows); on receive and bypass when the frame's egress length is
-  known (``len_done``, so the remaining count shows more) or a later item of the frame is
-  already in the queue. The frame's last beat waits for the verdict.
-* End record: ``vd_valid_o`` with its status; in the next cycle ``vd_final_i`` is the frame's
-  status. Then: transmit with ``ST_OK``: the 16 tag bytes of the end record (the ICV) are
-  appended; a pre-check failure: ``fill`` zero bytes are appended (on transmit the count
-  includes the 16-byte zero ICV); receive and bypass: nothing. The last beat carries
-  ``tlast``, its ``tkeep``, and ``tuser`` = {context index, ``vd_final_i``}.
+* Egress queue: ``EQ`` = two beats plus 16 bytes (48 / 32), bytes beyond its fill level
+  zero. An item is taken while at most ``EQ`` - 16 bytes are queued; its bytes are ORed in
+  at the fill level left after this cycle's beat (a byte shifter; the fill level less a beat
+  is kept in its own register, so no subtraction comes before the shifter). A beat leaves
+  from the queue's head into the output register (``m_axis_*`` from flops, valid/ready, one
+  beat per cycle); an item that reaches an empty queue gives its full beat in the same
+  cycle, so a frame's first egress beat is valid the cycle after its first item. The queue
+  holds one frame at a time: the next frame's items are taken from the cycle after the
+  release.
+* A full beat may leave when more bytes of the frame follow it: more than a beat queued; a
+  transmit frame (not bypass) before its end record (the ICV, or the zero ICV, follows); or
+  ``len_done`` and the bytes sent with this beat below ``eg_len`` (a compare of two
+  registers: the bytes sent are counted one beat ahead).
+* End record (taken like an item): ``vd_valid_o`` with its status from the next cycle until
+  ``vd_done_i``. Transmit with a passed check: the 16 tag bytes of the end record (the ICV)
+  are appended in the cycle the end record is taken. Receive and bypass: nothing. A
+  pre-check failure: after the answer, ``fill`` zero bytes, up to 16 per cycle (on
+  transmit the count includes the 16-byte zero ICV). When every byte is queued, the last
+  beat leaves with ``tlast``, its ``tkeep`` and ``tuser`` = {context index,
+  ``vd_final_i``}; it is loaded in the answer's cycle when nothing is left to append, so
+  the last beat is valid three cycles after its end record was taken.
 * A frame with no egress byte (receive, 16 bytes or fewer) leaves as one beat with
   ``tkeep`` zero and ``tlast``.
 * ``release_o`` and ``il_stat_inc_o`` (= ``vd_stat_i``) pulse in the cycle after the last
   beat's handshake; the frame table frees the slot.
 * Assertions: the item's slot equals the head frame's; data items only before the end
-  record; ``tkeep`` shape; handshake of ``m_axis``; an end record only with a head frame.
+  record; the ICV of 16 bytes; the frame's bytes sent equal ``eg_len``; ``tkeep`` shape;
+  ``tuser`` zero before the last beat; handshakes of ``il_out``, ``m_axis`` and the verdict.
 
 Frames that fail on receive (``AUTH_FAIL``, ``REPLAY``) have already sent their decrypted
 payload when the verdict is known; only the last beat carries the failure, as the
@@ -751,7 +863,9 @@ Buffering
 Buffer                          Size                         Bounds
 ==============================  ===========================  ================================
 ingress register                one beat (``jice_skid``)     the stream handshake
-split byte queue                48 / 40 bytes                ICV hold-back plus one beat
+split item skid                 two items (``jice_skid``)    the token generator's ready
+split byte queue                4 blocks of 16 bytes         block being formed, ICV
+                                                             hold-back, one beat, alignment
 frames in flight                ``INLINE_FRAMES`` (8 / 4)    admission to the last egress beat
 check FIFO                      ``IL_CHK_DEPTH`` = 2         key and check result ahead of the
                                                              token generator
@@ -761,12 +875,18 @@ inline output buffer            ``IL_OBUF_DEPTH`` (64 / 16)  formatter credits (
 egress queue                    two beats plus 16 bytes      the egress handshake
 ==============================  ===========================  ================================
 
-The frame table and the logs are flops (at most 8 x about 200 bits and 2 x 4 x 44 bits); the
-only RAM the inline path uses is the inline output buffer of :doc:`route`.
+The frame table and the logs are flops (at most 8 x 323 bits and 2 x 4 x 76 bits); the only
+RAM the inline path uses is the inline output buffer of :doc:`route`.
 
-Throughput: one ingress beat per cycle while tokens flow, less the split's boundary cycles
-(above) and the frame's own J0, LEN and TAG tokens: a transmit frame with a 1,500-byte
-payload (1,530 bytes with SecTAG and SCI) needs 98 tokens for 96 beats at 128 bits. Short
+Throughput: one ingress beat per cycle while tokens flow, less the frame's own J0, LEN and
+TAG tokens and the extra items of the split (the A/P boundary and the ICV, absorbed by its
+queue): a transmit frame with a 1,500-byte payload (1,530 bytes with SecTAG and SCI) needs
+98 tokens for 96 beats at 128 bits. On ``m_axis`` a transmit frame's last beat waits for
+its tag (the end record, about nine cycles after the last TEXT token reached GHASH), and
+the next frame's beats follow it, so back-to-back 1,518-byte frames run at about 96 beats
+per 104 cycles: measured 0.925 egress beats per cycle against the target of 0.92, and
+64-byte frames at 10.12 cycles per frame against 13 (``make test TESTS='^top_il_perf$'
+CONFIG=zonal-gateway``). Short
 frames are limited by ``INLINE_FRAMES`` over the first-beat-to-last-beat time (about 8
 frames per 75 cycles at zonal-gateway). The iterative AES of body-controller limits the
 inline channel to its cipher rate (4 blocks per 4*Nr cycles), which the look-aside channel
@@ -785,33 +905,43 @@ Cycle  Event                                                                    
 1      beat in the ingress register; admission; read request register loads         admit
 2      context read accepted (``ctx_rd_valid_o``), RAM read                         ctx
 3      RAM output register; forwarding lookup                                       ctx
-4      answer; check; J0 (SCI || PN || 1) and key loaded into ``il_tok_o``          check
+4      answer; check (the check FIFO is bypassed when empty); J0 (SCI || PN || 1)   check
+       and key loaded into ``il_tok_o`` (the split's first A item is on ``item_o``
+       from cycle 3)
 5      J0 on ``il_tok``, taken into the formatter's output register; AAD block 0    fmt
        loaded into ``il_tok_o``
 6, 7   J0, then AAD block 0 accepted by the AES                                     AES
 64     AAD block 0 at the AES output (57 cycles)                                    AES
 65     route stage register: output-buffer write                                    route
-67     inline output sequencer output (:doc:`route`: *t* + 2)                       outseq
-68     first egress beat valid (egress register)                                    egress
+67     inline output sequencer output (:doc:`route`: *t* + 2), taken by the egress  outseq
+68     first egress beat valid (egress register; an item reaching the empty egress  egress
+       queue gives its beat in the same cycle)
 =====  ===========================================================================  =======
 
-First ingress beat to first egress beat: 68 cycles against the requirement's 72. One more
+First ingress beat to first egress beat: 68 cycles against the requirement's 72 (measured:
+68 cycles, ``make test TESTS='^top_il_perf$' CONFIG=zonal-gateway``). One more
 cycle each when the context store's port is granted to an internal operation in cycle 2
-(:doc:`ctx`, one cycle at most) or the spacing rule holds the frame's first GHASH-bound token
-for a FILL (back-to-back tiny frames): 70 at worst, with nothing else waiting. Receive adds
-the ICV hold-back (one beat at 128 bits) and the wait for a second item before a full beat
-may leave, about 70 cycles; the requirement sets no receive target.
+(:doc:`ctx`, one cycle at most: an attribute access or a PN update of the inline unit) or
+the spacing rule holds the frame's first GHASH-bound token for a FILL (back-to-back tiny
+frames): 70 at worst, with nothing else waiting. On receive the
+split's ICV hold-back puts the first A item on ``item_o`` in cycle 4 instead of 3, still
+before the check result, so the tokens start as on transmit; the egress's wait for a second
+item before a full beat may leave adds about a cycle; the requirement sets no receive
+target.
 
 ICV after the last payload beat (transmit). *T*: the frame's last TEXT token in the route
 stage register (the GHASH input). The last TEXT output is at the egress input at *T* + 2.
 The tag result reaches the output sequencer at *T* + 7 to *T* + 9 (``MUL_STAGES`` = 2,
-:doc:`tag`, "Latency"), its end record is on the sequencer's output one cycle later, the
-verdict register adds one, and the egress register one: the beat with the ICV's first byte
-is valid at *T* + 10 to *T* + 12, and when the ICV spans two beats its last byte one cycle
-later. Measured from the cycle the egress takes the frame's last TEXT item (its last payload
-bytes) to the cycle the beat with the ICV's last byte is valid on ``m_axis``: at most 11
-cycles against the requirement's 16. Both figures are the design's count from the units' documented
-latencies; the test that measures them is listed below and does not exist yet.
+:doc:`tag`, "Latency"), its end record is on the sequencer's output one cycle later; the egress
+takes it with its tag (the ICV is queued), the verdict request register adds one, the
+verdict answer one and the egress register one: the last beat is valid three cycles after
+the end record, at *T* + 11 to *T* + 13, and a full beat holding the ICV's first bytes can
+leave a cycle earlier. Counted from the cycle the egress takes the frame's last TEXT item
+(its last payload bytes) to the cycle the beat with the ICV's last byte is valid on
+``m_axis``: at most 12 cycles against the requirement's 16, from the units' documented
+latencies. ``make test TESTS='^top_il_perf$' CONFIG=zonal-gateway`` measured at most 7
+cycles from the last payload beat to the ICV's last byte (the test's own measure, described
+with it).
 
 Context store and formatter: what they must add
 -----------------------------------------------
@@ -860,13 +990,19 @@ only; an inline job may be AAD tokens ended by a NULL (no J0), which GHASH and t
 accept (:doc:`ghash`: a job's tokens may end early with a NULL; :doc:`tag`: a NULL-ended job
 may have no E(K,J0)).
 
-``jice_top``: instantiate ``jice_stream`` in place of the tie-offs; connect the ingress and
-egress ports, ``il_enable``, ``pn_evt_*`` and ``il_stat_inc`` to the register file, the
-inline output sequencer's ``out_*`` to ``il_out_*``; OR ``drain_busy_o`` with the scheduler's
-answer; include ``idle_o`` in the engine's idle; and merge the GHASH job-slot H-power write:
-``hp_we = fmt.hp_we_o | stream.hp_we_o``, ``hp_slot`` = the stream's slot when its write is
-set, else the formatter's, ``hp_data`` = ``ctx_rsp.hpow`` (both writers pass the same answer
-register), with an assertion that the two writes never coincide.
+``jice_top`` (as built): ``u_stream`` (``jice_stream``) on the core reset, with the
+configuration's ``STRM_DATA_W``, ``NUM_CTX``, ``JOB_SLOTS``, ``INLINE_FRAMES`` and key-size
+mask; the AXI4-Stream ingress and egress ports go straight to it; ``il_enable`` from the
+register file, ``pn_evt_*`` and ``il_stat_inc`` to it; the inline output sequencer's
+``out_*`` to ``il_out_*``; the context store's inline read and PN update ports
+(``il_rd_*``, ``il_rsp_valid_o`` with the shared answer register ``ctx_rsp``, ``il_upd_*``);
+the interlock flops and ``drain_ctx`` to it, and the context store's ``drain_busy_i`` = the
+scheduler's answer OR the unit's (both registered); the engine's idle (``STATUS.IDLE``) =
+no key command, every queue idle and the unit's ``idle_o``. The GHASH job-slot H-power
+write: ``hp_we`` = formatter OR unit, ``hp_slot`` = the unit's slot when its write is set,
+else the formatter's, ``hp_data`` = the formatter's ``hp_data_o``, which is the answer
+register's ``hpow`` (both writers are answers of that one register). Assertions: the two
+writes never coincide; an inline write's data equals ``ctx_rsp.hpow``.
 
 Errors and special frames
 -------------------------
@@ -959,11 +1095,11 @@ frame.
 Limitations
 -----------
 
-* The transmit PN, the receive next PN and the replay window are 32-bit (no extended packet
-  numbers, which are for the next release). A received PN of 2^32-1 sets next PN to 0
-  (modulo 2^32, as the frame semantics define it), which reopens the window; IEEE Std
-  802.1AE requires the SA to be replaced before its PN is exhausted, and the PN threshold
-  event exists to prompt that.
+* Packet numbers are 32-bit (no extended packet numbers, which are for the next release),
+  in 64-bit fields. A received PN of 2^32-1 sets next PN to 2^32, which exhausts the SA:
+  with replay protection on every later frame is a replay, with it off frames still pass
+  and next PN stays at 2^32. IEEE Std 802.1AE requires the SA to be replaced before its
+  PN is exhausted; the PN threshold event exists to prompt that on transmit.
 * The unit does not parse the SecTAG: AAD_LEN, PN and the mode come from the sideband, the
   SCI from the context.
 * A held context stalls the whole port until its install or zeroize ends (zeroize-all: about

@@ -2,9 +2,9 @@
 // Function: APB4 register file (pclk domain, one handshake CDC), queue scheduler, read and
 //           write DMA on one AXI4 master, job formatter and token arbiter, AES pipeline,
 //           route stage, GHASH, tag unit, output sequencers, context store with key-load
-//           port and H-power unit. All configuration is by the parameters below, checked at
-//           elaboration; the shipped sets are cfg/zonal-gateway.cfg and
-//           cfg/body-controller.cfg.
+//           port and H-power unit, inline stream unit (AXI4-Stream MACsec port). All
+//           configuration is by the parameters below, checked at elaboration; the shipped
+//           sets are cfg/zonal-gateway.cfg and cfg/body-controller.cfg.
 // Latency:  see the specification, sections "Architecture" and "Integration".
 // Handshakes: APB4 (PREADY waits for the core-domain answer); AXI4 master, RREADY and
 //           BREADY constant 1 out of reset; AXI4-Stream ingress/egress; key-load port
@@ -225,6 +225,7 @@ module jice_top
   logic       [   NUM_CTX-1:0] ctx_hold;
   logic       [     CTX_W-1:0] drain_ctx;
   logic                        drain_busy;
+  logic                        sched_drain_busy;
 
   // dispatch
   logic                        rd_job_valid;
@@ -271,7 +272,12 @@ module jice_top
   logic                        ctx_rsp_valid;
   ctx_rsp_t                    ctx_rsp;
 
-  // formatter -> GHASH (H powers, IV hash)
+  // formatter and inline unit -> GHASH (H powers at the context answer), IV hash
+  logic                        fmt_hp_we;
+  logic       [    SLOT_W-1:0] fmt_hp_slot;
+  logic       [    HPOW_W-1:0] fmt_hp_data;
+  logic                        il_hp_we;
+  logic       [    SLOT_W-1:0] il_hp_slot;
   logic                        hp_we;
   logic       [    SLOT_W-1:0] hp_slot;
   logic       [    HPOW_W-1:0] hp_data;
@@ -298,7 +304,22 @@ module jice_top
   logic                        mul_rsp_valid;
   logic       [     BLK_W-1:0] mul_rsp;
 
-  // inline channel tokens (no inline unit yet: idle)
+  // inline unit <-> context store, register file; inline channel tokens
+  logic                        il_rd_valid;
+  logic                        il_rd_ready;
+  logic       [     CTX_W-1:0] il_rd_idx;
+  logic                        il_rsp_valid;
+  logic                        il_upd_valid;
+  logic                        il_upd_ready;
+  logic       [     CTX_W-1:0] il_upd_idx;
+  logic                        il_upd_rx;
+  logic       [      PN_W-1:0] il_upd_pn;
+  logic                        il_upd_done;
+  logic                        il_drain_busy;
+  logic                        il_idle;
+  logic                        pn_evt_valid;
+  logic       [     CTX_W-1:0] pn_evt_ctx;
+  logic       [           6:0] il_stat_inc;
   logic                        il_tok_valid;
   logic                        il_tok_ready;
   tok_t                        il_tok;
@@ -383,15 +404,16 @@ module jice_top
       .attr_rsp_i          (attr_rsp),
       .attr_rsp_ctx_valid_i(attr_rsp_ctx_valid),
       .attr_rsp_pending_i  (attr_rsp_pending),
-      .pn_evt_valid_i      (1'b0),
-      .pn_evt_ctx_i        ('0),
-      .il_stat_inc_i       ('0),
+      .pn_evt_valid_i      (pn_evt_valid),
+      .pn_evt_ctx_i        (pn_evt_ctx),
+      .il_stat_inc_i       (il_stat_inc),
       .irq_o               (irq_o)
   );
 
-  // The engine is idle when no queue has work in flight and no key command runs.
+  // The engine is idle when no queue has work in flight, no inline frame is in flight or
+  // due and no key command runs.
   always_comb begin
-    engine_idle = !key_busy;
+    engine_idle = !key_busy && il_idle;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       engine_idle = engine_idle && q_stat[q].idle;
     end
@@ -429,7 +451,7 @@ module jice_top
       .ctx_valid_i      (ctx_valid),
       .ctx_hold_i       (ctx_hold),
       .drain_ctx_i      (drain_ctx),
-      .drain_busy_o     (drain_busy),
+      .drain_busy_o     (sched_drain_busy),
       .rd_job_valid_o   (rd_job_valid),
       .rd_job_ready_i   (rd_job_ready),
       .rd_job_o         (rd_job),
@@ -602,6 +624,16 @@ module jice_top
       .rd_idx_i            (ctx_rd_idx),
       .rd_rsp_valid_o      (ctx_rsp_valid),
       .rd_rsp_o            (ctx_rsp),
+      .il_rd_valid_i       (il_rd_valid),
+      .il_rd_ready_o       (il_rd_ready),
+      .il_rd_idx_i         (il_rd_idx),
+      .il_rsp_valid_o      (il_rsp_valid),
+      .il_upd_valid_i      (il_upd_valid),
+      .il_upd_ready_o      (il_upd_ready),
+      .il_upd_idx_i        (il_upd_idx),
+      .il_upd_rx_i         (il_upd_rx),
+      .il_upd_pn_i         (il_upd_pn),
+      .il_upd_done_o       (il_upd_done),
       .attr_valid_i        (attr_valid),
       .attr_ready_o        (attr_ready),
       .attr_write_i        (attr_write),
@@ -636,10 +668,6 @@ module jice_top
   // ---------------------------------------------------------------------------------------
   // Job formatter and token arbiter
   // ---------------------------------------------------------------------------------------
-  // The inline stream unit is not part of this release yet: no inline tokens.
-  assign il_tok_valid = 1'b0;
-  assign il_tok       = '0;
-
   jice_fmt #(
       .NUM_CTX      (NUM_CTX),
       .NUM_QUEUES   (NUM_QUEUES),
@@ -663,9 +691,9 @@ module jice_top
       .ctx_req_idx_o  (ctx_rd_idx),
       .ctx_rsp_valid_i(ctx_rsp_valid),
       .ctx_rsp_i      (ctx_rsp),
-      .hp_we_o        (hp_we),
-      .hp_slot_o      (hp_slot),
-      .hp_data_o      (hp_data),
+      .hp_we_o        (fmt_hp_we),
+      .hp_slot_o      (fmt_hp_slot),
+      .hp_data_o      (fmt_hp_data),
       .ivh_valid_o    (ivh_valid),
       .ivh_ready_i    (ivh_ready),
       .ivh_slot_o     (ivh_slot),
@@ -822,26 +850,78 @@ module jice_top
   );
 
   // ---------------------------------------------------------------------------------------
-  // Inline stream port: not part of this release yet. Ingress refuses frames, egress idle.
+  // Inline stream unit: AXI4-Stream MACsec port
   // ---------------------------------------------------------------------------------------
-  assign il_out_ready    = 1'b1;
-  assign s_axis_tready_o = 1'b0;
-  assign m_axis_tvalid_o = 1'b0;
-  assign m_axis_tdata_o  = '0;
-  assign m_axis_tkeep_o  = '0;
-  assign m_axis_tlast_o  = 1'b0;
-  assign m_axis_tuser_o  = '0;
+  jice_stream #(
+      .STRM_DATA_W  (STRM_DATA_W),
+      .NUM_CTX      (NUM_CTX),
+      .JOB_SLOTS    (JOB_SLOTS),
+      .INLINE_FRAMES(INLINE_FRAMES),
+      .KS_MASK      (KS_MASK)
+  ) u_stream (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .s_axis_tvalid_i(s_axis_tvalid_i),
+      .s_axis_tready_o(s_axis_tready_o),
+      .s_axis_tdata_i (s_axis_tdata_i),
+      .s_axis_tkeep_i (s_axis_tkeep_i),
+      .s_axis_tlast_i (s_axis_tlast_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tkeep_o (m_axis_tkeep_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tuser_o (m_axis_tuser_o),
+      .il_enable_i    (il_enable),
+      .pn_evt_valid_o (pn_evt_valid),
+      .pn_evt_ctx_o   (pn_evt_ctx),
+      .il_stat_inc_o  (il_stat_inc),
+      .idle_o         (il_idle),
+      .ctx_valid_i    (ctx_valid),
+      .ctx_hold_i     (ctx_hold),
+      .drain_ctx_i    (drain_ctx),
+      .drain_busy_o   (il_drain_busy),
+      .ctx_rd_valid_o (il_rd_valid),
+      .ctx_rd_ready_i (il_rd_ready),
+      .ctx_rd_idx_o   (il_rd_idx),
+      .ctx_rsp_valid_i(il_rsp_valid),
+      .ctx_rsp_i      (ctx_rsp),
+      .upd_valid_o    (il_upd_valid),
+      .upd_ready_i    (il_upd_ready),
+      .upd_idx_o      (il_upd_idx),
+      .upd_rx_o       (il_upd_rx),
+      .upd_pn_o       (il_upd_pn),
+      .upd_done_i     (il_upd_done),
+      .hp_we_o        (il_hp_we),
+      .hp_slot_o      (il_hp_slot),
+      .il_tok_valid_o (il_tok_valid),
+      .il_tok_ready_i (il_tok_ready),
+      .il_tok_o       (il_tok),
+      .il_out_valid_i (il_out_valid),
+      .il_out_ready_o (il_out_ready),
+      .il_out_i       (il_out)
+  );
 
-  // Signals of the inline port that have no consumer until the inline unit lands.
-  logic unused_inline;
-  assign unused_inline = ^{il_enable, il_tok_ready, il_out_valid, il_out, s_axis_tvalid_i,
-                           s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i, s_axis_tuser_i,
-                           m_axis_tready_i};
+  // Drain answer of the context store: a look-aside job or an inline frame (or a pending PN
+  // write) of the draining context. Both answers are registered, one cycle behind.
+  assign drain_busy = sched_drain_busy || il_drain_busy;
+
+  // GHASH job-slot H-power write: the formatter's and the inline unit's context answers share
+  // the context store's answer register (ctx_rsp), so at most one of them writes per cycle
+  // and the data is that register's H powers, which the formatter passes through.
+  assign hp_we = fmt_hp_we || il_hp_we;
+  assign hp_slot = il_hp_we ? il_hp_slot : fmt_hp_slot;
+  assign hp_data = fmt_hp_data;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
   `JICE_ASSERT(a_rready_high, m_axi_rready_o, clk_i, rst_core_n)
+  // One context answer per cycle: the two H-power writers never coincide, and the data of an
+  // inline write is the answer register's H powers.
+  `JICE_ASSERT(a_hp_one_writer, !(fmt_hp_we && il_hp_we), clk_i, rst_core_n)
+  `JICE_ASSERT(a_hp_il_data, il_hp_we |-> (hp_data == ctx_rsp.hpow), clk_i, rst_core_n)
   `JICE_ASSERT(a_bready_high, m_axi_bready_o, clk_i, rst_core_n)
   `JICE_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_core_n)
   `JICE_ASSERT_HS(a_key_req_hs, key_req_valid_i, key_req_ready_o, {key_req_cmd_i, key_req_ctx_i,
