@@ -337,7 +337,7 @@ module jice_stream
   localparam logic [SLOT_W-1:0] SLOT_END_V = SLOT_W'(JOB_SLOTS + INLINE_FRAMES - 1);
 
   function automatic logic il_slot(logic [SLOT_W-1:0] s);
-    return (s >= SLOT_FIRST_V) && (s <= SLOT_END_V);
+    return (32'(s) >= JOB_SLOTS) && (32'(s) < JOB_SLOTS + INLINE_FRAMES);
   endfunction
 
   // Inline tokens, items and H-power writes carry the slot of an inline frame.

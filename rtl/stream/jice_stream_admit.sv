@@ -145,7 +145,10 @@ module jice_stream_admit
   `JICE_ASSERT_KNOWN(sb_known_a, first_valid_i ? first_sb_i : '0)
   `JICE_ASSERT_KNOWN(hold_known_a, first_valid_i ? idx_held : 1'b0)
   `JICE_ASSERT_HS(rd_hs, rd_valid_o, rd_ready_i, rd_idx_o)
-  `JICE_ASSERT(slot_range_a, (slot_q >= SLOT_FIRST_V) && (slot_q <= SLOT_END_V))
+  function automatic logic slot_in_range(logic [SLOT_W-1:0] s);
+    return (32'(s) >= SLOT_FIRST) && (32'(s) < SLOT_END + 1);
+  endfunction
+  `JICE_ASSERT(slot_range_a, slot_in_range(slot_q))
   // A frame is admitted only with room, and never while its read index is held.
   `JICE_ASSERT(adm_room_a, adm_valid_o |-> slot_free_i && chk_credit_i && rd_free)
   `JICE_ASSERT(adm_hold_a, adm_valid_o |-> !ctx_hold_i[rd_idx])
