@@ -118,9 +118,9 @@ Pipelines and latency
 * GHASH: q lanes in the modified Horner form; full groups of q blocks use H^q..H with the
   accumulator folded into lane 0; the group closed by LEN, of n blocks, uses H^n..H.
 * Inline encryption budget at zonal-gateway with AES-256, counted from the latencies the unit
-  documents give (not a measurement: the inline port is not built in this release and no
-  make target measures either figure; the cycle-by-cycle count is in :doc:`units/stream`,
-  "Latency budget"): ingress register, admission and read request register 1, context read
+  documents give (the cycle-by-cycle count is in :doc:`units/stream`, "Latency budget";
+  ``make test TESTS='^top_il_perf$$' CONFIG=zonal-gateway`` measures 68 cycles, look-aside
+  idle and saturating): ingress register, admission and read request register 1, context read
   accepted 1, context read 2 (answer two cycles after acceptance, :doc:`units/ctx`; the
   context check and J0 in the answer's cycle), formatter output register 1, AES acceptance
   of J0 and then the first AAD block 2, AES 57, route stage 1, output sequencer 2
@@ -134,7 +134,9 @@ Pipelines and latency
   cycle later, the verdict register 1 and the egress register 1: the ICV's first byte at
   *T* + 10 to *T* + 12, its last byte one cycle later when it spans two beats. The last TEXT
   item reaches the egress at *T* + 2 (output sequencer, 2 cycles), so the ICV follows it
-  within 11 cycles of the 16 allowed. A count, not a measurement.
+  within 11 cycles of the 16 allowed; ``top_il_perf`` measures 7 (64-byte frames) and 9
+  (1,518-byte frames) from the last egress beat holding only payload bytes to the beat with
+  the ICV's last byte.
 
 Ordering
 --------

@@ -82,7 +82,8 @@ Classes and API
    ``egress_user()`` (egress tuser of the last beat), ``state`` (context state after the
    frame) and ``state_changed``, ``pn_event``, ``pn_crossed``, ``stat_inc`` (one bit per
    inline statistics counter, register order IL_TX_FRAMES .. IL_PN_EXHAUST), and the split
-   ``a``, ``p``, ``c``, ``icv``, ``icv_rx``. Static: ``iv(sci, pn)``, ``replay_ok``.
+   ``a``, ``p``, ``c``, ``icv``, ``icv_rx``. Static: ``iv(sci, pn)``, ``pn_valid``,
+   ``replay_ok``.
 
 Package types: ``jice_eng_cfg_t`` (NUM_CTX, NUM_QUEUES, AES_KS_MASK, AXI_ADDR_W; built with
 ``eng_cfg``), ``jice_ctx_info_t`` (valid, key, ``ctx_state_t``), ``jice_err_inj_t`` (phase
@@ -139,22 +140,48 @@ when it adds up) are predicted unchanged, for destinations up to 64 KiB.
 Inline frame semantics
 ----------------------
 
-IV = SCI || PN, SCI bits [63:56] first, PN most significant byte first. Integrity only: A =
-the frame (transmit) or the frame less its last 16 bytes (receive), no P; confidentiality:
-A = the first AAD_LEN bytes; with offset: the first AAD_LEN + CONF_OFS bytes; P = the rest.
-Transmit appends the 16-byte ICV; receive strips the last 16 bytes and compares all 16.
+The PN fields are 64 bits wide (the sideband PN, the last transmitted PN, the PN threshold
+and the receive next PN), and every context of this release is one without extended packet
+numbers, whose PN is 32 bits: a valid PN is 1 .. 2^32-1.
 
-Order of the checks: bypass passes the frame unchanged with no check; a context at or above
-NUM_CTX or not valid gives ``CTX_INVALID``; the policy (inline path, direction) or a key size
-outside AES_KS_MASK gives ``POLICY_DENIED``; on transmit a PN not above the last transmitted
-PN gives ``PN_INVALID``. Such a frame leaves with every byte after the AAD_LEN header zeroed
-and, on transmit, a zero ICV; it counts in IL_DROP. On receive the replay check (enabled:
-PN below next PN minus the window, floored at 0, fails) gives ``REPLAY`` and ranks above the
+IV = SCI || PN[31:0], SCI bits [63:56] first, PN most significant byte first. Integrity
+only: A = the frame (transmit) or the frame less its last 16 bytes (receive), no P;
+confidentiality: A = the first AAD_LEN bytes; with offset: the first AAD_LEN + CONF_OFS
+bytes; P = the rest (A never extends past the frame body: a secure data shorter than the
+offset is authenticated only). Transmit appends the 16-byte ICV; receive strips the last 16
+bytes and compares all 16. A receive frame of fewer than 16 bytes has no body and no complete
+ICV: it fails the ICV compare.
+
+Order of the checks made before the crypto:
+
+#. Bypass passes the frame unchanged with no check (``IL_BYPASS``).
+#. A context at or above NUM_CTX or not valid: ``CTX_INVALID``.
+#. The policy (inline path, direction) or a key size outside AES_KS_MASK:
+   ``POLICY_DENIED``.
+#. A PN of 0 or above 2^32-1, in either direction: ``PN_INVALID``.
+#. On transmit, a PN not above the last transmitted PN (a 64-bit compare): ``PN_INVALID``.
+
+A frame failing one of them leaves with its first min(AAD_LEN, *N*) bytes unchanged and every
+later byte up to *N* zeroed (*N*: the frame length on transmit, the length less 16 on
+receive) and, on transmit, a zero ICV; it counts in ``IL_DROP`` and changes no state.
+
+Transmit: a frame that passes stores its PN as the last transmitted PN. ``pn_event`` is set
+when the PN is at or above the threshold (a 64-bit compare; the frame counts in
+``IL_PN_EXHAUST``); ``pn_crossed`` is set when, in addition, the previous last transmitted PN
+was below the threshold: the frame crosses it, and only then is the context index pushed
+into the PN event FIFO (and the interrupt cause raised).
+
+Receive: when replay protection is enabled, the frame is a replay (``REPLAY``) when
+PN + window < next PN, a 65-bit sum (the same as PN below next PN minus the window, floored
+at 0, IEEE Std 802.1AE-2018, clause 10.6, without a subtraction). ``REPLAY`` ranks above the
 ICV compare (``AUTH_FAIL``); both are made at frame end, so the decrypted payload leaves
-either way. A good received frame with PN at or above next PN sets next PN to PN + 1
-(modulo 2^32). A transmitted frame stores its PN as the last transmitted PN; a PN at or above
-the threshold sets ``pn_event`` (an event FIFO push) and counts in IL_PN_EXHAUST;
-``pn_crossed`` says whether the previous PN was below the threshold.
+either way. A good frame (no replay, ICV equal) counts in ``IL_RX_FRAMES``, and when its PN
+is at or above next PN it sets next PN to PN + 1 on 64 bits, without modulo: after a frame
+with PN 2^32-1 next PN is 2^32, the security association is used up, and with replay
+protection on every later 32-bit PN is a replay unless the window reaches back to it.
+
+Static helpers: ``iv(sci, pn)``, ``pn_valid(pn)`` (1 .. 2^32-1) and
+``replay_ok(pn, next_pn, window, enabled)``.
 
 What each part is checked against
 ---------------------------------
@@ -179,7 +206,12 @@ ran and passed, and has a time watchdog.
 * MACsec framing: IEEE Std 802.1AE-2018, annex C (MACsec test vectors): the 54-octet frame
   with integrity protection (GCM-AES-128 and GCM-AES-256) and the 60-octet frame with
   confidentiality protection (GCM-AES-128); receive round trips, forged and replayed frames,
-  PN check and threshold, context and policy checks, bypass and the confidentiality offset.
+  PN check and threshold, context and policy checks, bypass and the confidentiality offset;
+  the PN rules of the 64-bit fields (PN 0 and PNs above 2^32-1 in both directions and their
+  rank behind the context and policy checks, a last transmitted PN above 2^32-1, the
+  threshold compared on 64 bits, a received PN of 2^32-1 setting next PN to 2^32 and the
+  replays that follow, the replay sum that does not wrap); every frame of
+  ``dv/tests/cases/macsec_vectors.txt``.
 
 Build and run from the repository root::
 
@@ -225,5 +257,5 @@ Limits
   range.
 * The context is given per job: key rotation, zeroize and the drain interlock are the
   bench's to sequence.
-* Inline: 32-bit PN only (no extended packet numbers); no SecTAG parsing (the sideband gives
-  the lengths); the frame is the byte string of one frame.
+* Inline: 32-bit PNs in 64-bit fields only (no extended packet numbers, no salt); no SecTAG
+  parsing (the sideband gives the lengths); the frame is the byte string of one frame.

@@ -95,10 +95,13 @@ Use case 1: look-aside AEAD
 Use case 2: inline frame protection
 -----------------------------------
 
-The inline AXI4-Stream port (unit "stream" of the architecture) is not built: ``jice_top``
-ties the inline channel's token input idle, and the stream ports carry no traffic. The
-reference model has the MACsec framing and replay window (``jice_macsec_ref``, checked by
-``model_selftest``), but no test drives the port.
+The inline AXI4-Stream port (unit "stream", specification "Inline stream unit") is checked
+at the top level through ``jice_top``'s ports only: frames driven by the stream master,
+egress collected by the stream slave, every egress frame compared byte for byte, with its
+last-beat status and context, against ``jice_macsec_ref`` in arrival order (and against the
+scapy vector file in ``top_il_scapy``), the context attributes read back over APB, the
+statistics counters and the PN event FIFO checked. Status as of the runs named in
+:doc:`verification`, "What was run".
 
 .. list-table::
    :header-rows: 1
@@ -108,30 +111,66 @@ reference model has the MACsec framing and replay window (``jice_macsec_ref``, c
      - Tests
      - Cover points
      - Status
-   * - Sideband decode (context, PN, AAD length, confidentiality offset, mode)
+   * - Sideband decode (context, 64-bit PN field, AAD length, confidentiality offset, mode,
+       direction; reserved bits and CONF_OFS outside mode 3 ignored)
+     - ``top_il_random`` (every mode and direction, offsets 0..64 and above, other AAD_LEN
+       values, ignored fields set), ``top_il_scapy``
      - none
+     - tested
+   * - Integrity only; confidentiality with and without offset (secure data longer and
+       shorter than the offset); ICV insert on encryption, strip and check on decryption,
+       failure flagged on the last beat
+     - ``top_il_scapy`` (offsets 0, 30, 50, forged header, data and ICV),
+       ``top_il_random``
      - none
-     - not built
-   * - Integrity only; confidentiality with and without offset; ICV insert on
-       encryption, strip and constant-time check on decryption, failure flagged on the
-       last beat
+     - tested
+   * - Frame lengths: every residue of the frame length modulo 16 and modulo the beat, of A
+       and P modulo 16; 1-byte bodies, 1-byte and header-only frames, receive frames of 16
+       and 17 bytes and runts; a jumbo frame (9,000 bytes of secure data) each way
+     - ``top_il_random``
      - none
+     - tested
+   * - MACsec IV as 64-bit SCI with 32-bit PN; transmit PN above the last transmitted PN,
+       stored; PN threshold event (PN_EVT FIFO, IRQ_STATUS[16]) and IL_PN_EXHAUST
+     - ``top_il_scapy``, ``top_il_random`` (low thresholds crossed), ``top_il_state``
      - none
-     - not built
-   * - MACsec IV as 64-bit SCI with 32-bit PN; transmit PN with exhaustion threshold
-       interrupt; receive replay window
-     - none (model only: ``model_selftest``)
+     - tested
+   * - Receive replay window (check at frame end, REPLAY above AUTH_FAIL, next PN = PN + 1
+       on 64 bits); PN 0 and PNs above 2^32-1 invalid
+     - ``top_il_scapy`` (replayed, window edge, late, replay protection off, replayed and
+       forged), ``top_il_random`` (PNs inside and below the window, invalid PNs),
+       ``top_il_state``
      - none
-     - not built
-   * - Acceptance: frames built and protected with scapy's MACsec layer round-trip in both
-       directions; forged and replayed frames flagged
+     - tested
+   * - Acceptance: frames built and protected with scapy's MACsec layer round-trip
+       bit-exactly in both directions; forged and replayed frames flagged
+     - ``top_il_scapy`` (every transmit frame that passes is received back through the
+       port)
      - none
+     - tested; AES-192 vectors at body-controller only at the model (the configuration has
+       no AES-192)
+   * - Statistics counters, context attributes read back after traffic
+     - ``top_il_scapy`` (after every batch), ``top_il_random``, every inline test at its
+       end
      - none
-     - not built
+     - tested
+   * - Frames leave in arrival order; ingress gaps and egress backpressure
+     - every inline test (the scoreboard takes frames in arrival order),
+       ``top_il_random`` (changing TVALID and TREADY rates)
+     - none
+     - tested
    * - Inline port at strict priority over the look-aside channel in the token arbiter
-     - none (the arbiter's inline input is tied idle)
+     - ``top_il_random`` (a frame's latency behind a streaming 4 KiB look-aside job within
+       a stated bound of its idle latency), ``top_il_perf`` (latency with look-aside
+       saturating the engine)
      - none
-     - not built
+     - tested
+   * - Invalid and out-of-range contexts, policy, unsupported key sizes; key install and
+       zeroize under inline traffic; reset and INLINE_EN cleared with frames in flight
+     - ``top_il_errors``, ``top_il_keys``, ``top_il_reset`` (and a few invalid contexts
+       in ``top_il_random``)
+     - none
+     - tested
 
 Use case 3: key install and rotation
 ------------------------------------
@@ -178,7 +217,7 @@ Use case 3: key install and rotation
        POLICY_DENIED
      - ``top_malformed``
      - ``cg_job.x_ph_st.dispatch_x_policy``
-     - tested for the look-aside path; the inline path is not built
+     - tested: look-aside path by ``top_malformed``, inline path by ``top_il_errors``
 
 Use case 4: errors and abort
 ----------------------------
@@ -268,18 +307,19 @@ Units
      - ``cg_job.cp_dst_sg.*``
      - tested
    * - Inline stream port
+     - ``top_il_scapy``, ``top_il_random``, ``top_il_perf`` and the other ``top_il_*``
+       tests (use case 2 above)
      - none
-     - none
-     - not built
+     - tested (use case 2 above)
    * - Job formatter: J0 from a 96-bit IV or GHASH(IV), counter blocks, AAD and text
        padding, partial last-block masks, the length block
      - ``top_random``, ``top_vectors``, ``top_gmac_empty``
      - ``cg_job.x_iv_dir.*``, ``cg_job.x_part.*``
-     - tested; SCI||PN for MACsec is not built
+     - tested; SCI||PN for MACsec comes complete from the inline unit (``top_il_*``)
    * - Context store: key, H powers, mode in single-port SRAM; usage policy; zeroize
      - ``top_keys``, ``top_malformed``, ``top_regs`` (attribute window)
      - ``cg_key.x_cmd_rsp.*``
-     - tested; transmit PN exhaustion and receive replay state are not built (inline)
+     - tested; transmit PN, exhaustion and receive replay state by ``top_il_state``
    * - H-power unit reusing a GHASH multiplier (side port), interlock against jobs waiting
        on the context
      - ``ghash_ivh_side`` (side port under full load), ``top_install_hpow``
@@ -361,14 +401,20 @@ memory model with a 50-cycle read latency; the test fails when the target is mis
      - none
      - known failure (11.94 cycles per completion measured)
    * - Inline encryption, AES-256: at most 72 cycles from the first ingress beat to the
-       first egress beat
+       first egress beat, with the look-aside channel idle and saturating the engine
+     - ``top_il_perf``
      - none
+     - tested
+   * - ICV within 16 cycles of the last payload beat (egress beat with the last payload byte
+       to the beat with the ICV's last byte)
+     - ``top_il_perf``
      - none
-     - not built
-   * - ICV within 16 cycles of the last payload beat
+     - tested
+   * - Inline rate (architecture, "How the targets are met"): 64-byte frames at one per 13
+       cycles, 1,518-byte frames at 0.92 egress beats per cycle
+     - ``top_il_perf``
      - none
-     - none
-     - not built
+     - tested
    * - AES unit throughput (unrolled one block per cycle; iterative four blocks per 4*Nr
        cycles) and GHASH with no bubble between jobs
      - ``aes_random``, ``ghash_b2b``

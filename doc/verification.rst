@@ -38,10 +38,17 @@ Agents (``dv/agents``)
   * ``jice_apb_master``: APB4 transfers, one at a time, with a PREADY timeout.
   * ``jice_key_driver``: the key-load port in place of the HSM; checks every response
     (status as the specification gives it, context index, one response per request).
-  * ``jice_axis_master``, ``jice_axis_slave``: the two sides of the inline stream port
-    (frames with the sideband word on TUSER, random TVALID gaps and TREADY backpressure);
-    with ``expect_idle`` set they check that the port stays idle (TREADY and TVALID low)
-    while the inline unit is not built.
+  * ``jice_axis_master``, ``jice_axis_slave``: the two sides of the inline stream port.
+    The master streams a frame (byte *k* of a beat on lane *k*, the 96-bit sideband word on
+    TUSER of the first beat, zero on the others), beats back to back or with random TVALID
+    gaps (``valid_rate``), and records the cycles of its first and last handshakes. The
+    slave drives TREADY at a random rate (``ready_rate``), collects each egress frame with
+    its last-beat TUSER and, per beat, the cycle it was first valid and the cycle it was
+    taken (``jice_il_egress``), and checks every beat: no unknown lane, TKEEP, TLAST or
+    TUSER; TKEEP all ones before the last beat and contiguous from lane 0 on it (zero only
+    for a frame with no byte); TUSER zero before the last beat. With ``expect_idle`` set
+    (every test that sends no frame) any egress TVALID is an error. Both read one edge count
+    of the stream links, so ingress and egress times share a time base.
 
 Environment and sequences (``dv/env``)
   * ``jice_env`` builds and connects everything, releases the resets, offers the operations
@@ -62,6 +69,28 @@ Environment and sequences (``dv/env``)
     4 GiB and near the top of the address space), ``jice_gcm_vectors`` (reader of the vector
     files), ``jice_coverage`` (covergroups of the test plan's cover points).
 
+Inline path (``dv/env/jice_il_*``)
+  * ``jice_il_seq``: software and the MAC of the inline port. It keeps the MACsec
+    attributes of every context as software set them and as the frames moved them, in
+    arrival order (zero after reset and zeroize, kept by an install), writes and reads them
+    through the context attribute window (each PN a 64-bit pair of a low and a ``_HI``
+    register), sets CTRL.INLINE_EN, builds frames and predicts each with
+    ``jice_macsec_ref`` from the context as it will be when the frame arrives (key, key size
+    and policy from ``jice_ctx_table``), then applies the frame's PN change, and drives the
+    frames in order with random idle cycles between them.
+  * ``jice_il_gen``: frame builders: the sideband word; an unprotected frame (DA, SA, a
+    SecTAG of IEEE Std 802.1AE-2018 clause 9 with or without SCI, or other header
+    lengths, then the secure data); the protected frame a transmitter of the context's key
+    and SCI sends (the model's transmit output, used as a receive frame's ingress); a
+    forged copy (one bit flipped in the header, the secure data or the ICV); secure-data
+    lengths weighted on block and beat boundaries.
+  * ``jice_il_frame``: one frame from its build to its check: ingress bytes, sideband word,
+    one or more predictions (a test whose frame may meet one of several context states adds
+    more; any one must match entirely), an optional independent expectation (a vector
+    line), its ingress and egress times.
+  * ``jice_il_vectors``, ``jice_il_vector``: reader of ``dv/tests/cases/macsec_vectors.txt``;
+    a missing file, an unparsed line or a file without frames fails the test.
+
 Scoreboard (``jice_scoreboard``)
   Every completion record (cookie, status, error phase, queue, context, bytes written,
   phase bit) and every destination byte is compared with the job's prediction; a job that
@@ -69,11 +98,26 @@ Scoreboard (``jice_scoreboard``)
   vectors are also compared with the published output and tag. Every byte the engine
   writes must fall in the destination of a job not yet checked or in a completion ring.
 
+Inline scoreboard (``jice_il_scoreboard``)
+  Every egress frame is compared with the oldest submitted frame not yet seen, so frames
+  must leave in arrival order: every byte, and on the last beat the TUSER status, context
+  and reserved bits (zero), against the model's prediction and, where the frame has one,
+  the vector file's egress and status. An egress frame with no frame in flight is an error;
+  a mismatch prints the frame, the first differing byte offset and the expected and seen
+  bytes around it. The scoreboard adds each checked frame's statistics increments and its
+  PN threshold crossing (a model of the 16-entry PN event FIFO with its overflow flag);
+  ``check_stats`` reads the seven statistics counters against them and clears them (a
+  write, RC), ``check_pn_events`` reads PN_EVT_CNT and IRQ_STATUS[16] and pops every event
+  through PN_EVT in order, then checks the FIFO empty and the bit clear after a W1C.
+
 Final checks (every top test)
   ``jice_test_base`` ends each test with: every submitted job completed and checked, the
   engine idle (``STATUS.IDLE``) and no queue halted, every queue idle with its ring indices
   as software counted them, no AXI transaction outstanding, and the coalesced interrupt
-  counts consistent with the IRQ-flagged completions. The random tests (``top_random``,
+  counts consistent with the IRQ-flagged completions. A test that used the inline port also
+  waits for every submitted frame to be sent and checked, fails on an egress frame or beat
+  left over, and checks the statistics counters, the PN event FIFO and the attributes of
+  every context it used, read back over APB. The random tests (``top_random``,
   ``top_backpressure``, ``top_reset``, ``top_accept``) and ``top_gmac_empty`` and
   ``top_iv_steal`` also fail unless the scoreboard checked as many jobs as they submitted,
   so a run that compared nothing cannot pass. It prints ``TEST PASSED`` only with no error
@@ -81,15 +125,21 @@ Final checks (every top test)
 
 Watchdog
   ``+max_cycles`` bounds every test (the suite gives it on each line); ``+stall_cycles``
-  (default 50,000) fails a test with no progress (no AXI or key-port handshake, no checked
-  completion, no APB transfer while no job is outstanding). Both print ``TEST FAILED`` and
+  (default 50,000) fails a test with no progress (no AXI, key-port or stream handshake, no
+  checked completion or frame, no APB transfer while no job is outstanding). Both print ``TEST FAILED`` and
   call ``$fatal``. The runner adds a wall-clock limit per test.
 
 Protocol assertions (``dv/sva``, bound to ``jice_top``'s ports by ``jice_sva_bind.sv``)
   AXI4 master (``jice_axi_sva``): AW, W and AR stable until accepted, at most 16 beats,
   full-width INCR bursts, no burst across 4 KB, WLAST and WSTRB placement, RREADY and BREADY
-  constant 1. APB4 (``jice_apb_sva``), AXI4-Stream (``jice_axis_sva``, ingress and egress)
-  and the key-load port (``jice_keyport_sva``). The RTL's own assertions (handshakes, FIFOs,
+  constant 1. APB4 (``jice_apb_sva``), AXI4-Stream (``jice_axis_sva``, ingress and egress:
+  TVALID held and the beat stable until TREADY, TKEEP and TLAST known, TKEEP all ones
+  before the last beat and contiguous from lane 0 on it; with its ``LINK`` parameter also
+  the rules of one side: at least one lane on an ingress last beat, egress TUSER zero
+  before the last beat and its reserved bits zero on it) and the key-load port
+  (``jice_keyport_sva``). ``jice_sva_bind.sv`` binds the stream checker with the default
+  ``LINK`` (the common rules only); the egress rules are also checked by the stream slave
+  on every beat. The RTL's own assertions (handshakes, FIFOs,
   credits, one-hot selects) are compiled in as well (``--assert``).
 
 Random initial state
@@ -111,6 +161,13 @@ a seed from the Python cryptography package's AESGCM, with OpenSSL's libcrypto f
 "Independent vectors"). ``top_vectors`` runs every vector of a supported key size as a
 look-aside job in both directions; ``top_gcm_spec`` runs the typed-in test cases of the GCM
 paper (``dv/tests/cases/gcm_spec_cases.txt``).
+
+``dv/tests/gen_macsec.py`` writes ``dv/tests/cases/macsec_vectors.txt``: 240 frames fixed by
+a seed, built and protected by scapy's MACsec layer (over the cryptography package) and
+decrypted back by it, forged frames that scapy rejects, and replay, PN and threshold lines
+that follow IEEE Std 802.1AE-2018 clause 10.6 and the specification (scapy implements no
+replay state); ``--check`` compares the file with a fresh run. ``model_selftest`` runs every
+frame through the model, ``top_il_scapy`` through the port.
 
 Top-level tests
 ---------------
@@ -200,6 +257,78 @@ model, and every test ends with the final checks above.
   modulo q with partial blocks, GMAC-only and empty jobs among them. Fails when a short job
   was rung only after its streaming job completed or an IV length was never used.
 
+``top_il_scapy``
+  The inline acceptance: every frame of ``dv/tests/cases/macsec_vectors.txt`` (scapy's
+  MACsec layer; both directions, integrity only, confidentiality with offsets 0, 30 and 50,
+  AES-128, -192 and -256, forged and replayed frames, transmit PN cases) through the port,
+  in batches of up to 32 contexts: keys installed over the key-load port, attributes
+  written through the attribute window, random ingress gaps and egress backpressure.
+  Each egress frame is compared with the model and with the file; every transmit frame that
+  passes is received back through the port (the clear frame must come out). After each
+  batch the attributes are read back against the model and the file's PN after the frame,
+  and the statistics counters and the PN event FIFO are checked. At body-controller the
+  AES-192 vectors are checked at the model (POLICY_DENIED for a key size outside
+  AES_KS_MASK); their install is refused (BAD_KEY_SIZE), so through the port they meet an
+  invalid context and end CTX_INVALID, as the model predicts. Fails unless the file's
+  forged, replayed and PN-invalid frames were flagged as such.
+``top_il_random``
+  Random frames with random look-aside jobs on every queue at the same time: a
+  confidentiality-offset sweep (every offset 0..64, secure data longer and shorter than
+  the offset, offsets up to 255), a length sweep (secure data 0..47 bytes in integrity and
+  confidentiality modes with both header sizes: every residue of the frame length modulo
+  16 and modulo the beat, of A and P modulo 16 and of the GHASH block count modulo q;
+  lengths around 128-byte multiples), 1-byte
+  bodies, header-only and 1-byte frames, a 17-byte and a 16-byte receive frame and a runt,
+  a jumbo frame each way (9,000 bytes of secure data), then random frames (every mode,
+  direction and key size, other AAD_LEN values, ignored sideband fields set, forged
+  frames, replays and late frames inside the window, a few invalid contexts and PNs), with
+  ingress gaps, TVALID gaps and TREADY backpressure at changing rates; random look-aside
+  jobs run on every queue from the first sweep until the last frame is checked. Strict
+  priority: a
+  64-byte transmit frame's latency is measured idle and while a 4 KiB look-aside job
+  streams (the job must still run when the frame leaves); it may grow by at most 4 cycles
+  with the unrolled AES and by at most 4 + 4 * 14 cycles with the iterative AES (one pass
+  of the look-aside blocks already in the round unit).
+``top_il_perf`` (zonal-gateway)
+  The inline targets of the requirement, AES-256 transmit, egress always ready and ingress
+  without gaps: first ingress beat to first egress beat (at most 72 cycles) on 64- and
+  1,518-byte frames with the look-aside channel idle and with 4 KiB AES-256 look-aside jobs
+  saturating the engine (the two channels together must give at least 0.92 output blocks
+  per cycle meanwhile, or the test fails); the ICV's last byte within 16 cycles of the last
+  egress beat of payload bytes only (the beat holding the last payload byte, or the one
+  before it when that beat also holds ICV bytes and so waits for the tag); 64-byte frames
+  back to back at one per 13 cycles; 1,518-byte frames back to back at 0.92 egress beats per
+  cycle or more. Each figure is printed and a miss fails the test. The time from the last
+  ingress beat to the ICV's last byte (which includes the cipher's latency) is printed for
+  information.
+
+``top_il_state``
+  The MACsec state of the inline port with frames of one context back to back at one beat
+  per cycle (so later frames are read and checked while earlier frames' PN writes are in
+  the read pipeline, the logs or the per-frame copies): transmit PNs above, equal to and
+  below the last one, long runs (coalesced writes); PN 0 and PNs above 2^32-1 both ways;
+  transmit PN 2^32-1; the threshold reached and crossed (PN_EVT, IRQ_STATUS[16], irq_o);
+  replay window edges, duplicates and out-of-order PNs inside the window, window 0,
+  replay protection off; receive PN 2^32-1 (next PN 2^32, then replays); pairs of frames
+  with one PN at every spacing over the first frame's latency; more contexts than a PN log
+  holds. After each phase the attributes (64-bit PNs), statistics and PN events.
+``top_il_errors``
+  Frames failing a check: contexts never installed, zeroized and out of range; every
+  policy bit; refused installs; receive runts and 16- and 17-byte frames; forged frames in
+  every mode; transmit PNs equal to and below the last one; the zeroed egress compared
+  exactly; statistics after each group.
+``top_il_keys``
+  Key commands racing inline frames and look-aside jobs: install on an inline context and
+  on a look-aside context, zeroize of an inline context with its PN writes pending (its
+  attributes read zero afterwards), zeroize-all. A frame built before a command's answer
+  carries the predictions before and after it and must match one entirely, in an order
+  consistent with the command's acceptance and answer.
+``top_il_reset``
+  Core reset twice with inline and look-aside traffic (TVALID and TREADY low in reset,
+  CTRL, statistics, PN events and contexts cleared, no frame taken until INLINE_EN is set
+  again), then INLINE_EN cleared while long frames stream in (the frame partly taken is
+  finished, no frame starts, STATUS.IDLE is reached with frames offered).
+
 Requirement corner cases
 ------------------------
 
@@ -272,10 +401,27 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
 (body-controller) of wall time; closing line ``2 passed, 0 failed``. The run's closing line was
 ``2 passed, 0 failed``; ``dv/tests/accept_known_failures.txt`` lists no test.
 
+``make test BUILD=<folder> TESTS='^top_il_|^top_gcm_spec$$' JOBS=2`` (both configurations)
+  On the tree with the inline unit built: 15 test runs (``top_gcm_spec`` and the seven
+  inline tests, ``top_il_perf`` at zonal-gateway only), 15 passed, 0 failed; every run
+  under 30 s of wall time. ``top_il_scapy``: 240 vector frames and 95 round trips at
+  zonal-gateway, 240 and 64 at body-controller (74 AES-192 vectors checked at the model,
+  CTX_INVALID through the port), 0 mismatches. ``top_il_random``: 1,000 frames per
+  configuration, 0 mismatches, beside 459 (zonal-gateway) and 177 (body-controller) random
+  look-aside jobs; probe latency 68 cycles idle and 68 behind a streaming 4 KiB job at
+  zonal-gateway (bound +4), 52 and 101 at body-controller (bound +60). ``top_il_perf``
+  (zonal-gateway): first ingress beat to first egress beat 68 cycles on 64- and 1,518-byte
+  frames, with the look-aside channel idle and saturating (0.983 output blocks per cycle
+  of both channels meanwhile), target 72; ICV 7 cycles (64-byte) and 9 cycles (1,518-byte)
+  after the last payload beat, target 16; 64-byte frames at 10.12 cycles per frame, target
+  13; 1,518-byte frames at 0.925 egress beats per cycle, target 0.92. The same tests, with
+  ``top_regs`` and ``model_selftest``, had passed on a slightly older tree of the inline
+  unit.
+
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit
 benches (see :doc:`coverage` and :doc:`build` for their own figures). The requirement's
 vectors from the Python cryptography package were not regenerated; the committed
-``dv/tests/cases/gcm_vectors.txt`` was used as it is. The inline port is not built, so
-none of the inline tests of the requirement's frame-protection use case runs at the top
-level: only the model's MACsec self-test does.
+``dv/tests/cases/gcm_vectors.txt`` was used as it is; ``dv/tests/gen_macsec.py --check``
+was run (scapy 2.8.0, cryptography 51.0.1) and matched the committed
+``dv/tests/cases/macsec_vectors.txt``.

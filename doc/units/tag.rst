@@ -180,5 +180,5 @@ model (tags of every length, AUTH_FAIL, aborted jobs in every phase, expected ta
 sum). The branch where a decryption's expected tag arrives after the sum (the result waits
 for it, "Latency") is not exercised in this release: on the look-aside channel the TAG
 token follows LEN by one token and the sum comes several cycles after LEN, so the expected
-tag always arrives first; only the inline channel can bring it later, and the inline port
-is not built.
+tag always arrives first; only the inline channel can bring it later (receive frames, whose
+TAG token follows the frame's LEN); no test checks that the branch was taken.

@@ -6,8 +6,8 @@
 //           brings the engine out of reset; offers the operations the tests are written in
 //           (install keys, set up queues, submit jobs, inject errors, wait, final checks) and
 //           runs the watchdog: TEST FAILED after stall_cycles core cycles without progress
-//           (an AXI or key-port handshake, a completion, or an APB transfer while no job is
-//           outstanding) or after max_cycles in all.
+//           (an AXI, key-port or stream handshake, a completion, a checked frame, or an APB
+//           transfer while no job is outstanding) or after max_cycles in all.
 class jice_env;
 
   jice_tb_cfg            cfg;
@@ -26,6 +26,8 @@ class jice_env;
   jice_coverage          cov;
   jice_job_gen           gen;
   jice_queue_seq         q              [$];
+  jice_il_scoreboard     il_sb;
+  jice_il_seq            il_seq;
   string                 phase_name;
   bit                    queues_running;
   longint unsigned       last_progress;
@@ -49,6 +51,8 @@ class jice_env;
     sb      = new(c, mem, cov);
     gen     = new(c, mem, alloc, ctxs);
     axi.obs = sb;
+    il_sb   = new(c, ctl_i, axis_s, regs);
+    il_seq  = new(c, ctl_i, regs, axis_m, axis_s, il_sb, ctxs);
     for (int unsigned k = 0; k < c.num_queues; k++) begin
       jice_queue_seq s;
       s = new(k, c, mem, regs, sb, alloc, axi, ctl_i);
@@ -71,6 +75,8 @@ class jice_env;
       axis_m.monitor();
       axis_s.run();
       irq.run();
+      il_seq.run();
+      il_sb.run();
       watchdog();
     join_none
   endtask
@@ -87,12 +93,17 @@ class jice_env;
     longint unsigned last_key;
     longint unsigned last_chk;
     longint unsigned last_apb;
+    longint unsigned last_il;
+    longint unsigned il_now;
     forever begin
       @(posedge ctl.clk);
+      il_now = axis_m.n_beats + axis_s.n_beats + il_sb.n_checked;
       if (axi.last_activity != last_axi || key.last_activity != last_key ||
-          sb.n_checked != last_chk || (outstanding() == 0 && apb.n_xfers != last_apb)) begin
+          sb.n_checked != last_chk || il_now != last_il ||
+          (outstanding() == 0 && apb.n_xfers != last_apb)) begin
         last_progress = ctl.cycle;
       end
+      last_il  = il_now;
       last_axi = axi.last_activity;
       last_key = key.last_activity;
       last_chk = sb.n_checked;
@@ -118,6 +129,10 @@ class jice_env;
 
   function void fail_now(string why);
     jice_tb_log::info(sb.summary());
+    if (il_seq.used) begin
+      jice_tb_log::info(il_sb.summary());
+      if (il_sb.exp.size() > 0) jice_tb_log::info({"  oldest frame: ", il_sb.exp[0].describe()});
+    end
     foreach (q[k]) begin
       if (q[k].outstanding() > 0) begin
         jice_tb_log::info($sformatf(
@@ -166,6 +181,11 @@ class jice_env;
     sb.clear_allowed();
     sb.clear_rings();
     ctxs.clear();
+    // Inline: frames in flight are lost, the attributes, counters and PN events cleared.
+    il_seq.pending = {};
+    il_seq.clear();
+    il_sb.clear();
+    axis_s.flush_partial();
     axi.rules = {};
     @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
@@ -393,6 +413,7 @@ class jice_env;
     logic [31:0] v;
     phase_name = "final checks";
     wait_all();
+    if (il_seq.used) il_seq.wait_done();
     // Let the last B responses, CR_PROD updates and coalescing timers settle.
     repeat (200) @(posedge ctl.clk);
     begin
@@ -413,6 +434,7 @@ class jice_env;
       jice_tb_log::error($sformatf("STATUS %h: queue halted at the end", v));
     if (!axi.idle()) jice_tb_log::error("AXI transactions outstanding at the end");
     if (irq.active) check_irq_counts();
+    if (il_seq.used) il_final_checks();
     jice_tb_log::info(sb.summary());
     jice_tb_log::info($sformatf(
                       {
@@ -428,6 +450,34 @@ class jice_env;
                       key.n_cmds
                       ));
   endtask
+
+  // Inline port at the end of a test that used it: every submitted frame sent and checked
+  // and no egress frame left over, then the statistics counters, the PN event FIFO and the
+  // attributes of every context the bench knows, read back over APB.
+  task il_final_checks();
+    bit ok;
+    il_seq.wait_done();
+    repeat (100) @(posedge ctl.clk);
+    if (axis_s.frames.size() > 0 || axis_s.cur.beats() > 0) begin
+      jice_tb_log::error($sformatf(
+                         "inline egress: %0d frames and %0d beats left over at the end",
+                         axis_s.frames.size(),
+                         axis_s.cur.beats()
+                         ));
+    end
+    il_sb.check_stats("at the end");
+    il_sb.check_pn_events("at the end");
+    foreach (il_seq.attrs[c]) il_seq.check_attrs(c, "at the end", ok);
+    jice_tb_log::info(il_sb.summary());
+  endtask
+
+  // Fails unless at least n inline frames were checked (an inline test that compared nothing
+  // must not pass).
+  function void il_expect_checked(int unsigned n);
+    if (il_sb.n_checked < longint'(n)) begin
+      jice_tb_log::error($sformatf("inline: %0d frames checked, %0d expected", il_sb.n_checked, n));
+    end
+  endfunction
 
   // Coalesced interrupts per queue: none without an IRQ-flagged completion; at least one when
   // the count threshold was reached or a timer runs; never more than such completions.

@@ -37,7 +37,8 @@ class jice_reg_seq;
       return ACC_RO;
       32'(REG_CTRL), 32'(REG_IRQ_ENABLE), 32'(REG_CTX_SEL), 32'(REG_CTX_WMASK),
       32'(REG_CTX_SCI_LO), 32'(REG_CTX_SCI_HI), 32'(REG_CTX_TX_PN), 32'(REG_CTX_PN_THR),
-      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW), 32'(REG_CTX_REPLAY):
+      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW), 32'(REG_CTX_REPLAY), 32'(REG_CTX_TX_PN_HI),
+      32'(REG_CTX_PN_THR_HI), 32'(REG_CTX_RX_PN_HI):
       return ACC_RW;
       32'(REG_IRQ_STATUS): return ACC_W1C;
       32'(REG_CTX_CMD): return ACC_WO;

@@ -8,6 +8,8 @@ package jice_tb_pkg;
 
   `include "jice_tb_log.sv"
   `include "jice_tb_cfg.sv"
+  // records the agents give
+  `include "jice_il_egress.sv"
   // agents
   `include "jice_axi_burst.sv"
   `include "jice_axi_err_rule.sv"
@@ -29,5 +31,12 @@ package jice_tb_pkg;
   `include "jice_reg_seq.sv"
   `include "jice_queue_seq.sv"
   `include "jice_irq_seq.sv"
+  // inline path
+  `include "jice_il_frame.sv"
+  `include "jice_il_gen.sv"
+  `include "jice_il_scoreboard.sv"
+  `include "jice_il_seq.sv"
+  `include "jice_il_vector.sv"
+  `include "jice_il_vectors.sv"
   `include "jice_env.sv"
 endpackage : jice_tb_pkg

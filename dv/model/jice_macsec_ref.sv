@@ -1,29 +1,33 @@
-// jice_macsec_ref: MACsec framing of the inline port (IEEE 802.1AE with GCM-AES, 32-bit PN)
-//                  as the specification defines it ("Inline stream sideband", "Inline
-//                  MACsec", context attributes).
+// jice_macsec_ref: MACsec framing of the inline port (IEEE 802.1AE with GCM-AES, 32-bit PN in
+//                  64-bit PN fields) as the specification defines it ("Inline stream
+//                  sideband", "Inline MACsec", context attributes).
 // Function: process() takes an ingress frame (the bytes the MAC streams in, DA, SA and
 //           SecTAG included), its sideband word, the context (validity, key, key size,
 //           policy, SCI, transmit PN and threshold, receive next PN, replay window and
 //           enable) and the configuration, and gives the egress frame, the egress status,
 //           the context state after the frame, the PN threshold event and the inline
 //           statistics increments.
-//           IV = SCI || PN (SCI bits [63:56] first, PN most significant byte first).
+//           IV = SCI || PN[31:0] (SCI bits [63:56] first, PN most significant byte first).
 //           A and P: integrity only: A = the frame (transmit) or the frame less the ICV
 //           (receive), P empty; confidentiality: A = the first AAD_LEN bytes; with offset:
 //           the first AAD_LEN + CONF_OFS bytes; P = the rest. Transmit appends the 16-byte
 //           ICV; receive strips the last 16 bytes as the ICV and compares all 16.
 //           Checks and their order: bypass mode passes the frame unchanged with no check;
 //           then context valid and in range (CTX_INVALID), policy and key size
-//           (POLICY_DENIED), transmit PN above the last transmitted PN (PN_INVALID). A frame
+//           (POLICY_DENIED), a PN of 0 or above 2^32-1 in either direction, or on transmit
+//           a PN not above the last transmitted PN (64-bit compare) (PN_INVALID). A frame
 //           failing these leaves with every byte after the AAD_LEN header zeroed (and a
-//           zero ICV on transmit). Receive: the replay check (REPLAY, when enabled: PN below
-//           next PN minus window) ranks above the ICV compare (AUTH_FAIL); both are made at
-//           frame end, so the decrypted payload leaves either way. Next PN becomes PN + 1
-//           (modulo 2^32) after a good frame whose PN is at or above it. Transmit stores PN as
-//           the last transmitted PN; a PN at or above the threshold raises the event.
+//           zero ICV on transmit). Receive: the replay check (REPLAY, when enabled: PN +
+//           window below next PN, a 65-bit sum) ranks above the ICV compare (AUTH_FAIL);
+//           both are made at frame end, so the decrypted payload leaves either way. Next PN
+//           becomes PN + 1 on 64 bits (no modulo) after a good frame whose PN is at or above
+//           it. Transmit stores PN as the last transmitted PN; a PN at or above the threshold
+//           counts as exhausted, and crossing the threshold pushes the PN event.
 class jice_macsec_ref;
 
   localparam int unsigned ICV_BYTES = 16;
+  // Largest PN of a context without extended packet numbers (every context of this release).
+  localparam logic [PN_W-1:0] PN32_MAX = {{(PN_W - PN32_W) {1'b0}}, {PN32_W{1'b1}}};
 
   // Statistics increments, one bit per inline counter in register order.
   localparam int unsigned STAT_TX_FRAMES = 0;
@@ -51,24 +55,33 @@ class jice_macsec_ref;
   bytes_t               out;  // egress frame
   ctx_state_t           state;  // context state after the frame
   bit                   state_changed;
-  bit                   pn_event;  // transmit PN at or above the threshold: event FIFO push
-  bit                   pn_crossed;  // ... and the previous transmitted PN was below it
+  bit                   pn_event;  // transmit PN at or above the threshold (IL_PN_EXHAUST)
+  // ... and the previous last transmitted PN was below it: the frame crosses the threshold,
+  // the only case that pushes the PN event FIFO.
+  bit                   pn_crossed;
   logic           [6:0] stat_inc;
 
-  static function bytes_t iv(logic [63:0] sci, logic [31:0] pn);
+  // IV of a 32-bit PN: SCI || PN[31:0].
+  static function bytes_t iv(logic [63:0] sci, logic [PN_W-1:0] pn);
     bytes_t b;
     for (int k = 7; k >= 0; k--) b.push_back(sci[8*k+:8]);
     for (int k = 3; k >= 0; k--) b.push_back(pn[8*k+:8]);
     return b;
   endfunction
 
-  // Replay check of IEEE 802.1AE: a PN below (next PN - window), floored at 0, fails.
-  static function bit replay_ok(logic [31:0] pn, logic [31:0] next_pn, logic [31:0] window,
-                                bit enabled);
-    logic [31:0] lowest;
+  // A PN a context without extended packet numbers may use: 1 .. 2^32-1.
+  static function bit pn_valid(logic [PN_W-1:0] pn);
+    return (pn != '0) && (pn <= PN32_MAX);
+  endfunction
+
+  // Replay check of IEEE 802.1AE: a PN below (next PN - window), floored at 0, fails; made
+  // as PN + window < next PN on 65 bits, so neither side wraps.
+  static function bit replay_ok(logic [PN_W-1:0] pn, logic [PN_W-1:0] next_pn,
+                                logic [WINDOW_W-1:0] window, bit enabled);
+    logic [PN_W:0] sum;
     if (!enabled) return 1'b1;
-    lowest = (next_pn >= window) ? next_pn - window : 32'h0;
-    return pn >= lowest;
+    sum = {1'b0, pn} + (PN_W + 1)'(window);
+    return sum >= {1'b0, next_pn};
   endfunction
 
   static function bytes_t slice(bytes_t b, int unsigned from, int unsigned n);
@@ -150,6 +163,10 @@ class jice_macsec_ref;
       fail_early(ST_POLICY_DENIED, "policy or key size", body_len);
       return;
     end
+    if (!pn_valid(sb.pn)) begin
+      fail_early(ST_PN_INVALID, "PN 0 or above 2^32-1", body_len);
+      return;
+    end
     if (sb.dir == DIR_ENC && sb.pn <= ctx.state.tx_pn) begin
       fail_early(ST_PN_INVALID, "PN not above the last transmitted PN", body_len);
       return;
@@ -188,7 +205,7 @@ class jice_macsec_ref;
       status                   = ST_OK;
       stat_inc[STAT_RX_FRAMES] = 1'b1;
       if (sb.pn >= ctx.state.rx_next_pn) begin
-        state.rx_next_pn = sb.pn + 32'd1;
+        state.rx_next_pn = sb.pn + PN_W'(1);  // 64 bits: after 2^32-1 comes 2^32
         state_changed    = 1'b1;
       end
     end

@@ -48,7 +48,8 @@ bind jice_top jice_apb_sva u_apb_sva (
 
 bind jice_top jice_axis_sva #(
     .DATA_W(STRM_DATA_W),
-    .USER_W(jice_pkg::TUSER_W)
+    .USER_W(jice_pkg::TUSER_W),
+    .LINK  (1)
 ) u_axis_in_sva (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
@@ -62,7 +63,8 @@ bind jice_top jice_axis_sva #(
 
 bind jice_top jice_axis_sva #(
     .DATA_W(STRM_DATA_W),
-    .USER_W(jice_pkg::TUSER_W)
+    .USER_W(jice_pkg::TUSER_W),
+    .LINK  (2)
 ) u_axis_out_sva (
     .clk_i (clk_i),
     .rst_ni(rst_ni),

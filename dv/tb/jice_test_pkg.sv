@@ -31,6 +31,14 @@ package jice_test_pkg;
   `include "jice_test_err_last_beat.sv"
   `include "jice_test_iv_steal.sv"
   `include "jice_test_sg_mismatch.sv"
+  `include "jice_test_il_scapy.sv"
+  `include "jice_test_il_random.sv"
+  `include "jice_test_il_perf.sv"
+  `include "jice_test_il_base.sv"
+  `include "jice_test_il_state.sv"
+  `include "jice_test_il_errors.sv"
+  `include "jice_test_il_keys.sv"
+  `include "jice_test_il_reset.sv"
 
   // The test of a name, or null.
   function automatic jice_test_base create(string name, jice_env env);
@@ -147,6 +155,41 @@ package jice_test_pkg;
       end
       "err_last_beat": begin
         jice_test_err_last_beat t;
+        t = new(name, env);
+        return t;
+      end
+      "il_scapy": begin
+        jice_test_il_scapy t;
+        t = new(name, env);
+        return t;
+      end
+      "il_random": begin
+        jice_test_il_random t;
+        t = new(name, env);
+        return t;
+      end
+      "il_perf": begin
+        jice_test_il_perf t;
+        t = new(name, env);
+        return t;
+      end
+      "il_state": begin
+        jice_test_il_state t;
+        t = new(name, env);
+        return t;
+      end
+      "il_errors": begin
+        jice_test_il_errors t;
+        t = new(name, env);
+        return t;
+      end
+      "il_keys": begin
+        jice_test_il_keys t;
+        t = new(name, env);
+        return t;
+      end
+      "il_reset": begin
+        jice_test_il_reset t;
         t = new(name, env);
         return t;
       end

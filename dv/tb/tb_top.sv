@@ -104,7 +104,7 @@ module tb_top #(
   assign axi.araddr     = 64'(araddr);
   assign axis_out.tdata = 128'(m_tdata);
   assign axis_out.tkeep = 16'(m_tkeep);
-  assign axis_out.tuser = 64'(m_tuser);
+  assign axis_out.tuser = m_tuser;
   assign key_bus        = key.req_key;
 
   jice_top #(
@@ -185,7 +185,7 @@ module tb_top #(
       .s_axis_tdata_i  (axis_in.tdata[STRM_DATA_W-1:0]),
       .s_axis_tkeep_i  (axis_in.tkeep[STRM_BYTES-1:0]),
       .s_axis_tlast_i  (axis_in.tlast),
-      .s_axis_tuser_i  (axis_in.tuser[TUSER_W-1:0]),
+      .s_axis_tuser_i  (axis_in.tuser),
       // AXI4-Stream egress
       .m_axis_tvalid_o (axis_out.tvalid),
       .m_axis_tready_i (axis_out.tready),

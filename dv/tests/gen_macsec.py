@@ -22,7 +22,9 @@ and the receive next PN follow the replay rule of IEEE Std 802.1AE (clause 10.6,
 verification: a PN below next PN minus the replay window fails when replay protection is on;
 a valid frame with a PN at or above next PN sets next PN to PN + 1), which scapy does not
 implement; the PN_INVALID, PN threshold and zeroed-egress lines follow the engine's
-specification (inline stream sideband, inline MACsec).
+specification (inline stream sideband, inline MACsec): a 32-bit PN is 1 .. 2^32 - 1, the
+receive next PN becomes PN + 1 without modulo (no receive frame here has PN 2^32 - 1, so every
+next PN fits the 8-digit column), and a transmit PN must be above the last transmitted PN.
 
 Rerun from the repository root:
     python3 -m venv build/venv
@@ -264,7 +266,7 @@ def fill_rx(rng, fr, plen):
     fr.ingress = prot
     fr.egress = clear
     fr.icv = prot[-ICV_BYTES:]
-    fr.state_pn = (fr.pn + 1) & MASK32
+    fr.state_pn = fr.pn + 1  # 64-bit next PN, no modulo (PN below 2^32 - 1 here)
     return clear, prot
 
 
@@ -368,7 +370,7 @@ def replay_frames(rng):
             else:
                 fr.status = "OK"
             moved = fr.status == "OK" and pn >= fr.rx_next_pn
-            fr.state_pn = (pn + 1) & MASK32 if moved else fr.rx_next_pn
+            fr.state_pn = pn + 1 if moved else fr.rx_next_pn
             frames.append(fr)
     return frames
 

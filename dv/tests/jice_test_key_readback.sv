@@ -62,12 +62,12 @@ class jice_test_key_readback extends jice_test_base;
   endtask
 
   // Context c loaded into the window, then every register the READ loads: CTX_STATUS and
-  // the attribute registers.
+  // the attribute registers, SCI_LO up to the high halves of the three PN fields.
   task sweep_window(int unsigned c, string what);
     env.regs.wr(REG_CTX_SEL, 32'(c));
     env.regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_READ_BIT);
     probe(REG_CTX_STATUS, $sformatf("%s, context %0d", what, c));
-    for (int unsigned a = 32'(REG_CTX_SCI_LO); a <= 32'(REG_CTX_REPLAY); a += 4) begin
+    for (int unsigned a = 32'(REG_CTX_SCI_LO); a <= 32'(REG_CTX_RX_PN_HI); a += 4) begin
       probe(12'(a), $sformatf("%s, context %0d", what, c));
     end
   endtask

@@ -13,9 +13,11 @@
 //           IRQ_STATUS AND IRQ_ENABLE; a FLUSH write while STOP is 0 is ignored; STATUS.KEY_BUSY
 //           during a zeroize-all. Context attribute window: CTX_STATUS after READ (valid,
 //           pending, key size, policy) for installed and never-installed contexts; all six
-//           attributes written and read back, partial CTX_WMASK writes, READ and WRITE
-//           together, attributes kept by a re-install and cleared by a zeroize, one context's
-//           write leaving another's attributes unchanged. Inline registers with the inline
+//           attributes (ten registers: each of the three PNs is a 64-bit pair, a low and a
+//           _HI register) written and read back, partial CTX_WMASK writes (a PN bit writes
+//           both halves of its field), READ and WRITE together, attributes kept by a
+//           re-install and cleared by a zeroize, one context's write leaving another's
+//           attributes unchanged. Inline registers with the inline
 //           port idle, CTRL.INLINE_EN off and on: PN event FIFO empty (PN_EVT VALID 0,
 //           PN_EVT_CNT 0), IRQ_STATUS[16] clear and irq_o low with it enabled, statistics 0.
 //           +REGS=fields or +REGS=pslverr runs one half (reset values in both). The key and
@@ -51,7 +53,8 @@ class jice_test_regs extends jice_test_base;
       32'(REG_CTX_WMASK): return 32'h3F;
       32'(REG_CTX_REPLAY): return 32'h1;
       32'(REG_CTX_SCI_LO), 32'(REG_CTX_SCI_HI), 32'(REG_CTX_TX_PN), 32'(REG_CTX_PN_THR),
-      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW):
+      32'(REG_CTX_RX_PN), 32'(REG_CTX_WINDOW), 32'(REG_CTX_TX_PN_HI), 32'(REG_CTX_PN_THR_HI),
+      32'(REG_CTX_RX_PN_HI):
       return 32'hFFFF_FFFF;
       default: ;
     endcase
@@ -350,46 +353,59 @@ class jice_test_regs extends jice_test_base;
   // ---------------------------------------------------------------------------------------
   // Context attribute window
   // ---------------------------------------------------------------------------------------
-  typedef struct {
-    logic [31:0] w[7];  // SCI_LO, SCI_HI, TX_PN, PN_THR, RX_PN, WINDOW, REPLAY
-  } attrs_t;
+  // The window registers in address order, 0x410 to 0x434: SCI_LO, SCI_HI, TX_PN, PN_THR,
+  // RX_PN, WINDOW, REPLAY, TX_PN_HI, PN_THR_HI, RX_PN_HI (each PN a 64-bit field over a low
+  // and a high register).
+  localparam int ATTR_N = 10;
+  localparam int ATTR_REPLAY = 6;
+
+  typedef struct {logic [31:0] w[ATTR_N];} attrs_t;
 
   function attrs_t rand_attrs();
     attrs_t x;
-    for (int k = 0; k < 6; k++) x.w[k] = $urandom;
-    x.w[6] = 32'($urandom_range(1, 0));
+    for (int k = 0; k < ATTR_N; k++) x.w[k] = $urandom;
+    x.w[ATTR_REPLAY] = 32'($urandom_range(1, 0));
     return x;
   endfunction
 
-  // Window register k (0..6 as in attrs_t) and its CTX_WMASK bit (SCI is one bit for both).
+  // Window register k (0..ATTR_N-1 as in attrs_t) and its CTX_WMASK bit: SCI is one bit for
+  // both halves, and each PN bit selects both halves of its 64-bit field ("Registers",
+  // context attribute window).
   static function logic [11:0] attr_addr(int k);
     return REG_CTX_SCI_LO + 12'(4 * k);
   endfunction
 
   static function int attr_bit(int k);
-    return (k <= 1) ? 0 : k - 1;
+    case (k)
+      0, 1: return CTXW_SCI_BIT;
+      2, 7: return CTXW_TX_PN_BIT;
+      3, 8: return CTXW_PN_THR_BIT;
+      4, 9: return CTXW_RX_PN_BIT;
+      5: return CTXW_WINDOW_BIT;
+      default: return CTXW_REPLAY_BIT;
+    endcase
   endfunction
 
   task attr_write(int unsigned c, attrs_t x, logic [5:0] m, bit also_read = 1'b0);
     env.regs.wr(REG_CTX_SEL, 32'(c));
-    for (int k = 0; k < 7; k++) env.regs.wr(attr_addr(k), x.w[k]);
+    for (int k = 0; k < ATTR_N; k++) env.regs.wr(attr_addr(k), x.w[k]);
     env.regs.wr(REG_CTX_WMASK, 32'(m));
     env.regs.wr(REG_CTX_CMD, (32'h1 << CTXCMD_WRITE_BIT) | (32'(also_read) << CTXCMD_READ_BIT));
   endtask
 
   // READ command with the window first overwritten, so that stale values cannot pass.
   task attr_read(int unsigned c, output attrs_t x, output logic [31:0] st);
-    for (int k = 0; k < 7; k++) env.regs.wr(attr_addr(k), $urandom);
+    for (int k = 0; k < ATTR_N; k++) env.regs.wr(attr_addr(k), $urandom);
     env.regs.wr(REG_CTX_SEL, 32'(c));
     env.regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_READ_BIT);
-    for (int k = 0; k < 7; k++) env.regs.rd(attr_addr(k), x.w[k]);
+    for (int k = 0; k < ATTR_N; k++) env.regs.rd(attr_addr(k), x.w[k]);
     env.regs.rd(REG_CTX_STATUS, st);
   endtask
 
   function void attr_compare(int unsigned c, attrs_t got, attrs_t exp, string what);
     logic [31:0] m;
-    for (int k = 0; k < 7; k++) begin
-      m = (k == 6) ? 32'h1 : 32'hFFFF_FFFF;
+    for (int k = 0; k < ATTR_N; k++) begin
+      m = (k == ATTR_REPLAY) ? 32'h1 : 32'hFFFF_FFFF;
       if ((got.w[k] & m) !== (exp.w[k] & m)) begin
         jice_tb_log::error($sformatf(
                            "context %0d %s: window register %h reads %h, expected %h",
@@ -437,7 +453,7 @@ class jice_test_regs extends jice_test_base;
     key_size_e ks;
     policy_t p;
     env.phase_name = "regs: context attribute window";
-    for (int k = 0; k < 7; k++) zero.w[k] = '0;
+    for (int k = 0; k < ATTR_N; k++) zero.w[k] = '0;
     c = $urandom_range(cfg.num_ctx - 1, 1);
     do d = $urandom_range(cfg.num_ctx - 1, 0); while (d == c);
     do never = $urandom_range(cfg.num_ctx - 1, 0); while (never == c || never == d);
@@ -462,12 +478,19 @@ class jice_test_regs extends jice_test_base;
     attr_read(c, got, st);
     attr_compare(c, got, a0, "after a full write");
     status_compare(c, st, 1'b1, ks, p, "after a full write");
-    // Partial writes: only the fields of CTX_WMASK change.
-    for (int n = 0; n < 4; n++) begin
+    // Partial writes: only the fields of CTX_WMASK change, a PN field with both its halves;
+    // each PN bit alone first.
+    for (int n = 0; n < 7; n++) begin
       a1 = rand_attrs();
-      m  = (n == 0) ? 6'h01 : 6'($urandom_range(62, 1));
+      case (n)
+        0: m = 6'h01;
+        1: m = 6'h1 << CTXW_TX_PN_BIT;
+        2: m = 6'h1 << CTXW_PN_THR_BIT;
+        3: m = 6'h1 << CTXW_RX_PN_BIT;
+        default: m = 6'($urandom_range(62, 1));
+      endcase
       attr_write(c, a1, m);
-      for (int k = 0; k < 7; k++) if (m[attr_bit(k)]) a0.w[k] = a1.w[k];
+      for (int k = 0; k < ATTR_N; k++) if (m[attr_bit(k)]) a0.w[k] = a1.w[k];
       attr_read(c, got, st);
       attr_compare(c, got, a0, $sformatf("after a write with CTX_WMASK %b", m));
     end
@@ -475,8 +498,8 @@ class jice_test_regs extends jice_test_base;
     a1 = rand_attrs();
     m  = 6'($urandom_range(63, 1));
     attr_write(c, a1, m, 1'b1);
-    for (int k = 0; k < 7; k++) if (m[attr_bit(k)]) a0.w[k] = a1.w[k];
-    for (int k = 0; k < 7; k++) env.regs.rd(attr_addr(k), got.w[k]);
+    for (int k = 0; k < ATTR_N; k++) if (m[attr_bit(k)]) a0.w[k] = a1.w[k];
+    for (int k = 0; k < ATTR_N; k++) env.regs.rd(attr_addr(k), got.w[k]);
     attr_compare(c, got, a0, "window after READ and WRITE together");
     // The other context is unchanged.
     attr_read(d, got, st);

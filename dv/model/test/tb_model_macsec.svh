@@ -3,7 +3,8 @@
 // and the 60-octet frame with confidentiality protection (GCM-AES-128); frames as the MAC
 // streams them (DA, SA, SecTAG with SCI, user data). Then receive round trips, forged and
 // replayed frames, the transmit PN check and threshold, context and policy checks, bypass
-// and the confidentiality offset.
+// and the confidentiality offset; the PN rules of the 64-bit PN fields (PN 0 and PNs above
+// 2^32-1 invalid in both directions, 64-bit compares, next PN = PN + 1 without modulo).
 localparam string MS_K1 = "ad7a2bd03eac835a6f620fdcb506b345";
 localparam string MS_K2 = "e3c08a8f06c6e3ad95a70557b23f75483ce33021a9c72b7025666204c69c0b72";
 localparam string MS_SCI = "12153524c0895e81";
@@ -25,7 +26,9 @@ localparam string MS_C21 = {
   "7d17cb8b4c26fc81e3284f2b7fba713d"
 };
 localparam string MS_ICV21 = "4f8d55e7d3f06fd5a13c0c29b9d5b880";
-localparam logic [31:0] MS_PN_V = 32'hb2c28465;
+localparam logic [63:0] MS_PN_V = 64'hb2c28465;
+localparam logic [63:0] MS_PN_MAX = 64'hffff_ffff;
+localparam logic [63:0] MS_PN_2_32 = 64'h1_0000_0000;
 
 function automatic void test_macsec_ref();
   jice_eng_cfg_t cfg;
@@ -42,9 +45,9 @@ function automatic void test_macsec_ref();
   ms                  = new();
   cx                  = job_ctx(hx(MS_K1), KS_128);
   cx.state.sci        = 64'h12153524c0895e81;
-  cx.state.tx_pn      = 32'd0;
-  cx.state.pn_thresh  = 32'hffff_ffff;
-  cx.state.rx_next_pn = 32'd1;
+  cx.state.tx_pn      = 64'd0;
+  cx.state.pn_thresh  = 64'hffff_ffff;
+  cx.state.rx_next_pn = 64'd1;
   sb                  = '0;
   sb.ctx              = 8'd3;
   sb.pn               = MS_PN_V;
@@ -76,7 +79,7 @@ function automatic void test_macsec_ref();
   f = hx({MS_F1, MS_ICV11});
   f[40] ^= 8'h04;
   ms.process(f, sb, cx, cfg);
-  check(ms.status == ST_AUTH_FAIL && ms.state.rx_next_pn == 32'd1 && ms.stat_inc == 7'b000_0100,
+  check(ms.status == ST_AUTH_FAIL && ms.state.rx_next_pn == 64'd1 && ms.stat_inc == 7'b000_0100,
         "MACsec: integrity receive, forged byte fails");
   // Confidentiality, transmit and receive.
   sb.mode = MS_CONF;
@@ -116,7 +119,7 @@ function automatic void test_macsec_ref();
   ms.process(hx({MS_A21, MS_C21, MS_ICV21}), sb, c2, cfg);
   check(ms.status == ST_OK && ms.state.rx_next_pn == MS_PN_V + 100,
         "MACsec: replay check off; next PN stays above the PN");
-  check(jice_macsec_ref::replay_ok(32'd0, 32'd5, 32'd10, 1'b1), "MACsec: window floor at 0");
+  check(jice_macsec_ref::replay_ok(64'd0, 64'd5, 32'd10, 1'b1), "MACsec: window floor at 0");
   // Transmit PN check and threshold.
   sb.dir = DIR_ENC;
   c2 = cx;
@@ -136,6 +139,106 @@ function automatic void test_macsec_ref();
   c2.state.pn_thresh = MS_PN_V - 1;
   ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
   check(ms.pn_event && !ms.pn_crossed, "MACsec: PN above the threshold, already crossed");
+  // PN rules of the 64-bit PN fields. A PN of 0 or above 2^32-1 fails in both directions
+  // (after the context and policy checks), zeroed, counted as a drop, no state change.
+  c2 = cx;
+  c2.state.tx_pn = '0;
+  sb.pn = '0;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  e = {hx(MS_A21), jice_macsec_ref::zeros(48 + 16)};
+  check(ms.status == ST_PN_INVALID && jice_bytes::equal(ms.out, e
+        ) && !ms.state_changed && !ms.pn_event && ms.stat_inc == 7'b010_0000,
+        "MACsec: transmit PN 0 is invalid");
+  sb.pn = MS_PN_2_32;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_PN_INVALID && jice_bytes::equal(ms.out, e) && !ms.state_changed,
+        "MACsec: transmit PN 2^32 is invalid");
+  sb.pn = 64'hffff_ffff_ffff_ffff;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_PN_INVALID, "MACsec: transmit PN 2^64-1 is invalid");
+  sb.pn = 64'h8000_0000_b2c2_8465;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_PN_INVALID, "MACsec: transmit PN with only high bits extra is invalid");
+  c2.valid = 1'b0;
+  sb.pn = '0;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_CTX_INVALID, "MACsec: CTX_INVALID ranks above an invalid PN");
+  c2 = cx;
+  c2.state.policy.allow_enc = 1'b0;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_POLICY_DENIED, "MACsec: POLICY_DENIED ranks above an invalid PN");
+  // The last transmitted PN is compared on 64 bits: above 2^32-1 nothing passes.
+  c2 = cx;
+  c2.state.tx_pn = MS_PN_2_32;
+  sb.pn = MS_PN_V;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_PN_INVALID && !ms.state_changed,
+        "MACsec: last transmitted PN 2^32 (64-bit compare) rejects a 32-bit PN");
+  c2.state.tx_pn = 64'h1_0000_0000 + MS_PN_V - 1;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_PN_INVALID, "MACsec: high half of the last transmitted PN compared");
+  // PN 2^32-1 transmits; the threshold is compared on 64 bits.
+  c2 = cx;
+  c2.state.tx_pn = MS_PN_MAX - 1;
+  c2.state.pn_thresh = MS_PN_2_32;
+  sb.pn = MS_PN_MAX;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_OK && ms.state.tx_pn == MS_PN_MAX, "MACsec: PN 2^32-1 transmits");
+  check(!ms.pn_event && ms.stat_inc == 7'b000_0001, "MACsec: threshold 2^32 not reached");
+  c2.state.pn_thresh = MS_PN_MAX;
+  ms.process(hx({MS_A21, MS_P21}), sb, c2, cfg);
+  check(ms.status == ST_OK && ms.pn_event && ms.pn_crossed, "MACsec: threshold 2^32-1 reached");
+  ct = ms.out;
+  // Receive: PN 0 and PN 2^32 are invalid; the header is kept, the rest zeroed, no ICV.
+  sb.dir = DIR_DEC;
+  sb.pn = '0;
+  ms.process(hx({MS_A21, MS_C21, MS_ICV21}), sb, cx, cfg);
+  e = {hx(MS_A21), jice_macsec_ref::zeros(48)};
+  check(ms.status == ST_PN_INVALID && jice_bytes::equal(ms.out, e
+        ) && !ms.state_changed && ms.stat_inc == 7'b010_0000, "MACsec: receive PN 0 is invalid");
+  sb.pn = MS_PN_2_32;
+  ms.process(hx({MS_A21, MS_C21, MS_ICV21}), sb, cx, cfg);
+  check(ms.status == ST_PN_INVALID && jice_bytes::equal(ms.out, e) && !ms.state_changed,
+        "MACsec: receive PN 2^32 is invalid");
+  c2 = cx;
+  c2.state.replay_en = 1'b1;
+  c2.state.rx_next_pn = MS_PN_2_32 + 5;
+  ms.process(hx({MS_A21, MS_C21, MS_ICV21}), sb, c2, cfg);
+  check(ms.status == ST_PN_INVALID, "MACsec: PN_INVALID ranks above the replay check");
+  // Receive PN 2^32-1: next PN becomes 2^32 (no modulo); later 32-bit PNs are replays.
+  c2 = cx;
+  c2.state.replay_en = 1'b1;
+  c2.state.replay_win = 32'd0;
+  c2.state.rx_next_pn = 64'd1;
+  sb.pn = MS_PN_MAX;
+  ms.process(ct, sb, c2, cfg);
+  check(
+      ms.status == ST_OK && ms.state_changed && ms.state.rx_next_pn == MS_PN_2_32 &&
+        jice_bytes::equal(
+      ms.out, hx({MS_A21, MS_P21})), "MACsec: receive PN 2^32-1 sets next PN to 2^32");
+  c2.state.rx_next_pn = MS_PN_2_32;
+  ms.process(ct, sb, c2, cfg);
+  check(ms.status == ST_REPLAY && !ms.state_changed,
+        "MACsec: after next PN 2^32, PN 2^32-1 with window 0 is a replay");
+  c2.state.replay_win = 32'd1;
+  ms.process(ct, sb, c2, cfg);
+  check(ms.status == ST_OK && !ms.state_changed,
+        "MACsec: after next PN 2^32, PN 2^32-1 inside a window of 1 passes, next PN kept");
+  // The replay sum PN + window is 65 bits: PN 2^32-1 plus a window of 2^32-1 is below 2^33.
+  c2.state.replay_win = 32'hffff_ffff;
+  c2.state.rx_next_pn = 64'h2_0000_0000;
+  ms.process(ct, sb, c2, cfg);
+  check(ms.status == ST_REPLAY, "MACsec: replay sum PN + window does not wrap");
+  c2.state.rx_next_pn = 64'h1_ffff_fffe;
+  ms.process(ct, sb, c2, cfg);
+  check(ms.status == ST_OK, "MACsec: replay sum PN + window at next PN passes");
+  check(!jice_macsec_ref::replay_ok(64'hffff_ffff, 64'hffff_ffff_ffff_ffff, 32'hffff_ffff, 1'b1),
+        "MACsec: replay check with next PN 2^64-1");
+  check(jice_macsec_ref::pn_valid(64'd1) && jice_macsec_ref::pn_valid(MS_PN_MAX
+        ) && !jice_macsec_ref::pn_valid(64'd0) && !jice_macsec_ref::pn_valid(MS_PN_2_32),
+        "MACsec: valid PN range 1 .. 2^32-1");
+  sb.dir   = DIR_ENC;
+  sb.pn    = MS_PN_V;
   // Context and policy checks.
   c2       = cx;
   c2.valid = 1'b0;

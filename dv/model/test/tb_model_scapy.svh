@@ -145,13 +145,13 @@ function automatic bit run_scapy_frame(string f[$], int unsigned n_line);
   cfg                 = eng_cfg(256, 8, 3'b111, 40);
   cx                  = job_ctx(key_b, ks);
   cx.state.sci        = sci;
-  cx.state.tx_pn      = tx_pn[31:0];
-  cx.state.pn_thresh  = pn_thr[31:0];
-  cx.state.rx_next_pn = rx_next[31:0];
+  cx.state.tx_pn      = tx_pn;
+  cx.state.pn_thresh  = pn_thr;
+  cx.state.rx_next_pn = rx_next;
   cx.state.replay_win = window[31:0];
   cx.state.replay_en  = replay_en[0];
   sb.ctx              = 8'(n_line);
-  sb.pn               = pn[31:0];
+  sb.pn               = pn;
   sb.aad_len          = 8'(aad_len);
   sb.conf_ofs         = 8'(ofs);
   ms                  = new();
@@ -165,12 +165,12 @@ function automatic bit run_scapy_frame(string f[$], int unsigned n_line);
     got_icv = jice_macsec_ref::slice(ms.out, (ms.out.size() >= 16) ? ms.out.size() - 16 : 0, 16);
     check(jice_bytes::equal(got_icv, icv), {where, ": ICV appended"});
     if (st == ST_OK) check(jice_bytes::equal(ms.icv, icv), {where, ": ICV computed"});
-    check(ms.state.tx_pn == state_pn[31:0], {where, ": last transmitted PN after the frame"});
+    check(ms.state.tx_pn == state_pn, {where, ": last transmitted PN after the frame"});
     check(ms.pn_event == pn_event[0], {where, ": PN threshold event"});
     if (st == ST_OK) begin
       // Receive the protected frame back: the unprotected frame again.
       rx = cx;
-      rx.state.rx_next_pn = 32'd0;
+      rx.state.rx_next_pn = '0;
       rx.state.replay_en = 1'b0;
       sb.dir = DIR_DEC;
       ms.process(egress, sb, rx, cfg);
@@ -179,7 +179,7 @@ function automatic bit run_scapy_frame(string f[$], int unsigned n_line);
     end
   end else begin
     check(jice_bytes::equal(ms.icv_rx, icv), {where, ": ICV taken from the frame"});
-    check(ms.state.rx_next_pn == state_pn[31:0], {where, ": receive next PN after the frame"});
+    check(ms.state.rx_next_pn == state_pn, {where, ": receive next PN after the frame"});
     check(!ms.pn_event && pn_event == 0, {where, ": no PN event on receive"});
   end
   return 1'b1;

@@ -1,0 +1,203 @@
+// jice_test_il_base: base of the inline tests top_il_state, top_il_errors, top_il_keys and
+//                    top_il_reset, on the inline environment (env.il_seq builds and predicts
+//                    frames with jice_macsec_ref in arrival order, env.il_sb checks them).
+// Function: il_start() enables the port; tx() and rx() build a frame of a context with the
+//           sequence's prediction, intend() checks that the model gives the status the test
+//           is written for (so that a phase meant to show a verdict cannot pass without it);
+//           submit_all() sends frames through the sequence's driver (random gaps), burst()
+//           sends them at one beat per cycle (TVALID held high from the first beat of the
+//           first frame to the last beat of the last, but for the idle cycles a frame's gap
+//           asks before it) and registers them with the scoreboard; phase_end() waits for
+//           every frame and for STATUS.IDLE, then checks the statistics, the PN event FIFO and
+//           the attributes of the contexts given;
+//           reset_watch() reports TVALID of the egress or TREADY of the ingress high while
+//           the core reset is asserted. link_cycle() converts a key-driver cycle to the
+//           stream links' cycle count, on which the frames' times are.
+class jice_test_il_base extends jice_test_key_base;
+
+  longint signed key_to_link;
+  bit            watch_on;
+
+  function new(string n, jice_env e);
+    super.new(n, e);
+    watch_on = 1'b0;
+  endfunction
+
+  task il_start(int unsigned gap_max = 4);
+    env.il_seq.enable(1'b1);
+    env.il_seq.gap_min    = 0;
+    env.il_seq.gap_max    = gap_max;
+    env.axis_m.valid_rate = 90;
+    env.axis_s.ready_rate = 100;
+    @(negedge env.ctl.clk);
+    key_to_link = longint'(env.axis_m.vif.cycle) - longint'(env.key.cyc);
+  endtask
+
+  function longint unsigned link_cycle(longint unsigned key_cyc);
+    return longint'(key_cyc) + key_to_link;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Frames
+  // ---------------------------------------------------------------------------------------
+  function jice_il_frame tx(int unsigned c, logic [PN_W-1:0] pn, int unsigned sec,
+                            ms_mode_e mode = MS_CONF, int unsigned ofs = 0, int unsigned aad = 28,
+                            string name = "");
+    return env.il_seq.frame(c, DIR_ENC, mode, ofs, aad, sec, pn, jice_il_gen::FORGE_NONE, name);
+  endfunction
+
+  function jice_il_frame rx(int unsigned c, logic [PN_W-1:0] pn, int unsigned sec,
+                            ms_mode_e mode = MS_CONF, int unsigned ofs = 0, int unsigned aad = 28,
+                            int unsigned forge = jice_il_gen::FORGE_NONE, string name = "");
+    return env.il_seq.frame(c, DIR_DEC, mode, ofs, aad, sec, pn, forge, name);
+  endfunction
+
+  static function ms_mode_e pick_mode();
+    return ms_mode_e'($urandom_range(3, 1));
+  endfunction
+
+  static function int unsigned rand_aad();
+    return ($urandom_range(1, 0) == 1) ? 28 : 20;
+  endfunction
+
+  // The model's status for the frame must be the one the test is written for.
+  function void intend(jice_il_frame f, status_e st);
+    if (f.pred[0].status != st) begin
+      jice_tb_log::error($sformatf(
+                         "test construction: the model gives %s for %s, the test intends %s (%s)",
+                         f.pred[0].status.name(),
+                         f.describe(),
+                         st.name(),
+                         f.pred[0].reason
+                         ));
+    end
+  endfunction
+
+  function void submit_all(jice_il_frame fs[$]);
+    foreach (fs[i]) env.il_seq.submit(fs[i]);
+  endfunction
+
+  // Frames back to back at one beat per cycle once the sequence's own driver is idle; a
+  // core reset ends the burst (the rest is not sent).
+  task burst(jice_il_frame fs[$]);
+    virtual jice_tb_axis_if         v;
+    int unsigned                    nb;
+    int unsigned                    off;
+    logic                   [127:0] d;
+    logic                   [ 15:0] k;
+    v  = env.axis_m.vif;
+    nb = cfg.strm_data_w / 8;
+    while (env.il_seq.outstanding() > 0) @(posedge env.ctl.clk);
+    env.il_seq.used = 1'b1;
+    foreach (fs[i]) env.il_sb.expect_frame(fs[i]);
+    @(posedge v.clk);
+    foreach (fs[i]) begin
+      off = 0;
+      if (fs[i].gap > 0) begin
+        v.tvalid <= 1'b0;
+        repeat (fs[i].gap) @(posedge v.clk);
+      end
+      while (off < fs[i].ingress.size()) begin
+        d = '0;
+        k = '0;
+        for (int unsigned j = 0; j < nb && off + j < fs[i].ingress.size(); j++) begin
+          d[8*j+:8] = fs[i].ingress[off+j];
+          k[j]      = 1'b1;
+        end
+        v.tvalid <= 1'b1;
+        v.tdata  <= d;
+        v.tkeep  <= k;
+        v.tlast  <= (off + nb >= fs[i].ingress.size());
+        v.tuser  <= (off == 0) ? TUSER_W'(fs[i].sb) : TUSER_W'({$urandom, $urandom, $urandom});
+        do begin
+          @(posedge v.clk);
+          if (v.rst_n !== 1'b1) begin
+            v.tvalid <= 1'b0;
+            return;
+          end
+        end while (v.tready !== 1'b1);
+        if (off == 0) fs[i].t_in_first = v.cycle;
+        fs[i].t_in_last = v.cycle;
+        off += nb;
+      end
+      fs[i].sent = 1'b1;
+    end
+    v.tvalid <= 1'b0;
+    v.tlast  <= 1'b0;
+    v.tuser  <= '0;
+    if (fs.size() > 0) begin
+      jice_tb_log::info($sformatf(
+                        "burst of %0d frames: ingress cycles %0d..%0d",
+                        fs.size(),
+                        fs[0].t_in_first,
+                        fs[fs.size()-1].t_in_last
+                        ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Waiting and the register checks
+  // ---------------------------------------------------------------------------------------
+  // STATUS.IDLE: no job or frame in flight and the PN logs empty.
+  task wait_idle(string what, longint unsigned max_cycles = 100_000);
+    logic [31:0] v;
+    longint unsigned t0;
+    t0 = env.ctl.cycle;
+    forever begin
+      env.regs.rd(REG_STATUS, v);
+      if (v[STATUS_IDLE_BIT]) return;
+      if (env.ctl.cycle - t0 > max_cycles) begin
+        jice_tb_log::error($sformatf("%s: STATUS %h, not idle after %0d cycles", what, v, max_cycles
+                           ));
+        return;
+      end
+      repeat (20) @(posedge env.ctl.clk);
+    end
+  endtask
+
+  task phase_end(string what, int unsigned ctxs[$], bit idle = 1'b1);
+    bit ok;
+    env.il_seq.wait_done();
+    if (idle) wait_idle(what);
+    else repeat (300) @(posedge env.ctl.clk);
+    env.il_sb.check_stats(what);
+    env.il_sb.check_pn_events(what);
+    foreach (ctxs[i]) env.il_seq.check_attrs(ctxs[i], what, ok);
+  endtask
+
+  // TVALID of the egress and TREADY of the ingress low while rst_ni is low ("Errors and
+  // special frames": reset), from the first cycle of the reset; runs while watch_on.
+  task reset_watch();
+    int unsigned n;
+    watch_on = 1'b1;
+    n = 0;
+    while (watch_on) begin
+      @(negedge env.ctl.clk);
+      if (env.ctl.rst_n !== 1'b0) continue;
+      n++;
+      if (env.axis_s.vif.tvalid !== 1'b0 || env.axis_m.vif.tready !== 1'b0) begin
+        jice_tb_log::error($sformatf(
+                           "core reset: egress TVALID %b, ingress TREADY %b",
+                           env.axis_s.vif.tvalid,
+                           env.axis_m.vif.tready
+                           ));
+      end
+    end
+    if (n == 0) jice_tb_log::error("reset watch: no cycle of core reset seen");
+  endtask
+
+  // Counts of the checked frames by status (the scoreboard's).
+  function longint unsigned n_st(status_e st);
+    return env.il_sb.n_status.exists(int'(st)) ? env.il_sb.n_status[int'(st)] : 0;
+  endfunction
+
+  function void il_expect(int unsigned n_min);
+    env.il_expect_checked(n_min);
+    if (env.il_sb.n_mismatch != 0) begin
+      jice_tb_log::error($sformatf("inline: %0d frames differ from the model", env.il_sb.n_mismatch
+                         ));
+    end
+    jice_tb_log::info(env.il_sb.summary());
+  endfunction
+
+endclass : jice_test_il_base
