@@ -119,7 +119,7 @@ Pipelines and latency
   accumulator folded into lane 0; the group closed by LEN, of n blocks, uses H^n..H.
 * Inline encryption budget at zonal-gateway with AES-256, counted from the latencies the unit
   documents give (the cycle-by-cycle count is in :doc:`units/stream`, "Latency budget";
-  ``make test TESTS='^top_il_perf$$' CONFIG=zonal-gateway`` measures 68 cycles, look-aside
+  ``make test TESTS='^top_il_perf$' CONFIG=zonal-gateway`` measures 68 cycles, look-aside
   idle and saturating): ingress register, admission and read request register 1, context read
   accepted 1, context read 2 (answer two cycles after acceptance, :doc:`units/ctx`; the
   context check and J0 in the answer's cycle), formatter output register 1, AES acceptance
