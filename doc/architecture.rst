@@ -197,14 +197,11 @@ Keys and contexts
   enable) are read and written over APB through the context attribute window, merged into the
   state word by read-modify-write in the context store's arbiter.
 * Zeroize marks the context invalid at once, waits for its in-flight jobs, then writes zeros;
-  zeroize-all does every context, then pushes zero-key flush tokens through the AES. After
-  zeroize-all no key bit stays in the context store, the AES pipeline or the formatter (its
-  job and IV preparation registers clear their key field, its context answer storage is
-  overwritten with zero words), but H and its powers of the last jobs stay in the GHASH unit
-  (issue-stage H-power registers, lane operand registers and their duplicates, multiplier
-  pipeline, job-slot H-power RAM) until the next jobs replace them; no register read returns
-  any of them. Zeroize of one context clears only that context's words. See
-  :doc:`units/ctx`, "What zeroize-all leaves outside the context store".
+  zeroize-all does every context. Every zeroize then reads the zeroed words into the store's
+  output registers, pushes zero-key flush tokens through the AES and has the GHASH unit scrub
+  its lanes and job-slot H powers before its response; every other register holding a key,
+  H, a power of H, E(K,J0), a tag or a GHASH sum zeroes itself at its job's last use. See
+  :doc:`units/ctx`, "Key material outside the context store".
 
 Memories
 --------

@@ -452,6 +452,9 @@ Context store and key-load port: ``jice_ctx``
      output logic [127:0]                 mul_b_o,
      input  logic                         mul_rsp_valid_i,
      input  logic [127:0]                 mul_rsp_i,
+     // GHASH zeroize scrub (request pulse, done pulse)
+     output logic                         gh_scrub_o,
+     input  logic                         gh_scrub_done_i,
      // status and events
      output logic                         key_busy_o,
      output logic                         key_done_evt_o    // pulse per response

@@ -262,7 +262,7 @@ plus two flag bits.
 FIFO and skid buffer
 --------------------
 
-``jice_fifo #(WIDTH, DEPTH, RAM=0)``
+``jice_fifo #(WIDTH, DEPTH, RAM=0, CLEAR_ON_POP=0)``
   Ports: ``clk_i``, ``rst_ni``, ``flush_i``, ``in_valid_i``, ``in_ready_o``, ``in_data_i``,
   ``out_valid_o``, ``out_ready_i``, ``out_data_o``, ``count_o``.
 
@@ -281,6 +281,11 @@ FIFO and skid buffer
     to the buffer (no RAM latency). Needs ``DEPTH >= 2``.
   * ``flush_i`` empties the FIFO at the end of its cycle: a word pushed in that cycle is
     dropped, a word popped in that cycle is a normal transfer.
+  * ``CLEAR_ON_POP=1`` (flop storage only, checked at elaboration): a popped word is written
+    with zeros in its pop cycle (a push into the same word wins), so no popped word stays
+    in the storage; used where the words hold key material (context answers of the
+    formatter, tag results, the GHASH side port). Asserted: a popped word reads zero in
+    the next cycle unless pushed again.
   * Assertions: no overflow (count at most ``DEPTH``, no push when full), no underflow (no
     pop when empty, ``out_valid_o`` only with words held), the count follows the transfers,
     valid/ready rules on both sides (valid held and data stable until taken, except across a

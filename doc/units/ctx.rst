@@ -21,7 +21,8 @@ Module                 Function
                        arbiter, formatter read pipeline, internal operation sequencer
                        (read-modify-write of the state word), APB attribute front end
 ``jice_ctx_keyport``   key-load command sequencer, request checks, valid and hold flops,
-                       drain interlock, zeroize walk, reset initialization, responses
+                       drain interlock, zeroize walk, key-material sequence (store scrub,
+                       AES flush, GHASH scrub), reset initialization, responses
 ``jice_ctx_hpow``      HKEY and flush tokens towards the formatter's token arbiter, H
                        capture, H^2..H^q through the GHASH multiplier side port
 =====================  =====================================================================
@@ -85,9 +86,9 @@ INSTALL         read state; write key (the command's key) and state (key size, p
                 has_key = 1 merged into the read word; attributes kept)
 HPOW            write the H-power word
 ZERO            write zeros to key, H-power and state
-SCRUB           read all three words of the last context of a zeroize walk (already
-                zeroed) into the formatter response register (no ``rd_rsp_valid_o``): clears
-                the last key read out of the RAM output latches and the response register
+SCRUB           read all three words of the context just zeroed (the last one of a walk)
+                into the formatter response register (no ``rd_rsp_valid_o``): clears the
+                last key read out of the RAM output latches and the response register
 ATTR_RD         read state; respond with the word
 ATTR_WR         read state; write the word with the fields selected by ``attr_wmask_i``
                 replaced; respond with the word written
@@ -175,7 +176,7 @@ Zeroize of context *c*
 
 Check cycle; then ``valid[c]`` = 0 (new jobs end with CTX_INVALID once released), ``hold[c]``
 = 1 (no new job enters, so the drain ends); drain wait; ZERO operation; ``hold[c]`` = 0;
-response DONE.
+then the key-material sequence below; response DONE.
 
 Zeroize all
 ~~~~~~~~~~~
@@ -184,46 +185,119 @@ Check cycle; then ``valid`` = 0 and ``hold`` = 1 for every context at once. The 
 walks the contexts in order with one counter: for each context the drain wait of that context
 (``drain_ctx_o`` follows the counter), then its ZERO operation. There is no all-contexts
 drain signal; the walk drains each context in turn, and since every context is held from the
-start no context already passed can receive a new job. After the last context: a SCRUB
-operation, then ``FLUSH_TOKENS`` = ``jice_pkg::AES_UNROLLED_LAT`` (57) zero-key flush tokens
-(``hkey_flush_o`` = 1, key 0, the largest key size of ``KS_MASK``), then a wait of
-``FLUSH_WAIT`` = ``AES_UNROLLED_LAT`` + 4 cycles, then ``hold`` = 0 for every context and
+start no context already passed can receive a new job. After the last context: the
+key-material sequence below, with ``hold`` = 0 for every context at the end of its flush;
 response DONE.
 
+Key-material sequence of a zeroize
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both zeroize commands end with the same three steps before the response, after the ZERO
+operation of the (last) context:
+
+1. SCRUB operation: the three words of the context just zeroed (the last one of a walk)
+   are read into the RAM output latches and the formatter response register, with no
+   ``rd_rsp_valid_o``.
+2. AES flush: ``FLUSH_TOKENS`` = ``jice_pkg::AES_UNROLLED_LAT`` (57) zero-key flush
+   tokens (``hkey_flush_o`` = 1, key 0, the largest key size of ``KS_MASK``), then a wait
+   of ``FLUSH_WAIT`` = ``AES_UNROLLED_LAT`` + 4 cycles.
+3. GHASH scrub: a one-cycle ``gh_scrub_o`` request; the sequencer waits for
+   ``gh_scrub_done_i`` (:doc:`ghash`, "Zeroize scrub").
+
 Why that many flush tokens: the AES registers are loaded only by cipher tokens
-(valid-driven enables), and after the walk no token can carry a real key, since no context
-is valid. Unrolled pipeline: the first flush token passes all 57 stages and loads every
-cipher and key register on its way; the wait after the last token covers the formatter's
-output register and the route stage. Iterative unit: at most four blocks are in the round
-unit at once and a block leaves only when done, so when the 57th token is accepted at least
-53 flush tokens have passed every round, and every block slot and its key-expansion
-registers were last loaded by a flush token. The largest configured key size makes every
-flush token run every round the configuration has.
+(valid-driven enables), and after the drain no token can carry the zeroized key (zeroize
+all: no key at all, since no context is valid). Unrolled pipeline: the first flush token
+passes all 57 stages and loads every cipher and key register on its way; the wait after the
+last token covers the formatter's output register and the route stage. Iterative unit: at
+most four blocks are in the round unit at once and a block leaves only when done, so when
+the 57th token is accepted at least 53 flush tokens have passed every round, and every block
+slot and its key-expansion registers were last loaded by a flush token or by a token of
+another context issued after the drain. The largest configured key size makes every flush
+token run every round the configuration has. Flush tokens take the HKEY place of the token
+arbiter, ahead of look-aside tokens: during a single-context zeroize other contexts' jobs
+keep running, with about 57 token cycles lost to the flush.
 
-What zeroize-all leaves outside the context store
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Key material outside the context store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Inside ``rtl/ctx`` no key or H bit stays after zeroize-all: the arrays are zero, the SCRUB
-operation replaces the RAM output latches and the formatter response register, the command
-key register is zeroed with every response, and the H-power unit's H and operand registers
-are zeroed at the end of every install (nothing else loads them). The AES pipeline is
-flushed by the zero-key tokens above. Registers of other units that are loaded from a
-context read or from the H-power computation:
+Every register and RAM word of the engine that can hold a key, a round key, H or a power of
+H, E(K,J0), a computed or expected tag, or a GHASH sum or partial sum, and how it is cleared.
+"At last use" means the structure writes zeros into itself (through its normal write or load
+path) in the cycle after the job's last read of it, so nothing of a job stays there once the
+job has passed; "flush" and "scrub" are the steps above.
 
-* Formatter (``rtl/fmt``): the look-aside job register and the IV preparation register
-  zero their key field when the job is handed on with no next job, and the context answer
-  FIFO's flop storage is overwritten with zero words after the first zero-key flush token
-  (``jice_fmt_ctxq`` scrub). See :doc:`fmt` for what that unit keeps.
-* GHASH (``rtl/ghash``): the per-slot H-power registers of the issue stage, the lane operand
-  registers (and their duplicates), which hold H powers of the last jobs and the H and H^2
-  operands of the last install's side-port products, the multiplier pipeline registers
-  (partial products with those operands) and the job-slot H-power RAM are loaded only by
-  their next use and keep the last values after zeroize-all.
+=============================  =================================  ==============================
+Structure (unit)               Holds                              Cleared
+=============================  =================================  ==============================
+key, H-power arrays (ctx)      keys, H^1..H^q                     ZERO operation
+RAM output latches, formatter  key and H powers of the last read  SCRUB operation
+response register (ctx)
+command key register (ctx)     the install's key                  with every response
+H and operand registers of     H, H^2..H^q                        at the end of every install
+the H-power unit (ctx)
+context response FIFO (fmt)    keys of answered jobs              each word as it is popped
+J0-stage record, current-job   the job's key; J0 (for an IV that  when the job is handed on
+registers (fmt)                is not 96 bits, GHASH of the IV:   with no next job, or at its
+                               a function of H)                   NULL when it only drops items;
+                                                                  else the next job's values
+formatter output register      the last token's key and block     flush
+AES cipher and key-expansion   round keys, cipher state           flush
+registers (aes)
+route stage side register      E(K,J0), H, expected tag           flush (its flush tokens load
+(top)                                                             it with E(0, 0^128))
+job-slot H-power RAM (ghash)   H^1..H^q of each job               entry written with zeros at
+                                                                  the job's LEN or NULL
+job-slot RAM output (ghash)    the last entry read                a read of a zero entry in the
+                                                                  next cycle without a read
+slot H and accumulator         H^1..H^q, partial sums             at the slot's last issue
+registers (ghash)
+lane operand registers and     H powers, block XOR sum, partial   scrub (zeros and a zero pass
+multiplier stages (ghash)      products                           through every stage)
+sum register (ghash)           GHASH(A, C) of a job               at last use
+IV-hash H, running value and   H, GHASH of the IV                 at last use
+J0 registers (ghash)
+side-port FIFO and product     H, H^2 .. H^q of an install        each word as it is popped;
+register (ghash)                                                  product at last use
+E(K,J0), expected tag per      E(K,J0), expected tag              at the slot's release (its
+slot (tag)                                                        result taken)
+result FIFOs (tag)             computed tags                      each word as it is popped
+output registers (tag)         the result's tag                   at last use
+=============================  =================================  ==============================
 
-So after zeroize-all the key-holding registers listed above are zero, but H and its powers
-of the last jobs can stay in the GHASH unit until the next jobs replace them. No APB register
-reads any of these. Zeroize of one context clears only that context's words
-(Limitations).
+Zeroize all. When the walk ends, every context has been drained and is held, so no job that
+used a key is in flight anywhere: every job's slot was released, which happens after its
+result was taken and its last write response returned, long after its last GHASH token.
+Every "at last use" structure has therefore passed its last use for every such job, the
+SCRUB, flush and GHASH scrub cover the rest, and the GHASH scrub also waits for every
+job-slot entry still marked for its clear (:doc:`ghash`). So when the zeroize-all response
+is given, none of the structures above holds a key, H, a power of H, E(K,J0), a tag or a
+GHASH sum; the table's list is complete for the registers loaded from a context read, an
+install or the token stream's cipher and GHASH paths.
+
+Zeroize of one context *c*. Jobs of other contexts run throughout, so the structures hold
+their values, but none holds a copy of *c*'s key or H: after *c*'s drain no job of *c* is
+in flight (no job of *c* is dispatched after the settle time, and ``drain_busy_i`` covers
+each dispatched job of *c* until its slot is released), so each "at last use" structure has
+been cleared or reloaded by another job since *c*'s last use of it; the SCRUB replaces the
+RAM output and response registers (which the last read of *c* may have loaded); the flush
+reloads every AES, formatter output and route register with a zero-key token or a later
+token of another context; and the GHASH scrub reloads every lane operand register and
+multiplier stage with zeros or another job's operands, and waits until the job-slot entries
+marked at its request (*c*'s included) are zero and the job-slot RAM output holds zeros or a
+word read after the request. (When every job-slot entry belongs to a job in flight the scrub
+does not wait for the output: it then holds a word read after *c*'s entry was cleared,
+because a clear is followed by a read-back of a zero entry in the next cycle without a data
+or IV read, and *c*'s slot is written again only after the scheduler has released it,
+dozens of cycles later.) No copy of *c*'s key or H outside the context store exists when
+the response is given.
+
+What is not listed: data blocks (plaintext, ciphertext, AAD, length blocks, IV blocks) in
+the formatter, the AES companion FIFO, the route stage, the GHASH input and collect buffers
+and the output buffers (counter blocks, formed from J0, run only in the AES cipher
+registers, which the flush reloads); tags after the tag unit (the output sequencer's
+end record and the write DMA), which are public (an encryption's tag is written to memory,
+a decryption's result carries its expected tag when equal and zero otherwise). No APB
+register reads any of the structures above.
 
 Reset initialization
 ~~~~~~~~~~~~~~~~~~~~
@@ -247,8 +321,8 @@ cycles when the context is idle) before each zero write.
 Timing and latencies
 --------------------
 
-Estimates counted from the RTL's state sequences, not measured by any make target (no
-test of the suite prints them): the AES latency of 57 cycles plus zero to six cycles of
+Estimates counted from the RTL's state sequences or measured in a copy of the design (see
+below), not by any make target: the AES latency of 57 cycles plus zero to six cycles of
 arbitration for the HKEY token, a side-port product of three cycles, formatter reads of
 other contexts running. Cycles from the accepting cycle to the response:
 
@@ -258,15 +332,23 @@ Event                           Cycles
 formatter read                  2, one per cycle back to back (16 reads in 19 cycles)
 attribute read / write          6 / 8 (``attr_valid_i`` accepted to ``attr_rsp_valid_o``)
 install, context idle           94 to 105 (``LANES`` = 4), 85 to 95 (``LANES`` = 2)
-zeroize one, context idle       10 to 11
-zeroize all                     2,269 (256 contexts), 329 (16 contexts), flush included
+zeroize one, context idle       140 (zonal-gateway), 816 (body-controller)
+zeroize all                     2,180 (256 contexts, zonal-gateway), 936 (16 contexts,
+                                body-controller)
 reset initialization            1,029 (256 contexts), 69 (16 contexts)
 ==============================  ===========================================================
 
 An install spends about 15 cycles before the HKEY token (check, drain, state read and key
 write), the AES latency, about 12 cycles for the products and 5 for the H-power write.
 A zeroize-all walk takes about 8 cycles per context (drain wait and zero write); the reset
-initialization about 4 (zero write only).
+initialization about 4 (zero write only). Every zeroize then spends 5 cycles on the SCRUB
+operation, the flush (57 tokens and the 61-cycle wait: about 120 cycles with the unrolled
+AES, which takes a token per cycle; about 796 cycles with the iterative unit of
+body-controller, which takes four AES-256 blocks per 56 cycles) and 5 cycles on the GHASH
+scrub (``MUL_STAGES`` + 2 with its request and done, when no job-slot entry is still
+marked). The zeroize figures were measured with a cycle counter in a copy of the design
+(accept to response, ``top_zeroize_remanence``, context idle), not by a make target; the
+others are counted from the RTL's state sequences.
 
 Every RAM input is driven by a register or by the formatter's request through one 2:1
 multiplexer; every RAM output goes into a register before any logic. The merge is an AND-OR
@@ -288,7 +370,8 @@ Valid/ready handshakes on every port (``JICE_ASSERT_HS``); at most one RAM user 
 and the grant only in an access state (arbiter one-hot); one command in progress (no request
 accepted outside idle; H, products and key-store completions only when expected); the
 response codes; the walk counter, drain counter, product counters and flush counter in
-range; ``hold`` one-hot outside zeroize-all and initialization; no formatter read of a
+range; ``hold`` one-hot outside zeroize-all and initialization; every zeroize response
+after the GHASH scrub, and a scrub done only while waited for; no formatter read of a
 context after its drain and before the end of its install or zeroize; reserved state bits
 zero on every attribute response (with the structural rule above, no key or H bit can reach
 ``attr_rsp_o``).
@@ -300,13 +383,14 @@ Limitations
   until it has finished, and on the scheduler seeing ``ctx_hold_o`` no later than one cycle
   after it rises; a scheduler with a longer dispatch pipeline needs a larger
   ``DRAIN_SETTLE``.
-* Zeroize of one context does not flush the AES pipeline, the formatter's registers or the
-  GHASH unit; only zeroize-all flushes the AES, as the specification states.
-* After zeroize-all, H and its powers of the last jobs can stay in the GHASH unit's slot
-  and operand registers and in the job-slot H-power RAM (see "What zeroize-all leaves
-  outside the context store" above).
-* The figures of "Timing and latencies" are estimates from the RTL; no make target
-  measures them.
+* A zeroize of one context flushes the AES pipeline like zeroize-all: look-aside tokens of
+  other contexts wait for the flush tokens (about 57 token cycles; with the iterative AES
+  the flush occupies the round unit for about 800 cycles).
+* The key-material argument ("Key material outside the context store") covers the units
+  built in this release; the inline stream unit (not built) must clear its copies of a
+  frame's key material at the frame's last use in the same way.
+* The figures of "Timing and latencies" are estimates from the RTL or measurements in a
+  copy of the design; no make target measures them.
 * An attribute access can be delayed by a formatter request for one cycle only; no test of
   the suite is shown to produce that conflict, so only the assertion covers the bound.
 * The inline unit has no port here to store the transmit PN or the receive replay state of a

@@ -315,12 +315,11 @@ Known limitations
   add a cycle to the inline latency budget (:doc:`../architecture`, "Pipelines and
   latency") or to the context read of every job.
 * Key bits: the J0 stage's prepared record and the current-job registers clear their key
-  field when their job leaves with no next job. The context response FIFO (two flop words
-  of ``jice_fifo``) keeps the keys of the last answered jobs in its storage after they are
-  popped, until later answers overwrite them. A zeroize-all scrubs it: each of its zero-key
-  flush tokens (``hkey_flush_i`` taken by the arbiter) starts a scrub that holds the job
-  intake; once the jobs
-  already in the FIFOs have left and no context read is outstanding, two zero words are
-  pushed and popped, which overwrites both storage words; then the intake resumes. A
-  single-context zeroize does not scrub: the words may keep another job's copy of that
-  key until the next two answers.
+  field when their job leaves with no next job; the current-job registers also clear it when
+  the job's NULL is issued and only its remaining field items are dropped (the job may
+  complete before its drop ends). The context response FIFO zeroes each word as it is
+  popped (``jice_fifo`` ``CLEAR_ON_POP``), so no key stays in its storage after its job has
+  left, at no cost in cycles. The output register keeps the last token's key until the next
+  token; a zeroize's flush tokens replace it. So once a context's jobs have left the
+  formatter no register of the unit holds its key (:doc:`ctx`, "Key material outside the
+  context store").

@@ -16,8 +16,9 @@ Files
 ==========================  ==============================================================
 File                        Content
 ==========================  ==============================================================
-``jice_ghash.sv``           unit top: input register, job-slot H-power RAM and its read
-                            arbitration, close sequence number, instances
+``jice_ghash.sv``           unit top: input register, job-slot H-power RAM, its read
+                            arbitration and entry clears, close sequence number, zeroize
+                            scrub, instances
 ``jice_ghash_chan.sv``      one channel: group collection, alignment, pending FIFO
 ``jice_ghash_issue.sv``     issue arbiter, the four data accumulator slots (H powers,
                             accumulators, issue counters), lane operands, sum register
@@ -81,7 +82,10 @@ Interface
      output logic [127:0]                mul_rsp_o,
      // final sum of each job to the tag unit, in channel order; no backpressure
      output logic                        sum_valid_o,
-     output jice_pkg::gh_sum_t           sum_o
+     output jice_pkg::gh_sum_t           sum_o,
+     // zeroize scrub (key-load sequencer): request pulse, done pulse
+     input  logic                        scrub_req_i,
+     output logic                        scrub_done_o
    );
 
 Port rules (the neighbours' contract; assertions check those marked [checked]):
@@ -105,7 +109,10 @@ Port rules (the neighbours' contract; assertions check those marked [checked]):
   handshakes [checked: valid and payload held until taken]. ``ivh_slot_i`` is held for the
   whole IV hash [checked]. ``ivh_ready_o`` and ``mul_ready_o`` come from registers.
 * ``mul_rsp_valid_o``, ``ivh_done_o`` and ``sum_valid_o`` have no backpressure: the receiver
-  takes them in the cycle they are valid.
+  takes them in the cycle they are valid (the registers behind them are zeroed in the next
+  cycle, section "Key material").
+* ``scrub_req_i`` is a one-cycle pulse while no scrub runs [checked]; ``scrub_done_o`` pulses
+  once per request.
 
 Bit order
 ---------
@@ -400,12 +407,82 @@ A NULL: at ``in_i`` at cycle T, ``sum_valid_o`` (aborted) at T+2+d+``MUL_STAGES`
 
 Throughput: one token per cycle on ``in_i`` with any mix of the two channels, forever.
 
+Key material
+------------
+
+No register or RAM word of the unit keeps H, a power of H, a GHASH sum or partial sum, or
+an IV hash value of a job once the job has passed it. Each structure writes zeros into
+itself through its normal load or write path after its last use, except the lane operand
+registers and multiplier stages, which the zeroize scrub clears:
+
+===============================  ==========================================================
+Structure                        Cleared
+===============================  ==========================================================
+slot H powers and accumulator    in the cycle of the slot's last issue (its job's last group
+(``jice_ghash_issue``)           or NULL) both load zeros; the H powers of a job starting on
+                                 the slot in that cycle win. A NULL issues without waiting
+                                 for the job's group still in the lanes; that group's result
+                                 finds the slot free and is not written (a write needs the
+                                 slot busy).
+sum register                     zeros in the cycle after ``sum_valid_o``, unless a new sum
+                                 loads.
+job-slot H-power RAM             a job's last GHASH token (LEN or NULL) at ``in_i`` marks its
+                                 slot (one flop per slot); in each cycle without an
+                                 ``hp_we_i`` write, the lowest marked entry is written with
+                                 zeros through the RAM's write port and unmarked. The job
+                                 read its H powers at its first token (the read of that
+                                 cycle returns the old word) and its IV hash before its J0
+                                 token, so the entry is not read again; a formatter write to
+                                 a marked slot cancels the mark. The slot's next job writes
+                                 the entry only after the slot was released, dozens of cycles
+                                 later, and that write cancels a mark still pending. Out of
+                                 reset every entry is marked, so the RAM holds zeros after
+                                 ``NUM_SLOTS`` cycles, not its power-up contents.
+job-slot RAM output              the RAM's output keeps the last word read. While it holds a
+                                 word read for a job, every cycle without a data or IV read
+                                 reads an entry that holds zeros (one flop per entry: set by
+                                 its clear, reset by a formatter write; lowest first), which
+                                 loads no H register.
+IV hash H and running value      zeros at the hash's last product; J0 in the cycle after
+(``jice_ghash_ivh``)             ``ivh_done_o``.
+side-port FIFO                   each word is zeroed as it is popped (``jice_fifo``
+                                 ``CLEAR_ON_POP``); the product register in the cycle after
+                                 ``mul_rsp_valid_o``.
+lane operand registers,          zeroize scrub, below.
+duplicates, multiplier stages
+===============================  ==========================================================
+
+The cost: the slot, sum and IV-hash registers load once more per job (no cycle of the data
+path); the job-slot RAM takes one extra write per job in a cycle the formatter leaves free
+(the formatter writes at most one entry per job, so the marks are cleared within a few
+cycles of the end token) and about one extra read per job; two flops per job slot and two
+priority selections of ``NUM_SLOTS`` bits.
+
+Zeroize scrub
+~~~~~~~~~~~~~
+
+``scrub_req_i`` (cycle *t*): every lane that is not loaded in cycle *t* loads zeros into its
+operand registers and their duplicates; a lane that issues in cycle *t* is refreshed by its
+own operands. From *t*+1 a zero pass travels through the multiplier beside the valid bits:
+each pipeline register loads in a cycle of its stage's valid or of the zero pass, and the
+zero pass carries the product of zero registers, that is zero. So after *t* +
+``MUL_STAGES`` every lane register and multiplier stage holds zeros or a product of an issue
+made at *t* or later, and no result leaves the lanes for the zero pass. The scrub also
+records the job-slot entries marked at *t* and waits until each of them has been written
+with zeros, and until the RAM output holds zeros or a word read after *t* (or no entry
+holds zeros: every entry belongs to a job in flight). ``scrub_done_o`` pulses at *t* +
+``MUL_STAGES`` + 2 when these hold at once (4 cycles at ``MUL_STAGES`` = 2; measured as 5
+cycles from the key-load sequencer's request state to its next state), later by the cycles
+the marked entries wait for free write cycles. Data traffic is not held: the scrub runs
+beside jobs of other contexts, which a single-context zeroize leaves running.
+
 Reset
 -----
 
 ``rst_ni`` (asynchronous, active low) empties everything: channel collect states and pending
 FIFOs, parities, slot busy flags and issue counters, the lane pipeline valid bits, the IV
-hash state, the side FIFO, and the output valid flags. Datapath registers (blocks, H powers,
+hash state, the side FIFO, the job-slot entry marks, the scrub state, and the output valid
+flags. Datapath registers (blocks, H powers,
 accumulators, lane operands and pipeline data) are not reset and are loaded before use; a
 slot's accumulator is never read for a job's first group. After reset every slot is free.
 
@@ -429,6 +506,14 @@ Assertions
 * ``ivh_valid_i`` with ``ivh_slot_i`` held for the whole hash; ``ivh_done_o`` only while a
   hash is in progress.
 * Output valids known.
+* Key material: a released slot holds zeros; the sum register is zero after its valid
+  cycle; IV H, running value and J0 zero after the hash; the side product zero after its
+  valid; a formatter write, a data read and an IV read never find their slot marked for
+  clearing; an entry known to hold zeros is never marked, and its read-back returns
+  zeros and comes only in a cycle without a data or IV read; a scrub request only while
+  none runs; after a scrub every lane not issuing
+  holds zero operands; a zero pass enters a multiplier only with zero operands and no
+  valid, and leaves it as a zero product.
 
 Verification notes
 ------------------

@@ -100,7 +100,10 @@ for:
   Q_CTRL write raises ENABLE, and a disabled queue starts no fetch or job). The status copy
   is two core cycles old; the next APB access after the Q_CTRL write that disabled the queue
   comes dozens of core cycles later, so it sees the scheduler's answer. An assertion in
-  ``jice_reg_queue`` checks that no such write reaches a busy queue.
+  ``jice_reg_queue`` checks that no such write reaches a busy queue. A descriptor ring base
+  or size write that is accepted makes the scheduler drop the queue's prefetched
+  descriptors (:doc:`sched`, "Ring moves"); the register file needs no signal for it, as
+  the scheduler sees the new value on ``q_cfg_o``.
 
 A write to an RC register clears it and is not an error; a read of the WO register CTX_CMD
 returns zero and is not an error.

@@ -54,7 +54,8 @@ Module                 Function
 =====================  ===============================================================
 ``jice_sched``         instance wiring, flush gating, status assembly, top assertions
 ``jice_sched_pf``      descriptor ring fetch: request selection, count and address,
-                       arrival, prefetch buffer, drop and resynchronisation
+                       arrival, prefetch buffer, drop (flush, read error, ring move) and
+                       resynchronisation
 ``jice_sched_sel``     per-queue head flags (context hold, context valid), eligibility,
                        ``jice_wrr_arb``, take decision
 ``jice_sched_chk``     descriptor checks over two stages, status, parse into ``job_t``
@@ -148,6 +149,21 @@ arriving descriptor of it is discarded without effect. When a dropping queue has
 reservation left, ``dr_req`` is set to ``dr_cons`` (resynchronisation) and dropping ends, so
 the next fetch starts at the first descriptor not yet fetched. Descriptors fetched before
 the error stay in the buffer and are dispatched once the queue restarts.
+
+Ring moves. The held descriptors are copies of ring entries at the ring's base; once the
+base or size changes they are stale. The unit keeps each queue's ring base (bits above the
+64-byte alignment) and size as last seen in flops and registers their comparison with
+``q_cfg_i``: in the cycle after a change, the queue's held descriptors are dropped
+(``pf_cnt = 0``, head = write pointer) and the queue drops and resynchronises as above;
+``dr_cons`` keeps its value, so fetching resumes at ``DR_CONS`` in the new ring. The
+register file accepts a base or size write only while the queue is disabled, idle (no
+reservation, not dropping) and not flushing (:doc:`regs`), so nothing is in the request
+path or arriving when the drop happens, and the queue cannot be enabled before the next APB
+access, dozens of core cycles later. Cost: two cycles with the queue marked dropping, and
+about 62 flops and a 62-bit comparison per queue. A Q_DR_PROD write does not drop: the held
+descriptors are entries before ``DR_CONS`` of the same ring, which the engine owns (the
+ring has not moved), so pausing a queue with ENABLE and resuming it dispatches them, as it
+should. Disabling alone does not drop them either.
 
 A buffer entry is written at least one cycle before it can be read; the write pointer never
 equals the head while the queue holds descriptors (asserted).
@@ -314,8 +330,10 @@ Stop, flush, halt, restart
   phase bit, written after the failure). Before setting ``enable`` again, mark the ring entries
   from ``CR_PROD`` on as not written (phase bit opposite to the value expected there), since
   the next completion goes to ``CR_PROD`` and the polling must not run into a stale entry.
-* Disable (``enable`` low) stops takes and prefetch; prefetched descriptors stay.
-  ``eng_enable_i`` low does the same for every queue.
+* Disable (``enable`` low) stops takes and prefetch; prefetched descriptors stay and are
+  dispatched when the queue is enabled again, unless the ring's base or size was written
+  in between, which drops them ("Ring moves" above). ``eng_enable_i`` low does the same for
+  every queue.
 
 Context interlock
 -----------------
@@ -380,7 +398,8 @@ job RAM                1r1w       16 x 511              4 x 511
 =====================  =========  ====================  ====================
 
 Everything else is in flops: per-slot fields (about 100 bits a slot, cookie included),
-per-queue indices, the head contexts, the three output registers.
+per-queue indices, the head contexts, the ring base and size as last seen, the three output
+registers.
 
 Timing
 ------
@@ -394,7 +413,9 @@ registered. The prefetch RAM output is registered before the checks.
 Assertions
 ----------
 
-Handshake stability on ``drd_req``, the three job outputs and ``cpl``; ``drd_valid_i`` only for
+A ring change only while the queue is disabled and takes nothing, and no descriptor held
+after its drop; handshake stability on ``drd_req``, the three job outputs and ``cpl``;
+``drd_valid_i`` only for
 a queue with a reservation; ``drd_req_cnt_o`` in 1..4 and never across a ring wrap or 4 KB;
 one-hot grants of both arbiters; ``pf_cnt + pf_resv <= 4``; no buffer write to the entry read
 in the same cycle; free-list consistency (no double allocation, no release of a free slot,
@@ -417,5 +438,7 @@ Known limitations
 
 * The ring base registers are not checked against ``AXI_ADDR_W``; the read and write DMA
   drive the low ``AXI_ADDR_W`` bits of the address.
-* A change of a ring's base or size while the queue is enabled, or with descriptors
-  prefetched, is not detected; software flushes a queue before reprogramming its rings.
+* A ring's base and size are compared with their last seen values every cycle; a change
+  drops the prefetched descriptors but does not check that the queue was disabled and idle
+  (the register file refuses the write otherwise, and an assertion checks that the queue
+  is disabled).

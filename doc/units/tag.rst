@@ -106,9 +106,16 @@ decryption, no expected tag    waits (later entries of the channel wait behind i
 =============================  ===================================================
 
 The output register of a channel loads when it is empty or being taken; loading pops the
-FIFO head and clears the slot's E(K,J0) and expected-tag valid flags (a new E(K,J0) for the
-slot in the same cycle wins, although the port rules exclude it). Aborted jobs thus free
-their state with their result.
+FIFO head, clears the slot's expected-tag valid flag and writes zeros over the slot's
+E(K,J0) and expected tag (a new value for the slot in the same cycle wins, although the port
+rules exclude it for E(K,J0)). Aborted jobs thus free their state with their result.
+
+Key material. No E(K,J0), expected tag or computed tag of a job stays in the unit once its
+result has been taken: the per-slot registers are zeroed at the slot's release (above), the
+result FIFOs zero each word as it is popped (``jice_fifo`` ``CLEAR_ON_POP``; the computed tag
+of a failed decryption is a valid tag for the forged data and never leaves the unit), and an
+output register that is taken with no next result loads zeros. Each costs one more register
+load per job and no cycle.
 
 Constant-time compare. The check is (computed XOR expected) AND mask, OR-reduced over all
 128 bits in one cycle, for every byte of the tag length at once; no early exit, and the
@@ -157,9 +164,8 @@ egress are not measured by a test of this release.
 Reset
 -----
 
-``rst_ni`` clears the valid flags (per-slot E(K,J0) and expected tag, FIFOs, output
-registers). Data registers are not reset; a slot's data is read only while its valid flag
-is set.
+``rst_ni`` clears the valid flags (per-slot expected tag, FIFOs, output registers). Data
+registers are not reset; a slot's data is read only while its valid flag is set.
 
 Assertions
 ----------
@@ -171,6 +177,8 @@ Assertions
 * A non-aborted sum only for a slot that holds its E(K,J0).
 * No push into a full result FIFO (the depths bound the jobs in flight).
 * ``res_o`` handshakes (``JICE_ASSERT_HS``); ``res_o`` known while valid.
+* A popped result FIFO word is zero in the next cycle unless pushed again (in
+  ``jice_fifo``).
 
 Verification notes
 ------------------

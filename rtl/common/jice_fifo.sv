@@ -6,6 +6,8 @@
 //           data, and a word pushed while the RAM part is empty bypasses the RAM straight
 //           into the buffer. flush_i empties the FIFO at the end of its cycle: a word pushed
 //           in that cycle is dropped; a word popped in that cycle is a normal transfer.
+//           CLEAR_ON_POP (flop storage only) writes zeros into a word as it is popped, so
+//           that no popped word stays in the storage (key material, for instance).
 // Latency:  a word pushed into an empty FIFO is at the output the next cycle (RAM=1: also
 //           when the RAM part is empty; otherwise it follows the older words in order).
 //           Full throughput: one push and one pop per cycle.
@@ -17,9 +19,10 @@
 `include "jice_assert.svh"
 
 module jice_fifo #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 4,
-    parameter bit          RAM   = 1'b0
+    parameter int unsigned WIDTH        = 32,
+    parameter int unsigned DEPTH        = 4,
+    parameter bit          RAM          = 1'b0,
+    parameter bit          CLEAR_ON_POP = 1'b0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -45,6 +48,8 @@ module jice_fifo #(
   `JICE_STATIC_ASSERT(g_width_chk, WIDTH >= 1, "jice_fifo: WIDTH must be at least 1")
   `JICE_STATIC_ASSERT(g_depth_chk, DEPTH >= (RAM ? 2 : 1),
                       "jice_fifo: DEPTH must be at least 1 (RAM=0) or 2 (RAM=1)")
+  `JICE_STATIC_ASSERT(g_clear_chk, !(RAM && CLEAR_ON_POP),
+                      "jice_fifo: CLEAR_ON_POP needs flop storage (RAM=0)")
 
   logic          push;
   logic          pop;
@@ -106,11 +111,32 @@ module jice_fifo #(
     assign out_valid_o = (count_q != '0);
     assign out_data_o  = mem_q[rd_ptr_q];
 
-    always_ff @(posedge clk_i) begin
-      if (push) begin
-        mem_q[wr_ptr_q] <= in_data_i;
+    // A push into the word being popped (DEPTH = 1) wins over its clear.
+    for (genvar w = 0; w < DEPTH; w++) begin : g_word
+      always_ff @(posedge clk_i) begin
+        if (push && (wr_ptr_q == PW'(w))) begin
+          mem_q[w] <= in_data_i;
+        end else if (CLEAR_ON_POP && pop && (rd_ptr_q == PW'(w))) begin
+          mem_q[w] <= '0;
+        end
       end
     end
+
+`ifndef SYNTHESIS
+    // A popped word reads zero in the next cycle unless it was pushed again.
+    logic          popped_q;
+    logic [PW-1:0] popped_ptr_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        popped_q     <= 1'b0;
+        popped_ptr_q <= '0;
+      end else begin
+        popped_q     <= CLEAR_ON_POP && pop && !(push && (wr_ptr_q == rd_ptr_q));
+        popped_ptr_q <= rd_ptr_q;
+      end
+    end
+    `JICE_ASSERT(clear_on_pop_a, popped_q |-> (mem_q[popped_ptr_q] == '0))
+`endif
 
     `JICE_ASSERT(ptr_range_a, (int'(wr_ptr_q) < DEPTH) && (int'(rd_ptr_q) < DEPTH))
     // Flop storage has no read latency: a word is at the output whenever one is held.

@@ -8,11 +8,11 @@
 //           attr_rsp_valid_o, h_valid_i and mul_rsp_valid_i have no backpressure.
 // Security: no key or H bit reaches attr_rsp_o (its register is loaded only from the state
 //           array). The command key register is zeroed with every response, the H-power
-//           unit's H and operand registers at the end of every install; zeroize-all zeroes
-//           the arrays, scrubs the RAM output and response registers and flushes the AES.
-//           Registers of the formatter and GHASH loaded from a context or an install are
-//           not cleared here: the specification's "What zeroize-all leaves outside the
-//           context store" lists what keeps key or H bits.
+//           unit's H and operand registers at the end of every install; a zeroize zeroes
+//           the context's words (zeroize-all: every context), scrubs the RAM output and
+//           response registers, flushes the AES and has the GHASH unit scrub its lanes and
+//           job-slot H powers before the response (specification, "Key material outside
+//           the context store").
 `include "jice_assert.svh"
 
 module jice_ctx #(
@@ -66,6 +66,9 @@ module jice_ctx #(
     output logic                 [              127:0] mul_b_o,
     input  logic                                       mul_rsp_valid_i,
     input  logic                 [              127:0] mul_rsp_i,
+    // GHASH zeroize scrub (request pulse, done pulse)
+    output logic                                       gh_scrub_o,
+    input  logic                                       gh_scrub_done_i,
     // status and events
     output logic                                       key_busy_o,
     output logic                                       key_done_evt_o
@@ -132,6 +135,8 @@ module jice_ctx #(
       .hp_ready_i    (hp_ready),
       .hp_done_i     (hp_done),
       .hp_clear_o    (hp_clear),
+      .gh_scrub_o    (gh_scrub_o),
+      .gh_scrubbed_i (gh_scrub_done_i),
       .key_busy_o    (key_busy_o),
       .key_done_evt_o(key_done_evt_o),
       .lock_valid_o  (lock_valid),

@@ -1,6 +1,8 @@
 // jice_ctx_keyport: key-load command sequencer of the context store: request checks,
 //           per-context valid and hold flops, drain interlock, install, zeroize, zeroize-all
-//           walk with AES flush, reset initialization and responses.
+//           walk, reset initialization and responses. Every zeroize (one context or
+//           all) ends with a scrub of the RAM output registers, the zero-key AES flush and
+//           the GHASH scrub before its response.
 // Latency:  a command is checked the cycle after acceptance; hold (and valid for zeroize)
 //           change at the next edge. Drain: DRAIN_SETTLE cycles, then DRAIN_STABLE
 //           consecutive low samples of drain_busy_i. Install: drain, key write, H and its
@@ -50,6 +52,9 @@ module jice_ctx_keyport #(
     input logic hp_ready_i,
     input logic hp_done_i,
     output logic hp_clear_o,  // pulse: zero the H registers
+    // GHASH zeroize scrub (request pulse, done pulse)
+    output logic gh_scrub_o,
+    input logic gh_scrubbed_i,
     // Status
     output logic key_busy_o,
     output logic key_done_evt_o,
@@ -80,7 +85,8 @@ module jice_ctx_keyport #(
     KS_ZWR   = 4'd6,  // store: zeros at idx_q
     KS_SCRUB = 4'd7,  // store: clear the RAM output and response registers
     KS_FLUSH = 4'd8,  // H-power unit: zero-key flush tokens
-    KS_RESP  = 4'd9   // response held until taken
+    KS_RESP  = 4'd9,  // response held until taken
+    KS_GSCRB = 4'd10  // GHASH: lane operands and job-slot H powers cleared
   } ks_state_e;
 
   // ---------------------------------------------------------------------------------------
@@ -215,10 +221,24 @@ module jice_ctx_keyport #(
   assign kop_scrub_o = (state_q == KS_SCRUB) && !sub_issued_q;
   assign hp_install_o = (state_q == KS_HKEY) && !sub_issued_q;
   assign hp_flush_o = (state_q == KS_FLUSH) && !sub_issued_q;
+  assign gh_scrub_o = (state_q == KS_GSCRB) && !sub_issued_q;
   assign sub_req      = kop_ins_o || kop_hpw_o || kop_zero_o || kop_scrub_o ||
-                        hp_install_o || hp_flush_o;
-  assign sub_ready = (hp_install_o || hp_flush_o) ? hp_ready_i : kop_ready_i;
-  assign sub_done = ((state_q == KS_HKEY) || (state_q == KS_FLUSH)) ? hp_done_i : kop_done_i;
+                        hp_install_o || hp_flush_o || gh_scrub_o;
+  // The GHASH takes a scrub request in its cycle.
+  always_comb begin
+    sub_ready = kop_ready_i;
+    sub_done  = kop_done_i;
+    if (hp_install_o || hp_flush_o) begin
+      sub_ready = hp_ready_i;
+    end else if (gh_scrub_o) begin
+      sub_ready = 1'b1;
+    end
+    if ((state_q == KS_HKEY) || (state_q == KS_FLUSH)) begin
+      sub_done = hp_done_i;
+    end else if (state_q == KS_GSCRB) begin
+      sub_done = gh_scrubbed_i;
+    end
+  end
   assign kop_idx_o = idx_q;
   assign kop_key_o = key_q;
   assign kop_key_size_o = ks_q;
@@ -248,9 +268,7 @@ module jice_ctx_keyport #(
       KS_HPWR:  if (sub_done) state_d = KS_RESP;
       KS_ZWR: begin
         if (sub_done) begin
-          if (!walk) begin
-            state_d = KS_RESP;
-          end else if (last_idx) begin
+          if (!walk || last_idx) begin
             state_d = KS_SCRUB;
           end else begin
             state_d = init_q ? KS_ZWR : KS_DRAIN;
@@ -258,7 +276,8 @@ module jice_ctx_keyport #(
         end
       end
       KS_SCRUB: if (sub_done) state_d = init_q ? KS_IDLE : KS_FLUSH;
-      KS_FLUSH: if (sub_done) state_d = KS_RESP;
+      KS_FLUSH: if (sub_done) state_d = KS_GSCRB;
+      KS_GSCRB: if (sub_done) state_d = KS_RESP;
       KS_RESP:  if (krsp_ready_i) state_d = KS_IDLE;
       default:  state_d = KS_IDLE;
     endcase
@@ -330,7 +349,7 @@ module jice_ctx_keyport #(
     if ((state_q == KS_ZWR) && sub_done && !walk) begin
       hold_clr = idx_dec;
     end
-    if ((((state_q == KS_SCRUB) && init_q) || (state_q == KS_FLUSH)) && sub_done) begin
+    if ((((state_q == KS_SCRUB) && init_q) || ((state_q == KS_FLUSH) && walk)) && sub_done) begin
       hold_clr = '1;
     end
   end
@@ -393,8 +412,14 @@ module jice_ctx_keyport #(
   `JICE_ASSERT(rsp_state_a, krsp_valid_o |-> (state_q == KS_RESP))
   `JICE_ASSERT(one_cmd_a, (state_q != KS_IDLE) |-> !kreq_ready_o)
   `JICE_ASSERT_ONEHOT0(sub_onehot_a, {kop_ins_o, kop_hpw_o, kop_zero_o, kop_scrub_o, hp_install_o,
-                                      hp_flush_o})
-  `JICE_ASSERT(sub_done_a, (kop_done_i || hp_done_i) |-> sub_issued_q)
+                                      hp_flush_o, gh_scrub_o})
+  `JICE_ASSERT_KNOWN(gh_scrub_done_known_a, gh_scrubbed_i)
+  `JICE_ASSERT(gh_scrub_done_a, gh_scrubbed_i |-> (state_q == KS_GSCRB))
+  // Every zeroize ends with the store scrub, the AES flush and the GHASH scrub.
+  `JICE_ASSERT(
+      zero_resp_a,
+      enter_resp && (state_q != KS_CHECK) && (cmd_q != KCMD_INSTALL) |-> (state_q == KS_GSCRB))
+  `JICE_ASSERT(sub_done_a, (kop_done_i || hp_done_i || gh_scrubbed_i) |-> sub_issued_q)
   // Hold is one-hot except during the zeroize-all walk and the reset initialization.
   `JICE_ASSERT(hold_onehot_a, !walk || (state_q == KS_IDLE) || (state_q == KS_CHECK) |-> $onehot0
                               (hold_q))

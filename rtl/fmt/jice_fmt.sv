@@ -141,7 +141,6 @@ module jice_fmt
   tok_t      la_cand;
   logic      la_cand_credit;
   logic      la_take;
-  logic      flush_issue;  // a zero-key flush token of a zeroize-all is issued
 
   jice_fmt_ctxq #(
       .NUM_CTX   (NUM_CTX),
@@ -160,7 +159,6 @@ module jice_fmt
       .ctx_req_idx_o  (ctx_req_idx_o),
       .ctx_rsp_valid_i(ctx_rsp_valid_i),
       .ctx_rsp_i      (ctx_rsp_i),
-      .scrub_i        (flush_issue),
       .hp_we_o        (hp_we_o),
       .hp_slot_o      (hp_slot_o),
       .hp_data_o      (hp_data_o),
@@ -271,7 +269,6 @@ module jice_fmt
 
   assign il_tok_ready_o = il_sel && !il_hold;
   assign hkey_ready_o   = hk_sel;
-  assign flush_issue    = hk_sel && hkey_flush_i;
   assign la_take        = la_sel;
 
   always_comb begin

@@ -7,7 +7,8 @@
 //           result into the response FIFO. A job whose dispatch status is not ST_OK reads no
 //           context: it is accepted only with no context read outstanding and pushes a zero
 //           answer itself, so it never sees key bits. The head job leaves with its answer.
-//           scrub_i (zeroize-all) overwrites the response FIFO's storage with zero words.
+//           The response FIFO writes zeros into each word as it is popped, so no key
+//           stays in its storage after its job has left.
 // Latency:  job to context request 1 cycle; answer to head 1 cycle (FIFO write).
 // Handshakes: job_i, ctx_req and head are valid/ready; ctx_rsp and hp_* have no ready.
 //           job_ready_o depends on ctx_req_ready_i and job_i.status. The response FIFO is as
@@ -36,8 +37,6 @@ module jice_fmt_ctxq
     output logic     [ CTX_W-1:0] ctx_req_idx_o,
     input  logic                  ctx_rsp_valid_i,
     input  ctx_rsp_t              ctx_rsp_i,
-    // zeroize-all: overwrite the response FIFO's storage with zero words (pulse)
-    input  logic                  scrub_i,
     // H powers into the GHASH job-slot RAM
     output logic                  hp_we_o,
     output logic     [SLOT_W-1:0] hp_slot_o,
@@ -63,7 +62,6 @@ module jice_fmt_ctxq
   localparam int unsigned JOB_W = $bits(fmt_job_t);
   localparam int unsigned RTAG_W = $bits(fmt_rtag_t);
   localparam int unsigned CTXK_W = $bits(fmt_ctx_t);
-  localparam int unsigned SCRUB_W = $clog2(DEPTH + 1);
 
   // Key size supported by the configuration.
   function automatic logic ks_supported(key_size_e ks);
@@ -75,35 +73,30 @@ module jice_fmt_ctxq
     endcase
   endfunction
 
-  logic                    jobq_in_ready;
-  logic                    jobq_out_valid;
-  logic      [  JOB_W-1:0] jobq_out_data;
-  logic                    rtag_in_ready;
-  logic                    rtag_out_valid;
-  logic      [ RTAG_W-1:0] rtag_out_data;
-  logic                    rspq_in_ready;
-  logic                    rspq_out_valid;
-  logic      [ CTXK_W-1:0] rspq_out_data;
-  logic                    req_free;
-  logic                    job_accept;
-  logic                    head_pop;
-  logic                    req_valid_q;
-  logic      [  CTX_W-1:0] req_idx_q;
-  fmt_job_t                job_keep;
-  fmt_rtag_t               rtag_in;
-  fmt_rtag_t               rtag_head;
-  fmt_ctx_t                rsp_keep;
-  logic                    job_ok;
-  logic                    pol_ok;
-  logic                    no_read_out;  // no context read requested and unanswered
-  logic                    local_push;  // zero answer of a job that reads no context
-  fmt_ctx_t                rsp_in;
-  logic                    scrub_q;  // a storage scrub is due or running
-  logic      [SCRUB_W-1:0] scrub_cnt_q;  // zero words pushed by the scrub
-  logic                    scrub_run;  // the FIFOs are empty: the scrub owns the response FIFO
-  logic                    scrub_push;
-  logic                    scrub_pop;
-  logic                    rspq_pop;
+  logic                   jobq_in_ready;
+  logic                   jobq_out_valid;
+  logic      [ JOB_W-1:0] jobq_out_data;
+  logic                   rtag_in_ready;
+  logic                   rtag_out_valid;
+  logic      [RTAG_W-1:0] rtag_out_data;
+  logic                   rspq_in_ready;
+  logic                   rspq_out_valid;
+  logic      [CTXK_W-1:0] rspq_out_data;
+  logic                   req_free;
+  logic                   job_accept;
+  logic                   head_pop;
+  logic                   req_valid_q;
+  logic      [ CTX_W-1:0] req_idx_q;
+  fmt_job_t               job_keep;
+  fmt_rtag_t              rtag_in;
+  fmt_rtag_t              rtag_head;
+  fmt_ctx_t               rsp_keep;
+  logic                   job_ok;
+  logic                   pol_ok;
+  logic                   no_read_out;  // no context read requested and unanswered
+  logic                   local_push;  // zero answer of a job that reads no context
+  fmt_ctx_t               rsp_in;
+  logic                   rspq_pop;
 
   // ---------------------------------------------------------------------------------------
   // Job accept and context request register
@@ -115,8 +108,8 @@ module jice_fmt_ctxq
   assign job_ok = (job_i.status == ST_OK);
   assign req_free = !req_valid_q || ctx_req_ready_i;
   assign no_read_out = !rtag_out_valid && !req_valid_q;
-  assign job_ready_o = !scrub_q && jobq_in_ready && (job_ok ? (rtag_in_ready && req_free)
-                                                            : (no_read_out && rspq_in_ready));
+  assign job_ready_o = jobq_in_ready && (job_ok ? (rtag_in_ready && req_free)
+                                                : (no_read_out && rspq_in_ready));
   assign job_accept = job_valid_i && job_ready_o;
   assign local_push = job_accept && !job_ok;
 
@@ -220,7 +213,7 @@ module jice_fmt_ctxq
   // its dispatch status and never uses key or policy.
   always_comb begin
     rsp_in = rsp_keep;
-    if (local_push || scrub_push) begin
+    if (local_push) begin
       rsp_in = '0;
     end
   end
@@ -232,12 +225,13 @@ module jice_fmt_ctxq
   jice_fifo #(
       .WIDTH(CTXK_W),
       .DEPTH(DEPTH),
-      .RAM  (1'b0)
+      .RAM(1'b0),
+      .CLEAR_ON_POP(1'b1)
   ) u_rspq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ctx_rsp_valid_i || local_push || scrub_push),
+      .in_valid_i (ctx_rsp_valid_i || local_push),
       .in_ready_o (rspq_in_ready),
       .in_data_i  (rsp_in),
       .out_valid_o(rspq_out_valid),
@@ -267,37 +261,10 @@ module jice_fmt_ctxq
   // ---------------------------------------------------------------------------------------
   // Head: the oldest job once its answer is there
   // ---------------------------------------------------------------------------------------
-  assign head_valid_o = rspq_out_valid && !scrub_run;
+  assign head_valid_o = rspq_out_valid;
   assign head_pop = head_valid_o && head_ready_i;
-  assign rspq_pop = head_pop || scrub_pop;
+  assign rspq_pop = head_pop;
 
-  // ---------------------------------------------------------------------------------------
-  // Scrub after a zeroize-all: the flop storage of the response FIFO keeps the keys of the
-  // last answered jobs after they are popped. Intake is held; the jobs already in the FIFOs
-  // leave with their answers as usual. Once the FIFOs are empty (no job waiting, no read
-  // outstanding), DEPTH zero words are pushed and popped again, which overwrites every
-  // storage word of the flop FIFO, and the scrub ends with the FIFO empty.
-  // ---------------------------------------------------------------------------------------
-  assign scrub_run = scrub_q && !jobq_out_valid && no_read_out;
-  assign scrub_push = scrub_run && (32'(scrub_cnt_q) < DEPTH) && rspq_in_ready;
-  assign scrub_pop = scrub_run && rspq_out_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_q     <= 1'b0;
-      scrub_cnt_q <= '0;
-    end else if (scrub_i) begin
-      scrub_q     <= 1'b1;
-      scrub_cnt_q <= '0;
-    end else if (scrub_q) begin
-      if (scrub_push) begin
-        scrub_cnt_q <= scrub_cnt_q + 1'b1;
-      end
-      if ((32'(scrub_cnt_q) == DEPTH) && !rspq_out_valid) begin
-        scrub_q <= 1'b0;
-      end
-    end
-  end
   assign head_job_o = fmt_job_t'(jobq_out_data);
   assign head_ctx_o = fmt_ctx_t'(rspq_out_data);
 
@@ -322,9 +289,6 @@ module jice_fmt_ctxq
   `JICE_ASSERT(rsp_ok_a, ctx_rsp_valid_i |-> rtag_head.ok)
   `JICE_ASSERT(local_alone_a, local_push |-> !ctx_rsp_valid_i && !rtag_out_valid)
   // An answer never waits without its job.
-  `JICE_ASSERT(rsp_job_a, rspq_out_valid && !scrub_run |-> jobq_out_valid)
-  // The scrub holds the intake and owns the response FIFO only while no job waits in it.
-  `JICE_ASSERT(scrub_hold_a, scrub_q |-> !job_accept)
-  `JICE_ASSERT(scrub_alone_a, scrub_push |-> !ctx_rsp_valid_i && !local_push)
+  `JICE_ASSERT(rsp_job_a, rspq_out_valid |-> jobq_out_valid)
 
 endmodule : jice_fmt_ctxq

@@ -203,8 +203,12 @@ module jice_fmt_iv
       prep_q.j0_lo  <= ivh_j0_i[31:0];
       prep_q.ctr_lo <= ivh_j0_i[31:0] + 32'd1;
     end else if ((state_q == S_READY) && prep_ready_i) begin
-      // Handed over with no next job: no key bit stays here (zeroize clears the contexts).
-      prep_q.key <= '0;
+      // Handed over with no next job: no key bit and no J0 (GHASH of the IV when it is not
+      // 96 bits, a function of H) stays here.
+      prep_q.key    <= '0;
+      prep_q.j0_hi  <= '0;
+      prep_q.j0_lo  <= '0;
+      prep_q.ctr_lo <= '0;
     end
   end
 

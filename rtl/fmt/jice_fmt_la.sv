@@ -88,6 +88,7 @@ module jice_fmt_la
   logic             job_end;
   logic             job_load;
   logic             text_fire;
+  logic             job_clr;  // clear the key and J0 of a job that has ended
   logic             j0_fire_item;  // J0 issued with its IV item
   status_e          null_status;
   phase_e           null_phase;
@@ -330,15 +331,23 @@ module jice_fmt_la
     end
   end
 
+  // The job's last token is issued and no next job loads, or its NULL is issued and only
+  // its remaining items are dropped: the key and J0 (GHASH of the IV when it is not 96
+  // bits, a function of H) are cleared, so none stays here. A dropping job may complete,
+  // and its context drain end, before the drop does.
+  assign job_clr = job_end || (tok_fire && (state_d == LA_DROP));
+
   // Job registers: loaded with the job; J0 from the IV item when it carries J0.
   always_ff @(posedge clk_i) begin
     if (job_load) begin
       job_q <= prep_i;
     end else if (j0_fire_item) begin
       job_q.j0_hi <= fld_i.data[BLK_W-1:32];
-    end else if (job_end) begin
-      // The job's last token is issued and no next job loads: no key bit stays here.
-      job_q.key <= '0;
+    end else if (job_clr) begin
+      job_q.key    <= '0;
+      job_q.j0_hi  <= '0;
+      job_q.j0_lo  <= '0;
+      job_q.ctr_lo <= '0;
     end
   end
 
@@ -348,6 +357,8 @@ module jice_fmt_la
       ctr_lo_q <= prep_i.ctr_lo;
     end else if (text_fire) begin
       ctr_lo_q <= ctr_lo_q + 32'd1;
+    end else if (job_clr) begin
+      ctr_lo_q <= '0;
     end
   end
 
@@ -386,6 +397,8 @@ module jice_fmt_la
   // Taken items belong to the current job and have the field the state expects.
   `JICE_ASSERT(item_slot_a, item_take |-> (fld_i.slot == job_q.slot))
   `JICE_ASSERT(item_j0_a, j0_fire_item |-> j0_item_ok)
+  // No key is held while a job only drops its items.
+  `JICE_ASSERT(drop_no_key_a, (state_q == LA_DROP) |-> (job_q.key == '0) && (job_q.j0_hi == '0))
   `JICE_ASSERT(item_pld_a, tok_fire && (act == ACT_TEXT) |-> (fld_i.fld == FLD_PLD))
   `JICE_ASSERT(item_tag_a, tok_fire && (act == ACT_TAG) |-> tag_item_ok)
   `JICE_ASSERT(item_dec_len_a,

@@ -12,7 +12,8 @@
 //           STAGES-th cycle after the operands were loaded (STAGES-1 internal registers,
 //           placed after the base products and after combine levels as CUT below).
 // Handshakes: valid_i marks a loaded operand pair; valid_o marks p_o. The internal
-//           registers load only with their stage's valid (valid-driven enables).
+//           registers load only with their stage's valid (valid-driven enables) or with
+//           the zero pass clr_i, which follows zeroed operands through every stage.
 `include "jice_assert.svh"
 
 module jice_gf128_kmul #(
@@ -22,6 +23,7 @@ module jice_gf128_kmul #(
     input  logic         rst_ni,
     // Operands (registered outside), SP 800-38D bit order
     input  logic         valid_i,
+    input  logic         clr_i,    // operands are zero: stages load zeros, no result
     input  logic [127:0] a_i,
     input  logic [127:0] a_dup_i,
     input  logic [127:0] b_i,
@@ -94,13 +96,16 @@ module jice_gf128_kmul #(
     localparam int unsigned PW = 2 * W - 1;
     localparam int unsigned N = 3 ** L;
     localparam int unsigned CI = LEVELS - L;  // CUT index of this level
-    logic [PW-1:0] pc  [N];  // combinational
-    logic [PW-1:0] p   [N];  // after the optional register
-    logic          vin;
-    logic          vld;
+    logic [PW-1:0] pc[N];  // combinational
+    logic [PW-1:0] p[N];  // after the optional register
+    logic vin;
+    logic vld;
+    logic cin;  // zero pass entering the stage
+    logic clr;  // zero pass after the optional register
 
     if (L == LEVELS) begin : g_base
       assign vin = valid_i;
+      assign cin = clr_i;
       for (genvar k = 0; k < N; k++) begin : g_mul
         always_comb begin
           pc[k] = '0;
@@ -115,6 +120,7 @@ module jice_gf128_kmul #(
       localparam int unsigned H = W / 2;  // child operand width
       localparam int unsigned CW = 2 * H - 1;  // child product width
       assign vin = g_pr[L+1].vld;
+      assign cin = g_pr[L+1].clr;
       for (genvar k = 0; k < N; k++) begin : g_node
         logic [CW-1:0] mid;
         assign mid = g_pr[L+1].p[3*k+2] ^ g_pr[L+1].p[3*k] ^ g_pr[L+1].p[3*k+1];
@@ -127,36 +133,53 @@ module jice_gf128_kmul #(
       end
     end
 
+    // A stage register loads with its valid, or with the zero pass, whose input is the
+    // product of the zero registers before it (so zero).
     if (CUT[CI]) begin : g_reg
       logic vld_q;
+      logic clr_q;
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           vld_q <= 1'b0;
+          clr_q <= 1'b0;
         end else begin
           vld_q <= vin;
+          clr_q <= cin && !vin;
         end
       end
       for (genvar k = 0; k < N; k++) begin : g_data
         logic [PW-1:0] p_q;
         always_ff @(posedge clk_i) begin
-          if (vin) begin
+          if (vin || cin) begin
             p_q <= pc[k];
           end
         end
         assign p[k] = p_q;
       end
       assign vld = vld_q;
+      assign clr = clr_q;
     end else begin : g_wire
       for (genvar k = 0; k < N; k++) begin : g_data
         assign p[k] = pc[k];
       end
       assign vld = vin;
+      assign clr = cin;
     end
   end
 
   assign p_o     = g_pr[0].p[0];
   assign valid_o = g_pr[0].vld;
 
+  // The zero pass ends here without a result (read by the assertions only).
+  logic unused_clr;
+  assign unused_clr = g_pr[0].clr;
+
   `JICE_ASSERT_KNOWN(a_valid_known, valid_o)
+  // The zero pass enters with zero operands and never beside a valid pair; at the end of
+  // the pipeline its product is zero.
+  `JICE_ASSERT(
+      a_clr_zero_in,
+      clr_i |-> !valid_i && (a_i == '0) && (a_dup_i == '0) && (b_i == '0) && (b_dup_i == '0))
+  `JICE_ASSERT(a_clr_zero_out, g_pr[0].clr |-> (p_o == '0))
 
 endmodule : jice_gf128_kmul

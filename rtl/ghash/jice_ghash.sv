@@ -14,7 +14,8 @@
 //           valid/ready with ready from registers; ivh_done_o, mul_rsp_valid_o pulses.
 //           Spacing rule jice_pkg::GH_JOB_GAP asserted on the stream (GH_JOB_GAP + 1 cycles
 //           from a job's LEN or NULL to the first token of the channel's job after next) and
-//           on the slots (slot free at a job's first token).
+//           on the slots (slot free at a job's first token). scrub_req_i/scrub_done_o:
+//           zeroize scrub, done MUL_STAGES+2 cycles or more after the request.
 `include "jice_assert.svh"
 
 module jice_ghash #(
@@ -48,7 +49,10 @@ module jice_ghash #(
     output logic              [               127:0] mul_rsp_o,
     // Final sum of each job to the tag unit, in channel order; no backpressure
     output logic                                     sum_valid_o,
-    output jice_pkg::gh_sum_t                        sum_o
+    output jice_pkg::gh_sum_t                        sum_o,
+    // Zeroize scrub (key-load sequencer): request pulse, done pulse
+    input  logic                                     scrub_req_i,
+    output logic                                     scrub_done_o
 );
 
   import jice_pkg::*;
@@ -109,6 +113,116 @@ module jice_ghash #(
   assign data_re   = in_valid_i && in_i.first && (in_i.kind != GH_NULL);
   assign iv_rd_gnt = iv_rd_req && !data_re;
 
+  // Per-slot clear: a job's last GHASH token (LEN or NULL) marks its slot's entry, which
+  // is then written with zeros in a cycle without a formatter write (lowest marked slot
+  // first). The job read its H powers at its first token and its IV hash before its J0
+  // token, so the entry is not read again; the slot's next job writes it only after the
+  // slot was released, far later, and that write cancels a mark still pending. Out of
+  // reset every entry is marked, so the RAM holds zeros, not its power-up contents, after
+  // NUM_SLOTS cycles.
+  logic                 end_tok;
+  logic [   SLOT_W-1:0] end_slot;
+  logic [NUM_SLOTS-1:0] hpc_q;  // entries to be cleared
+  logic [NUM_SLOTS-1:0] zero_q;  // entries that hold zeros
+  logic [NUM_SLOTS-1:0] hpc_set;
+  logic [NUM_SLOTS-1:0] hpc_clr;
+  logic                 hpc_we;
+  logic [       AW-1:0] hpc_idx;
+  logic                 ram_we;
+  logic [       AW-1:0] ram_waddr;
+  logic [     HP_W-1:0] ram_wdata;
+
+  assign end_tok  = in_valid_i && ((in_i.kind == GH_LEN) || (in_i.kind == GH_NULL));
+  assign end_slot = in_i.slot;
+
+  always_comb begin
+    hpc_idx = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (hpc_q[s]) begin
+        hpc_idx = AW'(s);
+      end
+    end
+  end
+
+  assign hpc_we = !hp_we_i && (hpc_q != '0);
+
+  always_comb begin
+    hpc_set = '0;
+    hpc_clr = '0;
+    // A formatter write of the slot in the same cycle replaces the old entry itself; an
+    // entry that holds zeros, or is being cleared in this cycle, needs no clear (its job
+    // wrote no H powers).
+    if (end_tok && !(hp_we_i && (hp_slot_i[AW-1:0] == end_slot[AW-1:0])) &&
+        !zero_q[end_slot[AW-1:0]] && !(hpc_we && (hpc_idx == end_slot[AW-1:0]))) begin
+      hpc_set[end_slot[AW-1:0]] = 1'b1;
+    end
+    if (hpc_we) begin
+      hpc_clr[hpc_idx] = 1'b1;
+    end
+    if (hp_we_i) begin
+      hpc_clr[hp_slot_i[AW-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hpc_q <= '1;
+    end else begin
+      hpc_q <= (hpc_q & ~hpc_clr) | hpc_set;
+    end
+  end
+
+  assign ram_we    = hp_we_i || hpc_we;
+  assign ram_waddr = hp_we_i ? hp_slot_i[AW-1:0] : hpc_idx;
+  assign ram_wdata = hp_we_i ? hp_data_i[HP_W-1:0] : '0;
+
+  // The RAM output keeps the last word read (a job's H powers) until the next read. While
+  // it holds a word read for a job, a read of an entry that holds zeros (cleared and not
+  // written since; lowest first) is made in every cycle without a data or IV read, so the
+  // output holds zeros from the first such cycle after a job's entry is cleared, or a later
+  // job's word. The read-back loads no H register (rd_data_q, rd_iv_q stay low).
+  logic [NUM_SLOTS-1:0] zero_set;
+  logic [NUM_SLOTS-1:0] zero_clr;
+  logic [       AW-1:0] zero_idx;
+  logic                 rlat_q;  // the RAM output holds a word read for a job
+  logic                 zrd_re;
+
+  always_comb begin
+    zero_idx = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (zero_q[s]) begin
+        zero_idx = AW'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    zero_set = '0;
+    zero_clr = '0;
+    if (hpc_we) begin
+      zero_set[hpc_idx] = 1'b1;
+    end
+    if (hp_we_i) begin
+      zero_clr[hp_slot_i[AW-1:0]] = 1'b1;
+    end
+  end
+
+  assign zrd_re = rlat_q && (zero_q != '0) && !data_re && !iv_rd_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_q <= '0;
+      rlat_q <= 1'b0;
+    end else begin
+      zero_q <= (zero_q & ~zero_clr) | zero_set;
+      if (data_re || iv_rd_gnt) begin
+        rlat_q <= 1'b1;
+      end else if (zrd_re) begin
+        rlat_q <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_data_q <= 1'b0;
@@ -124,11 +238,11 @@ module jice_ghash #(
       .WIDTH(HP_W)
   ) u_hpow_ram (
       .clk_i  (clk_i),
-      .we_i   (hp_we_i),
-      .waddr_i(hp_slot_i[AW-1:0]),
-      .wdata_i(hp_data_i[HP_W-1:0]),
-      .re_i   (data_re || iv_rd_gnt),
-      .raddr_i(data_re ? in_i.slot[AW-1:0] : iv_rd_slot[AW-1:0]),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (data_re || iv_rd_gnt || zrd_re),
+      .raddr_i(data_re ? in_i.slot[AW-1:0] : (iv_rd_gnt ? iv_rd_slot[AW-1:0] : zero_idx)),
       .rdata_o(rdata)
   );
 
@@ -295,6 +409,7 @@ module jice_ghash #(
       .grp_meta_i  (iss_meta),
       .spare_vld_i (sp_vld),
       .spare_meta_i(sp_meta),
+      .scrub_i     (scrub_req_i),
       .grp_vld_o   (res_vld),
       .grp_meta_o  (res_meta),
       .grp_sum_o   (res_sum),
@@ -336,10 +451,64 @@ module jice_ghash #(
       .sp_res_i       (sp_res)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // Zeroize scrub. The request zeroes the lane operands of every lane not issuing in its
+  // cycle; the zero pass leaves the multiplier stages after MUL_STAGES cycles. Slot
+  // registers, sums, IV-hash values and side products are zeroed at their last use, so
+  // the scrub then waits only until the job-slot entries marked at the request are cleared
+  // and the RAM output no longer holds a word read before it. Done: SCRUB_CYC + 1 cycles
+  // after the request at the earliest.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned SCRUB_CYC = MUL_STAGES + 1;
+  localparam int unsigned SCW = $clog2(SCRUB_CYC + 1);
+
+  logic                 scr_busy_q;
+  logic [      SCW-1:0] scr_cnt_q;
+  logic [NUM_SLOTS-1:0] scr_hpc_q;  // entries marked at the request, not yet cleared
+  logic                 scr_end;
+  logic                 scr_done_q;
+  logic                 scr_rd_q;  // a data or IV read since the request
+
+  // The RAM output must hold zeros or a word read after the request, unless every entry
+  // belongs to a job in flight (none holds zeros).
+  assign scr_end = scr_busy_q && (scr_cnt_q == SCW'(SCRUB_CYC)) &&
+                   ((scr_hpc_q & hpc_q) == '0) && (!rlat_q || scr_rd_q || (zero_q == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scr_busy_q <= 1'b0;
+      scr_cnt_q  <= '0;
+      scr_hpc_q  <= '0;
+      scr_done_q <= 1'b0;
+      scr_rd_q   <= 1'b0;
+    end else begin
+      scr_done_q <= scr_end;
+      if (scrub_req_i) begin
+        scr_busy_q <= 1'b1;
+        scr_cnt_q  <= SCW'(1);
+        scr_hpc_q  <= hpc_q;
+        scr_rd_q   <= 1'b0;
+      end else if (scr_busy_q) begin
+        if (data_re || iv_rd_gnt) begin
+          scr_rd_q <= 1'b1;
+        end
+        if (scr_end) begin
+          scr_busy_q <= 1'b0;
+        end
+        if (scr_cnt_q != SCW'(SCRUB_CYC)) begin
+          scr_cnt_q <= scr_cnt_q + SCW'(1);
+        end
+        scr_hpc_q <= scr_hpc_q & hpc_q;
+      end
+    end
+  end
+
+  assign scrub_done_o = scr_done_q;
+
   // Fields wider than this configuration uses (upper H powers, upper slot bits); their
   // ranges are checked by the assertions below.
   logic unused_fields;
-  assign unused_fields = ^{hp_data_i, hp_slot_i, iv_rd_slot};
+  assign unused_fields = ^{hp_data_i, hp_slot_i, iv_rd_slot, end_slot};
 
   // ---------------------------------------------------------------------------------------
   // Assertions on the neighbours
@@ -350,6 +519,23 @@ module jice_ghash #(
   `JICE_ASSERT(a_hp_slot_range, hp_we_i |-> (32'(hp_slot_i) < NUM_SLOTS))
   `JICE_ASSERT(a_ivh_slot_range, ivh_valid_i |-> (32'(ivh_slot_i) < NUM_SLOTS))
   `JICE_ASSERT(a_one_close, $onehot0(cl_vld))
+  // Job-slot entry clears: a job's H powers are written (which cancels the slot's mark)
+  // before its first token and its IV hash read, so no read finds its entry marked; a mark
+  // waits only for cycles without a formatter write.
+  `JICE_ASSERT(a_data_rd_unmarked, data_re |-> !hpc_q[in_i.slot[AW-1:0]])
+  `JICE_ASSERT(a_iv_rd_unmarked, iv_rd_gnt |-> !hpc_q[iv_rd_slot[AW-1:0]])
+  `JICE_ASSERT(a_hpc_write,
+               (hpc_q != '0) && !hp_we_i |-> ram_we && (ram_wdata == '0) && hpc_q[ram_waddr])
+  `JICE_COVER(c_hpc_wait, (hpc_q != '0) && hp_we_i)
+  // The zero entry is read back only in a cycle without a data or IV read, and it reads
+  // zeros (the RAM returns the old word when written in the same cycle).
+  `JICE_ASSERT(a_zrd_alone, zrd_re |-> !data_re && !iv_rd_gnt)
+  // An entry known to hold zeros is never marked for a clear.
+  `JICE_ASSERT(a_zero_unmarked, (zero_q & hpc_q) == '0)
+  `JICE_ASSERT(a_zrd_zero, zrd_re |=> (rdata == '0))
+  // One scrub at a time; the request comes only while none runs.
+  `JICE_ASSERT(a_scrub_single, scrub_req_i |-> !scr_busy_q)
+  `JICE_ASSERT_KNOWN(a_scrub_known, {scrub_req_i, scrub_done_o})
   `JICE_ASSERT_KNOWN(a_out_known, {sum_valid_o, ivh_ready_o, ivh_done_o, mul_ready_o,
                                    mul_rsp_valid_o})
 

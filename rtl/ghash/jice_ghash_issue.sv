@@ -277,12 +277,26 @@ module jice_ghash_issue #(
     end
   end
 
+  // A slot's last issue (its job's last group or NULL) reads the H powers and the
+  // accumulator for the last time: both are written with zeros at its end, so that no H
+  // power or partial sum stays after the job. The H powers of a job starting on the slot in
+  // the same cycle win; an accumulator result of the slot's job in that cycle loses (the
+  // last group has taken it by forwarding). A NULL issues without waiting for the job's
+  // group still in the lanes; that group's result finds the slot free and is dropped.
+  logic [NSLOT-1:0] slot_clr;
+  logic [NSLOT-1:0] acc_we;
   for (genvar s = 0; s < NSLOT; s++) begin : g_slot
+    assign slot_clr[s] = gnt && sel_last && (sel_sidx == 2'(s));
+    assign acc_we[s]   = res_vld_i && !res_last && !res_null && (res_sidx == 2'(s)) && busy_q[s];
     always_ff @(posedge clk_i) begin
       if (hload_vld_i && (hload_slot_i == 2'(s))) begin
         h_q[s] <= hload_data_i;
+      end else if (slot_clr[s]) begin
+        h_q[s] <= '0;
       end
-      if (res_vld_i && !res_last && !res_null && (res_sidx == 2'(s))) begin
+      if (slot_clr[s]) begin
+        acc_q[s] <= '0;
+      end else if (acc_we[s]) begin
         acc_q[s] <= res_sum_i;
       end
     end
@@ -303,6 +317,7 @@ module jice_ghash_issue #(
   end
 
   // gh_sum_t is {chan, slot, aborted, sum}; written as a concatenation of its fields.
+  // The tag unit takes the sum in its valid cycle; zeros follow unless a new sum does.
   always_ff @(posedge clk_i) begin
     if (res_vld_i && res_last) begin
       sum_q <= {
@@ -311,6 +326,8 @@ module jice_ghash_issue #(
         res_null,
         res_null ? {{(BLK - STATUS_W) {1'b0}}, res_status} : res_sum_i
       };
+    end else if (sum_vld_q) begin
+      sum_q <= '0;
     end
   end
 
@@ -331,6 +348,13 @@ module jice_ghash_issue #(
   `JICE_ASSERT(a_issue_slot_busy,
                gnt |-> busy_q[sel_sidx] || (start_vld_i && (start_slot_i == sel_sidx)))
   `JICE_ASSERT(a_fold_ready, gnt && sel_fold && !sel_null |-> slot_rdy[sel_sidx])
+  // Released slots hold zeros: no H power or partial sum stays after a job's last issue.
+  for (genvar s = 0; s < NSLOT; s++) begin : g_clr_a
+    `JICE_ASSERT(a_slot_cleared,
+                 slot_clr[s] && !(hload_vld_i && (hload_slot_i == 2'(s)))
+                                 |=> (h_q[s] == '0) && (acc_q[s] == '0))
+  end
+  `JICE_ASSERT(a_sum_cleared, sum_vld_q && !(res_vld_i && res_last) |=> (sum_q == '0))
   // The close sequence numbers of the two heads stay comparable: a pending group issues
   // within the issue-delay bound (at most 5 cycles, asserted in jice_ghash_chan) and at most
   // one group closes per cycle, so the heads are fewer than SEQ_HALF closes apart.

@@ -6,7 +6,9 @@
 //           product is MUL_STAGES or more cycles old (its reduced value is forwarded in the
 //           cycle it appears). Side port: a two-entry FIFO of (a, b) pairs; each product
 //           a * b comes back on mul_rsp_o in request order. The two users share the spare
-//           lane (lane 0 when the data stream leaves it free) by round robin.
+//           lane (lane 0 when the data stream leaves it free) by round robin. H, the
+//           running value, J0 and side products are zeroed once used; the side FIFO zeroes
+//           its words as they are popped.
 // Latency:  spare-lane issue at t, result on sp_res at t+MUL_STAGES, registered outputs
 //           (ivh_j0_o with the ivh_done_o pulse, mul_rsp_o with mul_rsp_valid_o) at
 //           t+MUL_STAGES+1. ivh_ready_o and mul_ready_o come from registers.
@@ -146,14 +148,27 @@ module jice_ghash_ivh #(
     if (accept && !busy_q) begin
       slot_q <= ivh_slot_i;
     end
+  end
+
+  // H, the running value and J0 are written with zeros once used: H and the running value
+  // at the hash's last product, J0 in the cycle after its ivh_done_o pulse (the formatter
+  // takes it with the pulse). The next hash loads H only after its first block is taken,
+  // at least one cycle after the last product.
+  always_ff @(posedge clk_i) begin
     if (h_load_i) begin
       h_q <= h_data_i;
+    end else if (res_iv_last) begin
+      h_q <= '0;
     end
     if (res_iv) begin
       acc_q <= sp_res_i;
+    end else if (res_iv_last) begin
+      acc_q <= '0;
     end
     if (res_iv_last) begin
       j0_q <= sp_res_i;
+    end else if (done_q) begin
+      j0_q <= '0;
     end
   end
 
@@ -180,7 +195,8 @@ module jice_ghash_ivh #(
   jice_fifo #(
       .WIDTH(SIDE_W),
       .DEPTH(SIDE_DEPTH),
-      .RAM  (1'b0)
+      .RAM(1'b0),
+      .CLEAR_ON_POP(1'b1)
   ) u_side_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -202,9 +218,12 @@ module jice_ghash_ivh #(
     end
   end
 
+  // The H-power unit takes the product with its valid; zeros follow unless a new one does.
   always_ff @(posedge clk_i) begin
     if (sp_res_vld_i && (sp_res_meta_i == SP_SIDE)) begin
       rsp_q <= sp_res_i;
+    end else if (rsp_vld_q) begin
+      rsp_q <= '0;
     end
   end
 
@@ -247,6 +266,13 @@ module jice_ghash_ivh #(
   `JICE_ASSERT_ONEHOT0(a_spare_onehot, {gnt_iv, gnt_side})
   `JICE_ASSERT(a_done_in_hash, res_iv_last |-> busy_q && last_taken_q)
   `JICE_ASSERT(a_rd_gnt_pending, rd_gnt_i |-> rd_pend_q)
+  // H is never loaded in the cycle of a hash's last product (the clear would lose it), and
+  // once a hash has ended nothing of it stays.
+  `JICE_ASSERT(a_h_load_not_last, h_load_i |-> !res_iv_last)
+  `JICE_ASSERT(a_hash_cleared, res_iv_last |=> (h_q == '0) && (acc_q == '0))
+  `JICE_ASSERT(a_j0_cleared, done_q && !res_iv_last |=> (j0_q == '0))
+  `JICE_ASSERT(a_rsp_cleared,
+               rsp_vld_q && !(sp_res_vld_i && (sp_res_meta_i == SP_SIDE)) |=> (rsp_q == '0))
   `JICE_ASSERT_KNOWN(a_out_known, {ivh_ready_o, ivh_done_o, mul_ready_o, mul_rsp_valid_o, sp_vld_o,
                                    rd_req_o})
 

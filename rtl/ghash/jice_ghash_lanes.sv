@@ -5,7 +5,9 @@
 //           lane 0's product is also reduced on its own for a spare-lane user (spare_*). The
 //           issue's control fields travel beside the data (grp_meta, spare_meta). Operand
 //           registers are kept as the value and a duplicate copy (keep attribute), which feed
-//           the low/high and the middle Karatsuba branches.
+//           the low/high and the middle Karatsuba branches. scrub_i loads zeros into
+//           every lane not issuing in that cycle and sends a zero pass through its
+//           multiplier stages, so that no operand or partial product outlives a zeroize.
 // Latency:  operands loaded at the end of cycle t (issue); grp_sum_o and spare_sum_o are
 //           combinational in cycle t+MUL_STAGES, with their valids and meta fields.
 // Handshakes: none; one issue per cycle, no backpressure.
@@ -27,6 +29,8 @@ module jice_ghash_lanes #(
     input  logic [  GRP_META_W-1:0] grp_meta_i,
     input  logic                    spare_vld_i,   // lane 0 is loaded for a spare-lane user
     input  logic [SPARE_META_W-1:0] spare_meta_i,
+    // Zeroize scrub: every lane not loaded in this cycle is loaded with zeros
+    input  logic                    scrub_i,
     // Data group result, cycle t+MUL_STAGES
     output logic                    grp_vld_o,
     output logic [  GRP_META_W-1:0] grp_meta_o,
@@ -48,16 +52,23 @@ module jice_ghash_lanes #(
 
   for (genvar j = 0; j < LANES; j++) begin : g_lane
     logic           op_vld_q;
+    logic           op_clr_q;  // operands zeroed by a scrub: zero pass into the multiplier
+    logic           zload;
     logic [BLK-1:0] a_q;
     logic [BLK-1:0] b_q;
     (* keep = "true" *)logic [BLK-1:0] a_dup_q;
     (* keep = "true" *)logic [BLK-1:0] b_dup_q;
 
+    // A lane that issues in the scrub cycle is refreshed by its own operands.
+    assign zload = scrub_i && !load_i[j];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         op_vld_q <= 1'b0;
+        op_clr_q <= 1'b0;
       end else begin
         op_vld_q <= load_i[j];
+        op_clr_q <= zload;
       end
     end
 
@@ -67,6 +78,11 @@ module jice_ghash_lanes #(
         a_dup_q <= a_i[BLK*j+:BLK];
         b_q     <= b_i[BLK*j+:BLK];
         b_dup_q <= b_i[BLK*j+:BLK];
+      end else if (zload) begin
+        a_q     <= '0;
+        a_dup_q <= '0;
+        b_q     <= '0;
+        b_dup_q <= '0;
       end
     end
 
@@ -76,6 +92,7 @@ module jice_ghash_lanes #(
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(op_vld_q),
+        .clr_i  (op_clr_q),
         .a_i    (a_q),
         .a_dup_i(a_dup_q),
         .b_i    (b_q),
@@ -173,5 +190,13 @@ module jice_ghash_lanes #(
   `JICE_ASSERT(a_prod_owned, (|prod_vld) |-> (grp_vld_o || spare_vld_o))
   `JICE_ASSERT(a_spare_out, spare_vld_o |-> prod_vld[0])
   `JICE_ASSERT_KNOWN(a_vld_known, {grp_vld_o, spare_vld_o, prod_vld})
+  `JICE_ASSERT_KNOWN(a_scrub_known, scrub_i)
+  // After a scrub every lane's operands were loaded in its cycle: zeros or an issue.
+  for (genvar j = 0; j < LANES; j++) begin : g_scrub_a
+    `JICE_ASSERT(a_scrub_zero,
+                 scrub_i && !load_i[j] |=> (g_lane[j].a_q == '0) &&
+                               (g_lane[j].b_q == '0) && (g_lane[j].a_dup_q == '0) &&
+                               (g_lane[j].b_dup_q == '0))
+  end
 
 endmodule : jice_ghash_lanes

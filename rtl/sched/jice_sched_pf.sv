@@ -5,7 +5,9 @@
 //           writes arriving descriptors into the queue's entries of the prefetch RAM and
 //           advances dr_cons; gives the head entry to a dispatch take. A descriptor read
 //           error reports a halt and starts dropping; a flush drops the held descriptors
-//           and sets dr_cons to dr_prod; a dropping queue discards its arrivals until its
+//           and sets dr_cons to dr_prod; a write of the ring's base or size (accepted only
+//           while the queue is disabled and idle) drops the held descriptors, which are
+//           then those of the old ring; a dropping queue discards its arrivals until its
 //           reservations are back, then sets dr_req to dr_cons.
 // Latency:  want to drd_req_valid_o 3 cycles, one request in the path at a time; the head
 //           descriptor of a take on desc_o the cycle after the take (RAM output, to be
@@ -70,6 +72,8 @@ module jice_sched_pf
   localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);  // 12
   localparam int unsigned ADD_W = 32;  // split of address adds
   localparam int unsigned HI_W = PTR_W - ADD_W;
+  localparam int unsigned BASE_W = PTR_W - DESC_ALIGN_W;  // ring base bits above the alignment
+  localparam int unsigned SIZE_W = RING_LOG2_W;
 
   // ---------------------------------------------------------------------------------------
   // Elaboration checks
@@ -98,6 +102,11 @@ module jice_sched_pf
   logic [NUM_QUEUES-1:0]                            stale_d;
   logic [NUM_QUEUES-1:0]                            drop_q;
   logic [NUM_QUEUES-1:0]                            drop_d;
+  // ring base and size as last seen, and a change of them (registered)
+  logic [NUM_QUEUES-1:0][    BASE_W-1:0]            base_seen_q;
+  logic [NUM_QUEUES-1:0][    SIZE_W-1:0]            log2_seen_q;
+  logic [NUM_QUEUES-1:0]                            ring_chg_q;
+  logic [NUM_QUEUES-1:0]                            rdrop;  // ring moved: drop held entries
   // per-queue buffer state
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            pf_cnt_q;  // descriptors held
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            pf_cnt_d;
@@ -174,8 +183,9 @@ module jice_sched_pf
   always_comb begin : p_events
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       arr[q]    = drd_valid_i && (arr_qid == QIDX_W'(q));
-      keep[q]   = arr[q] && (drd_err_i == ST_OK) && !drop_q[q] && !flush_i[q];
-      derr[q]   = arr[q] && (drd_err_i != ST_OK) && !drop_q[q] && !flush_i[q];
+      rdrop[q]  = ring_chg_q[q] && !flush_i[q];
+      keep[q]   = arr[q] && (drd_err_i == ST_OK) && !drop_q[q] && !flush_i[q] && !rdrop[q];
+      derr[q]   = arr[q] && (drd_err_i != ST_OK) && !drop_q[q] && !flush_i[q] && !rdrop[q];
       resync[q] = drop_q[q] && (pf_resv_q[q] == '0) && !flush_i[q];
       ptake[q]  = pr_take && (pgnt_idx == QIDX_W'(q));
     end
@@ -297,7 +307,7 @@ module jice_sched_pf
       end
       stale_d[q] = resync[q] || ptake[q];
       drop_d[q]  = drop_q[q];
-      if (flush_i[q] || derr[q]) begin
+      if (flush_i[q] || derr[q] || rdrop[q]) begin
         drop_d[q] = 1'b1;
       end else if (resync[q]) begin
         drop_d[q] = 1'b0;
@@ -313,7 +323,7 @@ module jice_sched_pf
       pf_resv_d[q] = pf_resv_q[q] - PF_CNT_W'(arr[q]) + (ptake[q] ? pr_cnt : '0);
       pf_cnt_d[q]  = pf_cnt_q[q] + PF_CNT_W'(keep[q]) - PF_CNT_W'(dtake[q]);
       head_d[q]    = head_q[q] + PF_PTR_W'(dtake[q]);
-      if (flush_i[q]) begin
+      if (flush_i[q] || rdrop[q]) begin
         pf_cnt_d[q] = '0;
         head_d[q]   = wr_ptr_q[q];
       end
@@ -357,6 +367,25 @@ module jice_sched_pf
       pa_valid_q  <= pr_take;
       pb_valid_q  <= pa_valid_q;
       req_valid_q <= req_valid_d;
+    end
+  end
+
+  // Ring moves: the register file accepts a base or size write only while the queue is
+  // disabled and idle, so nothing is requested or arriving; the change is seen one cycle
+  // after the write and drops every descriptor held, which came from the old ring. The
+  // queue cannot be enabled again before the next APB access, long after the drop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ring_seen_regs
+    if (!rst_ni) begin
+      base_seen_q <= '0;
+      log2_seen_q <= '0;
+      ring_chg_q  <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        base_seen_q[q] <= dr_base_i[q][PTR_W-1:DESC_ALIGN_W];
+        ring_chg_q[q]  <= (dr_base_i[q][PTR_W-1:DESC_ALIGN_W] != base_seen_q[q]) ||
+                          (dr_log2_i[q] != log2_seen_q[q]);
+      end
+      log2_seen_q <= dr_log2_i;
     end
   end
 
@@ -449,7 +478,7 @@ module jice_sched_pf
 
   always_comb begin : p_head_chg
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      head_chg_o[q] = dtake[q] || (keep[q] && (pf_cnt_q[q] == '0)) || flush_i[q];
+      head_chg_o[q] = dtake[q] || (keep[q] && (pf_cnt_q[q] == '0)) || flush_i[q] || rdrop[q];
     end
   end
 
@@ -487,6 +516,10 @@ module jice_sched_pf
     `JICE_ASSERT(a_wr_not_head,
                  (pf_cnt_q[gq] != '0) && (pf_cnt_q[gq] != PF_CNT_W'(PF_DEPTH))
                                 |-> (wr_ptr_q[gq] != head_q[gq]))
+    // A ring moves only while the queue is disabled and fetches nothing; afterwards no
+    // descriptor of the old ring is held.
+    `JICE_ASSERT(a_ring_move_off, ring_chg_q[gq] |-> !enable_i[gq] && !dtake[gq])
+    `JICE_ASSERT(a_ring_move_drop, rdrop[gq] |=> (pf_cnt_q[gq] == '0) && drop_q[gq])
     `JICE_ASSERT(a_ptr_consistent,
                  (PF_PTR_W'(head_q[gq] + PF_PTR_W'(pf_cnt_q[gq]))) == wr_ptr_q[gq])
   end

@@ -7,7 +7,9 @@
 //           expected tag is held, ST_OK with the tag or ST_AUTH_FAIL with a zero tag, by a
 //           full-width XOR/OR compare in one cycle (no early exit, data-independent timing);
 //           an aborted job (NULL) its status and phase without a tag. Taking a result into
-//           the output register frees the slot's E(K,J0) and expected tag.
+//           the output register frees the slot's E(K,J0) and expected tag and writes zeros
+//           over them; popped result FIFO words and a taken output register are zeroed too,
+//           so no E(K,J0), expected or computed tag stays after its job's result.
 // Latency:  sum_valid_i in cycle t: res_valid_o at t+2 (output register free, expected tag of
 //           a decryption held by t); an expected tag arriving at e after the sum: e+2.
 // Handshakes: ekj0_*, exp_*, sum_* without backpressure; res_valid_o/res_ready_i valid/ready
@@ -100,14 +102,20 @@ module jice_tag #(
       end
     end
 
+    // The release of a slot (its result taken) writes zeros over its E(K,J0) and expected
+    // tag, so that none stays after its job; a new value in the same cycle wins.
     always_ff @(posedge clk_i) begin
       if (ekj0_valid_i && (ekj0_idx == AW'(s))) begin
         ekj0_q[s] <= ekj0_i.ekj0;
         dir_q[s]  <= ekj0_i.dir;
         tlen_q[s] <= ekj0_i.tag_len;
+      end else if (free_slot[s]) begin
+        ekj0_q[s] <= '0;
       end
       if (exp_valid_i && (exp_idx == AW'(s))) begin
         exp_q[s] <= exp_i.tag;
+      end else if (free_slot[s]) begin
+        exp_q[s] <= '0;
       end
     end
   end
@@ -151,7 +159,8 @@ module jice_tag #(
   jice_fifo #(
       .WIDTH(ENT_W),
       .DEPTH(LA_DEPTH),
-      .RAM  (1'b0)
+      .RAM(1'b0),
+      .CLEAR_ON_POP(1'b1)
   ) u_fifo_la (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -168,7 +177,8 @@ module jice_tag #(
   jice_fifo #(
       .WIDTH(ENT_W),
       .DEPTH(IL_DEPTH),
-      .RAM  (1'b0)
+      .RAM(1'b0),
+      .CLEAR_ON_POP(1'b1)
   ) u_fifo_il (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -247,9 +257,12 @@ module jice_tag #(
       end
     end
 
+    // A result taken with no next one leaves zeros in the output register.
     always_ff @(posedge clk_i) begin
       if (load) begin
         out_q <= res;
+      end else if (out_vld_q[c] && res_ready_i[c]) begin
+        out_q <= '0;
       end
     end
 

@@ -297,6 +297,9 @@ module jice_top
   logic       [     BLK_W-1:0] mul_b;
   logic                        mul_rsp_valid;
   logic       [     BLK_W-1:0] mul_rsp;
+  // zeroize: GHASH scrub request and its end
+  logic                        gh_scrub;
+  logic                        gh_scrub_done;
 
   // inline channel tokens (no inline unit yet: idle)
   logic                        il_tok_valid;
@@ -629,6 +632,8 @@ module jice_top
       .mul_b_o             (mul_b),
       .mul_rsp_valid_i     (mul_rsp_valid),
       .mul_rsp_i           (mul_rsp),
+      .gh_scrub_o          (gh_scrub),
+      .gh_scrub_done_i     (gh_scrub_done),
       .key_busy_o          (key_busy),
       .key_done_evt_o      (key_done_evt)
   );
@@ -765,7 +770,9 @@ module jice_top
       .mul_rsp_valid_o(mul_rsp_valid),
       .mul_rsp_o      (mul_rsp),
       .sum_valid_o    (sum_valid),
-      .sum_o          (gh_sum)
+      .sum_o          (gh_sum),
+      .scrub_req_i    (gh_scrub),
+      .scrub_done_o   (gh_scrub_done)
   );
 
   jice_tag #(

@@ -64,7 +64,9 @@ module tb_ghash #(
       .mul_rsp_valid_o(u_if.mul_rsp_valid),
       .mul_rsp_o      (u_if.mul_rsp),
       .sum_valid_o    (u_if.sum_valid),
-      .sum_o          (u_if.sum)
+      .sum_o          (u_if.sum),
+      .scrub_req_i    (1'b0),
+      .scrub_done_o   ()
   );
 
   initial begin

@@ -147,18 +147,12 @@ a reason each.
   check has passed.
 - **Synthesis figures predate the last RTL changes** of the scheduler, DMA engines,
   formatter and register file ("Synthesis and timing" says which run measured what).
-- **H powers remain after zeroize-all** in GHASH's slot and operand registers and in the
-  job-slot H-power RAM until overwritten (specification, "Context store, key-load port and
-  H-power unit", "What zeroize-all leaves outside the context store"); keys in the
-  formatter's response storage after a single zeroize stay until overwritten.
 - **No clock gating instantiated:** the registers have valid-driven enables for the
   integrator's clock-gate insertion; `jice_clk_gate` is not used by any unit.
 - **An abort arriving after a job's LEN token is ignored** (the job completes with its own
   status; specification, "Job formatter").
 - **Clock rule:** `pclk_i` must not be faster than `clk_i` (`jice_hs_cdc`, asserted in
   simulation).
-- **Prefetched descriptors survive a queue disable** and are dispatched from the old ring on
-  re-enable unless the queue is flushed first (specification, "Registers").
 - **AXI address width 32..40 only** (39 on a 64-bit bus), narrower than a general AXI4 master.
 - **`make mutants` fails:** of the 30 faults, 24 are killed, M24 is waived (the route
   stage's pad-byte mask is unreachable from the look-aside path), M14 is proved equivalent
