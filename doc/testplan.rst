@@ -73,9 +73,11 @@ Use case 1: look-aside AEAD
      - ``top_random``, ``top_gcm_spec``, ``top_vectors``
      - ``cg_job.x_ks_dir.*``
      - tested
-   * - Acceptance: 10,000 random jobs against the reference model
+   * - Acceptance: 10,000 random jobs against the reference model, forged decryptions
+       among them ending AUTH_FAIL
      - ``top_accept_full`` (``make accept``, hours of simulation, not in ``make test``);
-       the suite runs the same test with 60 jobs (``top_accept``)
+       the suite runs the same test with 60 jobs (``top_accept``); a random share of the
+       decryptions is forged, and the count of AUTH_FAIL must equal it
      - as above
      - partly tested: the 10,000-job run is not part of the suite
    * - Acceptance: fixed vectors from the Python cryptography package's AESGCM, OpenSSL's
@@ -166,6 +168,12 @@ Use case 3: key install and rotation
      - ``top_keys``
      - ``cg_key.x_cmd_rsp.zeroize_x_done``, ``cg_key.x_cmd_rsp.zeroize_all_x_done``
      - tested
+   * - After a zeroize response no key, round key, H, power of H, E(K,J0), tag or GHASH sum
+       (zeroize-all), and no copy of the zeroized context's key or H (zeroize of one), in
+       the formatter, AES, route stage, GHASH, tag unit or context store
+     - ``top_zeroize_remanence`` (bench reader of the structures, secrets from the model)
+     - none
+     - tested
    * - No register read returns key or H bits
      - ``top_key_readback``, ``top_key_readback_win0``, ``top_key_readback_win1``
      - none
@@ -211,7 +219,7 @@ Use case 4: errors and abort
        coverage run, which predates the test)
      - tested
    * - Tag failure ends the job with AUTH_FAIL, plaintext written
-     - ``top_tag_fail``
+     - ``top_tag_fail``, ``top_accept`` (forged decryptions)
      - ``cg_job.x_ph_st.none_x_auth_fail``
      - tested
    * - Stop and flush of a queue while the others run; aborted jobs complete ABORTED
@@ -239,12 +247,14 @@ Units
      - Status
    * - APB4 register file in the 100 MHz domain with handshake CDC; register map, access
        rules, PSLVERR
-     - ``top_regs``, ``common_cdc`` (both directions, 500 and 100 MHz)
-     - ``jice_hs_cdc.dst_drop_c`` (never hit)
-     - partly tested: no test resets the source side during an access
+     - ``top_regs``, ``common_cdc`` (both directions, 500 and 100 MHz),
+       ``top_domain_reset`` (APB reset inside accesses under traffic, core reset inside an
+       access)
+     - ``jice_hs_cdc.dst_drop_c`` (``top_domain_reset`` fails unless its condition occurs)
+     - tested
    * - Per-queue ring registers; interrupt status, enables and coalescing by count and
-       timer
-     - ``top_irq``, ``top_regs``
+       timer; a moved descriptor ring drops the descriptors prefetched from the old one
+     - ``top_irq``, ``top_regs``, ``top_stale_prefetch``
      - none
      - tested
    * - Queue scheduler: weighted round robin between rings
@@ -259,9 +269,12 @@ Units
    * - Read DMA: 16 outstanding bursts of up to 16 beats, ID-tagged, reorder buffer,
        unaligned gather realignment
      - ``top_backpressure`` (R beats of bursts interleaved and reordered, latency jitter),
-       ``top_random``; the burst rules by ``dv/sva/jice_axi_sva.sv``
+       ``top_random``, ``top_read_reorder`` (bursts answered far out of order while the
+       formatter lags; outstanding bursts checked against ``RD_MAX_OUTSTANDING`` at the
+       memory); the burst rules by ``dv/sva/jice_axi_sva.sv``
      - none
-     - partly tested: the number of outstanding bursts is not checked against the limit
+     - partly tested: ID reuse before the formatter drains and reorder storage wrap are
+       driven, but no check observes them inside the unit
    * - Write DMA: unaligned scatter with byte strobes, response tracking, tag and
        completion writes
      - ``top_random``, ``top_backpressure`` (B delays), ``top_errors`` (write errors)
@@ -399,8 +412,9 @@ Corner cases of the requirement
      - ``jice_ctx_keyport.drain_wait_c``
      - tested
    * - A non-96-bit IV stealing GHASH slots ahead of data
-     - ``ghash_ivh_side`` (IV hashes under full data load), ``top_random``,
-       ``top_vectors``
+     - ``ghash_ivh_side`` (IV hashes under full data load), ``top_iv_steal`` (spare-lane
+       issues while a streaming job's data enters GHASH, its rate kept, J0 ready ahead of the
+       job's data), ``top_random``, ``top_vectors``
      - ``cg_job.x_iv_dir.*``
      - tested
    * - A read error on the last beat of one job while the next job's accumulator fills
@@ -424,9 +438,10 @@ Environment requirements
      - none
      - tested
    * - Reset under traffic
-     - ``top_reset`` (core reset), ``aes_reset``, ``ghash_reset``, ``common_misc``
-     - none
-     - partly tested: no APB-side reset under traffic
+     - ``top_reset`` (core reset), ``top_domain_reset`` (APB reset under traffic, core
+       reset during an APB access), ``aes_reset``, ``ghash_reset``, ``common_misc``
+     - ``jice_hs_cdc.dst_drop_c``
+     - tested
    * - Random initial state, assertions on, fixed seeds
      - every test (runner flags, :doc:`build`)
      - none

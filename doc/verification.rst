@@ -35,7 +35,10 @@ Agents (``dv/agents``)
     for a number of bursts, only watches (counts accesses; used for "no data access"
     checks), or holds (read bursts touching it are not answered until the test releases
     them, used to keep a job in flight).
-  * ``jice_apb_master``: APB4 transfers, one at a time, with a PREADY timeout.
+  * ``jice_apb_master``: APB4 transfers, one at a time, with a PREADY timeout. An APB reset
+    seen during a transfer ends it as the master of that reset domain would (PSEL and
+    PENABLE low, the transfer abandoned; an error unless the test allows it), and a transfer
+    starts only once ``presetn_i`` has been high for three APB clock edges.
   * ``jice_key_driver``: the key-load port in place of the HSM; checks every response
     (status as the specification gives it, context index, one response per request).
   * ``jice_axis_master``, ``jice_axis_slave``: the two sides of the inline stream port
@@ -61,6 +64,34 @@ Environment and sequences (``dv/env``)
     contexts as software knows them), ``jice_addr_alloc`` (buffers in low memory, around
     4 GiB and near the top of the address space), ``jice_gcm_vectors`` (reader of the vector
     files), ``jice_coverage`` (covergroups of the test plan's cover points).
+  * ``jice_key_scan`` (secrets and their search, below) and ``jice_probe`` (records of
+    internal interfaces, below).
+
+Bench readers of internal state (``dv/tb``)
+  Two modules of ``tb_top`` read ``jice_top`` through hierarchical references, with no port
+  or switch of the design; expected values still come only from the model.
+
+  * ``jice_tb_key_scan``: on a scan request of a test, hands every word of the structures
+    that can hold key-derived bits to ``jice_key_scan``, which slides a 64-bit window over
+    each word bit by bit and looks it up in a set of every 64-bit window of the registered
+    secrets (keys, key schedules in both word orders, H and its powers in both bit orders,
+    and per job E(K,J0), the GHASH sum, the full tag and an IV hash's J0, all from the model).
+    Read: the context store's key and H-power arrays, their output registers, the response,
+    command key, H and operand registers; the formatter's context answer FIFO, IV
+    preparation, job and token registers; every AES stage-0, SubBytes, state, key-window and
+    key-expansion register (unrolled or iterative); the route stage's GHASH data and side
+    registers; the GHASH input register, job-slot H-power RAM and its output register, per-slot
+    H powers and accumulators, sum register, lane operand registers and duplicates, the
+    IV-hash unit's H, block, accumulator, J0, side-product registers and side FIFO; the tag
+    unit's per-slot E(K,J0) and expected tag, result FIFOs and result registers. Not read:
+    the multiplier's internal partial products (no bit pattern of a secret to find), the
+    read reorder buffer, output buffers and write DMA (data and written tags).
+  * ``jice_tb_probe``: while a test turns it on, records per core cycle the look-aside tokens
+    leaving the formatter (kind, slot, AES input block), the look-aside GHASH input tokens,
+    the field items taken by the formatter, the IV-hash port's blocks and J0 results and the
+    IV-hash products issued on the spare lane; it always counts the responses the register
+    crossing drops because the request level fell while it was served (the condition of the
+    cover point ``jice_hs_cdc.dst_drop_c``).
 
 Scoreboard (``jice_scoreboard``)
   Every completion record (cookie, status, error phase, queue, context, bytes written,
@@ -74,8 +105,10 @@ Final checks (every top test)
   engine idle (``STATUS.IDLE``) and no queue halted, every queue idle with its ring indices
   as software counted them, no AXI transaction outstanding, and the coalesced interrupt
   counts consistent with the IRQ-flagged completions. The random tests (``top_random``,
-  ``top_backpressure``, ``top_reset``, ``top_accept``) and ``top_gmac_empty`` and
-  ``top_iv_steal`` also fail unless the scoreboard checked as many jobs as they submitted,
+  ``top_backpressure``, ``top_reset``, ``top_accept``, ``top_read_reorder``) and
+  ``top_gmac_empty``, ``top_iv_steal``, ``top_zeroize_remanence``, ``top_stale_prefetch``
+  and ``top_domain_reset`` also fail unless the scoreboard checked as many jobs as they
+  submitted (those never dispatched or dropped by a reset excepted),
   so a run that compared nothing cannot pass. It prints ``TEST PASSED`` only with no error
   logged; otherwise ``TEST FAILED`` with the first error, and ``$fatal``.
 
@@ -143,7 +176,11 @@ model, and every test ends with the final checks above.
   ring indices zero, every context invalid, no write from a job of before the reset; then
   keys and queues set up again and random jobs checked.
 ``top_accept``
-  The acceptance test with 60 jobs (the full run is ``make accept``, below).
+  The acceptance test with 60 jobs (the full run is ``make accept``, below). A random share
+  of the decryptions (``+FORGE_PCT``, 10 percent by default) is forged after the model
+  encrypted it (one bit of the expected tag, the ciphertext or the AAD flipped); the model
+  must predict ``AUTH_FAIL`` for each, and the count of ``AUTH_FAIL`` completions must equal
+  the count of forged jobs.
 ``top_perf_la_4k``, ``top_perf_la_64b`` (zonal-gateway)
   The look-aside throughput targets of the requirement against the 50-cycle memory:
   0.92 output beats per cycle on 4 KiB AES-256 jobs with 32-byte AAD, and one completion
@@ -195,10 +232,51 @@ model, and every test ends with the final checks above.
   Interrupt coalescing by count and by timer, RW1C and enable masks.
 ``top_iv_steal``
   Rounds of a streaming job (1.5..4 KiB, 96-bit IV) followed on its queue by eight short
-  jobs whose IVs are not 96 bits (every length 1..64 but 12 over the test), so their J0
-  hashes use GHASH cycles between the streaming job's groups; AAD and text of every residue
-  modulo q with partial blocks, GMAC-only and empty jobs among them. Fails when a short job
-  was rung only after its streaming job completed or an IV length was never used.
+  jobs whose IVs are not 96 bits (every length 1..64 but 12 over the test; the first one read
+  by pointer, so its IV follows the streaming job's payload), AAD and text of every residue
+  modulo q with partial blocks, GMAC-only and empty jobs among them, with the memory of the
+  performance tests. From the probe records, per round: the first short job's J0 token is
+  found by the model's J0 and the IV-hash result equal to it; the test fails unless that
+  hash issued at least one product on the GHASH spare lane while the streaming job's tokens
+  entered GHASH, the streaming job's GHASH input rate within 64 cycles of the hash is at
+  least 0.8 of its rate over the job, the J0 was ready before the short job's first token
+  reached GHASH, and the streaming job delivered every TEXT block. Also fails when a short
+  job was rung only after its streaming job completed or an IV length was never used.
+``top_zeroize_remanence``
+  Random keys of every size on several contexts, jobs on them (both directions, long IVs),
+  the last batch on one victim context. Right after the victim's zeroize response every
+  structure of ``jice_tb_key_scan`` is read and any 64-bit window of the victim's key, key
+  schedule, H or H powers fails; then jobs on the other contexts and zeroize-all, after
+  whose response any window of any key of the test, its schedule, H or powers, or of any
+  job's E(K,J0), GHASH sum, full tag or IV-hash J0 fails. Before each zeroize the same scan
+  must find the secrets in the context store, and every unit must have been read. Keys are
+  installed again and jobs checked afterwards.
+``top_stale_prefetch``
+  On one queue more jobs than the job slots hold are rung while the memory holds back a
+  payload read of the first, so descriptors stay prefetched; the queue is disabled, the read
+  released, IDLE awaited, and the descriptor ring moved to a new base (PSLVERR-free, as the
+  queue is disabled and idle), DR_PROD set to DR_CONS, new jobs written at those indices of
+  the new ring and the queue enabled. Fails unless some descriptors were fetched and not
+  dispatched at the disable, every new job completes as the model predicts, and no
+  undispatched job of the old ring wrote its destination or a completion. Twice, on the first
+  and the last queue, with random jobs on the others.
+``top_domain_reset``
+  40 APB resets (``presetn_i`` pulsed for 2..6 APB periods at a random time inside an access:
+  a CTX_CMD READ, an ID read, a CTX_SEL write or an unmapped read) while look-aside jobs run:
+  each access ends with PREADY and the specified PSLVERR and data, or is abandoned by the
+  master; the next accesses answer (ID, VERSION, CTX_SEL as written before or by the
+  abandoned write, PSLVERR with zero data on an unmapped address); every job matches the
+  model. Fails unless the crossing dropped a served request's answer at least once (the
+  condition of ``jice_hs_cdc.dst_drop_c``). Then two core resets, each inside a read of ID or
+  VERSION: the read ends with the register's value and no PSLVERR, and after a new set-up
+  random jobs match the model.
+``top_read_reorder``
+  400 small jobs (AAD up to 48 and payload up to 160 bytes, most fields as SG lists of 1..4
+  entries) on every queue; each read burst answered after 20..320 cycles drawn per burst,
+  R beats of different bursts interleaved on 80 percent of the beats, RVALID gaps; the write
+  side throttled and, in spells of 300..3000 cycles, stopped, so the formatter lags while
+  reads keep returning. Every job must match the model, the read bursts outstanding never
+  exceed ``RD_MAX_OUTSTANDING``, and the write side must have stopped with reads outstanding.
 
 Requirement corner cases
 ------------------------
@@ -211,7 +289,8 @@ requirement's look-aside and error use cases name, with the tests that check it:
 * GMAC-only jobs and empty jobs: ``top_gmac_empty``, ``top_iv_steal``.
 * A key install landing during the H-power computation while jobs queue behind it:
   ``top_install_hpow``, ``top_reinstall``.
-* A non-96-bit IV stealing GHASH slots ahead of data: ``top_iv_steal``.
+* A non-96-bit IV stealing GHASH slots ahead of data: ``top_iv_steal`` (spare-lane issues
+  during the streaming job's GHASH input, its rate, J0 ready ahead of the job's data).
 * A read error on the last beat of one job while the next job's accumulator fills:
   ``top_err_last_beat``.
 * Injected bus errors at every job phase (descriptor, SG list, IV, AAD, payload, expected
@@ -221,7 +300,12 @@ requirement's look-aside and error use cases name, with the tests that check it:
 * Stop and flush of one queue while the others run: ``top_flush``.
 * Backpressure on every AXI channel: ``top_backpressure``, and the random rates of every
   other test.
-* Reset in the middle of traffic: ``top_reset``.
+* Reset in the middle of traffic: ``top_reset`` (core), ``top_domain_reset`` (APB side under
+  traffic; core reset during an APB access).
+* Zeroize leaves no key-derived bits in the engine: ``top_zeroize_remanence``.
+* Moving a descriptor ring with prefetched descriptors: ``top_stale_prefetch``.
+* Reads returning out of order with random latencies while the formatter lags:
+  ``top_read_reorder``.
 * Random initial state: every test (``+verilator+rand+reset+2``).
 
 Acceptance run
@@ -271,6 +355,25 @@ context-store and register-file changes): 10,000 jobs checked per configuration,
 mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1,175 s
 (body-controller) of wall time; closing line ``2 passed, 0 failed``. The run's closing line was
 ``2 passed, 0 failed``; ``dv/tests/accept_known_failures.txt`` lists no test.
+
+``make test BUILD=<folder> JOBS=2 CONFIG=<config> TESTS='^top_<name>$'``, new and changed
+tests, both configurations
+  On the design of this release with the clearing of key material outside the context
+  store and the drop of prefetched descriptors on a ring move: ``top_zeroize_remanence``,
+  ``top_stale_prefetch``, ``top_domain_reset``, ``top_read_reorder``, ``top_iv_steal`` and
+  ``top_accept`` passed in both configurations. ``top_zeroize_remanence``: 0 hits after the
+  single zeroize and after zeroize-all over 762 words (252,273 bits) at zonal-gateway and 117
+  words (24,049 bits) at body-controller, against 75 and 17 hits before the single zeroize.
+  ``top_stale_prefetch``: 2 to 4 descriptors fetched and not dispatched at each disable.
+  ``top_domain_reset``: 40 APB resets, 9 (zonal-gateway) and 15 (body-controller) answers
+  dropped by the crossing, 30 and 31 accesses abandoned by the master. ``top_read_reorder``:
+  400 jobs, up to 16 (zonal-gateway) and 4 (body-controller) read bursts outstanding, the
+  limits of the configurations. ``top_accept``: 3 and 4 forged decryptions, all ``AUTH_FAIL``.
+  On the design before those two changes, ``top_zeroize_remanence`` and
+  ``top_stale_prefetch`` fail in both configurations (H powers in the job-slot RAM and GHASH
+  registers, keys in the formatter's answer storage and the AES after a single zeroize;
+  stale descriptors dispatched from the old ring), the other four pass. The full suite and
+  ``make accept`` were not run with these tests.
 
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit

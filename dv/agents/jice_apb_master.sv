@@ -4,6 +4,13 @@
 //           then PRDATA and PSLVERR are returned. Read transfers drive PSTRB 0 as APB4
 //           requires. A transfer whose PREADY does not come within timeout pclk cycles is
 //           reported and ended. Counts the transfers and the core cycle of the last one.
+//           An APB reset (presetn low) seen at a pclk edge during a transfer ends it as the
+//           APB4 master of that reset domain would: PSEL and PENABLE low, the transfer
+//           abandoned (last_abandoned set, rdata 0, no PSLVERR); this is an error unless
+//           allow_abandon is set. A transfer starts only once presetn has been high for
+//           RST_EDGES pclk edges (the slave releases its reset through a two-stage
+//           synchronizer; run() counts the edges).
+//           xfer_held() is the transfer for a caller that already holds the semaphore.
 class jice_apb_master;
 
   virtual jice_tb_apb_if apb;
@@ -13,30 +20,48 @@ class jice_apb_master;
   longint unsigned       n_xfers;
   longint unsigned       last_cycle;
   int unsigned           idle_max;  // random idle pclk cycles before a transfer, 0..idle_max
+  bit                    allow_abandon;  // a transfer ended by an APB reset is no error
+  bit                    last_abandoned;  // the last transfer was ended by an APB reset
+  longint unsigned       n_abandoned;
+  int unsigned           rst_high_edges;  // consecutive pclk edges with presetn high
+  localparam int unsigned RST_EDGES = 3;
 
   function new(virtual jice_tb_apb_if a, virtual jice_tb_ctl_if c);
-    apb         = a;
-    ctl         = c;
-    lock        = new(1);
-    timeout     = 2000;
-    n_xfers     = 0;
-    last_cycle  = 0;
-    idle_max    = 1;
-    apb.psel    = 1'b0;
-    apb.penable = 1'b0;
-    apb.pwrite  = 1'b0;
-    apb.paddr   = '0;
-    apb.pwdata  = '0;
-    apb.pstrb   = '0;
-    apb.pprot   = '0;
+    apb            = a;
+    ctl            = c;
+    lock           = new(1);
+    timeout        = 2000;
+    n_xfers        = 0;
+    last_cycle     = 0;
+    idle_max       = 1;
+    allow_abandon  = 1'b0;
+    last_abandoned = 1'b0;
+    n_abandoned    = 0;
+    rst_high_edges = 0;
+    apb.psel       = 1'b0;
+    apb.penable    = 1'b0;
+    apb.pwrite     = 1'b0;
+    apb.paddr      = '0;
+    apb.pwdata     = '0;
+    apb.pstrb      = '0;
+    apb.pprot      = '0;
   endfunction
 
   task xfer(bit wr, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
             output logic [31:0] rdata, output bit slverr);
-    int unsigned n;
     lock.get(1);
+    xfer_held(wr, addr, wdata, strb, rdata, slverr);
+    lock.put(1);
+  endtask
+
+  task xfer_held(bit wr, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                 output logic [31:0] rdata, output bit slverr);
+    int unsigned n;
+    bit          rst_seen;
+    last_abandoned = 1'b0;
     repeat ($urandom_range(idle_max, 0)) @(posedge apb.pclk);
     @(posedge apb.pclk);
+    while (rst_high_edges < RST_EDGES) @(posedge apb.pclk);
     apb.psel    <= 1'b1;
     apb.penable <= 1'b0;
     apb.pwrite  <= wr;
@@ -45,13 +70,25 @@ class jice_apb_master;
     apb.pstrb   <= wr ? strb : 4'b0000;
     apb.pprot   <= 3'b000;
     @(posedge apb.pclk);
-    apb.penable <= 1'b1;
+    rst_seen = (apb.presetn !== 1'b1);
+    if (!rst_seen) apb.penable <= 1'b1;
     n = 0;
-    do begin
+    while (!rst_seen) begin
       @(posedge apb.pclk);
       n++;
-    end while (apb.pready !== 1'b1 && n < timeout);
-    if (apb.pready !== 1'b1) begin
+      if (apb.presetn !== 1'b1) rst_seen = 1'b1;
+      else if (apb.pready === 1'b1 || n >= timeout) break;
+    end
+    if (rst_seen) begin
+      last_abandoned = 1'b1;
+      n_abandoned++;
+      rdata  = '0;
+      slverr = 1'b0;
+      if (!allow_abandon) begin
+        jice_tb_log::error($sformatf(
+                           "APB %s of %h ended by an APB reset", wr ? "write" : "read", addr));
+      end
+    end else if (apb.pready !== 1'b1) begin
       jice_tb_log::error(
           $sformatf(
           "APB %s of %h: no PREADY within %0d pclk cycles", wr ? "write" : "read", addr, timeout));
@@ -71,7 +108,15 @@ class jice_apb_master;
     apb.penable <= 1'b0;
     n_xfers++;
     last_cycle = ctl.cycle;
-    lock.put(1);
+  endtask
+
+  // Counts the pclk edges since presetn was last seen low.
+  task run();
+    forever begin
+      @(posedge apb.pclk);
+      if (apb.presetn !== 1'b1) rst_high_edges = 0;
+      else if (rst_high_edges < RST_EDGES) rst_high_edges++;
+    end
   endtask
 
   task write(logic [11:0] addr, logic [31:0] data, output bit slverr,

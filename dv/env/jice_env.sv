@@ -67,6 +67,7 @@ class jice_env;
     jice_tb_log::info({"configuration ", cfg.describe()});
     fork
       axi.run();
+      apb.run();
       key.monitor();
       axis_m.monitor();
       axis_s.run();
@@ -149,13 +150,14 @@ class jice_env;
     regs.wait_key_idle(200_000);
   endtask
 
-  // Core reset in the middle of whatever runs: the caller holds no APB transfer. Every job
-  // of the bench is dropped; contexts become invalid; queues must be set up again.
-  task core_reset(int unsigned cycles);
+  // Core reset in the middle of whatever runs. Every job of the bench is dropped; contexts
+  // become invalid; queues must be set up again. With hold_apb the APB is held for the reset
+  // (no transfer in progress); without it a transfer the caller started may cross the reset.
+  task core_reset(int unsigned cycles, bit hold_apb = 1'b1);
     foreach (q[k]) q[k].quiesce();
     irq.active = 1'b0;
     while (irq.busy) @(posedge ctl.clk);
-    apb.lock.get(1);
+    if (hold_apb) apb.lock.get(1);
     @(negedge ctl.clk);
     ctl.rst_n = 1'b0;
     repeat (cycles) @(posedge ctl.clk);
@@ -169,7 +171,7 @@ class jice_env;
     axi.rules = {};
     @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
-    apb.lock.put(1);
+    if (hold_apb) apb.lock.put(1);
     foreach (q[k]) q[k].resume();
     repeat (10) @(posedge ctl.clk);
     regs.wait_key_idle(200_000);

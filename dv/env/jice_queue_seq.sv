@@ -273,6 +273,16 @@ class jice_queue_seq;
     end
   endtask
 
+  // Completion record writes of this queue whose B response the memory has not yet sent.
+  function int unsigned cpl_b_pending();
+    int unsigned n;
+    n = 0;
+    foreach (axi.b_q[k]) begin
+      if (axi.b_q[k].addr >= cr_base && axi.b_q[k].addr < cr_base + 64'(16 << cr_log2)) n++;
+    end
+    return n;
+  endfunction
+
   // Writes Q_CR_CONS; every fourth time first reads Q_CR_PROD and checks that the entries it
   // counts beyond the consumer index are already written.
   task update_cr_cons();
@@ -290,6 +300,10 @@ class jice_queue_seq;
       end
       d  = (p - cr_idx) & cr_mask();
       ph = cr_phase;
+      // Q_CR_PROD follows each record's B response, so it may lag behind the records already
+      // seen in memory by as many as have their B outstanding at the memory (plus two for a
+      // B taken while the read was crossing): that is not a count beyond cr_idx.
+      if (((cr_idx - p) & cr_mask()) <= cpl_b_pending() + 2) d = 0;
       if (d <= inflight.size()) begin
         for (int unsigned k = 0; k < d; k++) begin
           int unsigned i;

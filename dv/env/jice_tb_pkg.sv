@@ -29,5 +29,7 @@ package jice_tb_pkg;
   `include "jice_reg_seq.sv"
   `include "jice_queue_seq.sv"
   `include "jice_irq_seq.sv"
+  `include "jice_key_scan.sv"
+  `include "jice_probe.sv"
   `include "jice_env.sv"
 endpackage : jice_tb_pkg

@@ -31,6 +31,10 @@ package jice_test_pkg;
   `include "jice_test_err_last_beat.sv"
   `include "jice_test_iv_steal.sv"
   `include "jice_test_sg_mismatch.sv"
+  `include "jice_test_zeroize_remanence.sv"
+  `include "jice_test_stale_prefetch.sv"
+  `include "jice_test_domain_reset.sv"
+  `include "jice_test_read_reorder.sv"
 
   // The test of a name, or null.
   function automatic jice_test_base create(string name, jice_env env);
@@ -147,6 +151,26 @@ package jice_test_pkg;
       end
       "err_last_beat": begin
         jice_test_err_last_beat t;
+        t = new(name, env);
+        return t;
+      end
+      "zeroize_remanence": begin
+        jice_test_zeroize_remanence t;
+        t = new(name, env);
+        return t;
+      end
+      "stale_prefetch": begin
+        jice_test_stale_prefetch t;
+        t = new(name, env);
+        return t;
+      end
+      "domain_reset": begin
+        jice_test_domain_reset t;
+        t = new(name, env);
+        return t;
+      end
+      "read_reorder": begin
+        jice_test_read_reorder t;
         t = new(name, env);
         return t;
       end

@@ -209,6 +209,17 @@ module tb_top #(
       .irq_o           (ctl.irq)
   );
 
+  // Bench reader of the storage that can hold key-derived bits (tests of zeroize).
+  jice_tb_key_scan #(
+      .AES_UNROLLED(AES_UNROLLED),
+      .GHASH_LANES (GHASH_LANES)
+  ) u_key_scan (
+      .clk_i(clk)
+  );
+
+  // Bench monitor of internal interfaces (timing claims of some tests, cover conditions).
+  jice_tb_probe u_probe (.clk_i(clk));
+
   // The test: built from +TEST=<name>, run to its end.
   initial begin : run_test
     jice_tb_pkg::jice_tb_cfg      cfg;

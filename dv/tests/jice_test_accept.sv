@@ -2,7 +2,11 @@
 //                   (+JOBS=N to change) across all queues, key sizes, IV lengths 1..64, AAD
 //                   and payload 0..9 KiB and every tag length, matched against the reference
 //                   model. Longer than the CI budget: run by the acceptance suite.
-// Function: at most 96 jobs outstanding; per job the queue, key size, IV length, tag length,
+// Function: a random share of the decryptions (+FORGE_PCT=P percent, default 10) is forged
+//           after the model encrypted them: one bit of the expected tag, of the ciphertext
+//           or of the AAD flipped; the model must predict AUTH_FAIL for each, and the count of
+//           AUTH_FAIL completions must equal the count of forged jobs.
+//           At most 96 jobs outstanding; per job the queue, key size, IV length, tag length,
 //           direction, SG use and AAD and payload lengths are counted, and reported at the
 //           end. With at least MIN_SPAN jobs the test fails unless the jobs spanned every
 //           queue, every configured key size, every IV length 1..64, every tag length, both
@@ -22,6 +26,7 @@ class jice_test_accept extends jice_test_base;
   int unsigned n_empty;
   int unsigned max_aad_n;
   int unsigned max_pld_n;
+  int unsigned n_forged;
 
   function new(string n, jice_env e);
     super.new(n, e);
@@ -48,6 +53,31 @@ class jice_test_accept extends jice_test_base;
     if (s.pld.size() > max_pld_n) max_pld_n = s.pld.size();
   endfunction
 
+  // Flips one bit of the expected tag, the ciphertext or the AAD of a decryption (the tag when
+  // the chosen field is empty).
+  static function void forge(jice_job_spec s);
+    int unsigned f;
+    int unsigned k;
+    f = $urandom_range(2, 0);
+    if (f == 1 && s.pld.size() == 0) f = 0;
+    if (f == 2 && s.aad.size() == 0) f = 0;
+    case (f)
+      1: begin
+        k = $urandom_range(s.pld.size() - 1, 0);
+        s.pld[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+      2: begin
+        k = $urandom_range(s.aad.size() - 1, 0);
+        s.aad[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+      default: begin
+        k = $urandom_range(s.etag.size() - 1, 0);
+        s.etag[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+    endcase
+    s.label = {s.label, ", forged"};
+  endfunction
+
   function void check_span(int unsigned n);
     string miss;
     miss = "";
@@ -66,12 +96,13 @@ class jice_test_accept extends jice_test_base;
     if (n_dir.size() < 2) miss = {miss, " direction"};
     foreach (n_sg[k]) if (n_sg[k] == 0) miss = {miss, " SG list"};
     if (n_empty == 0) miss = {miss, " empty job"};
+    if (n_forged == 0) miss = {miss, " forged decryption"};
     if (max_aad_n < BIG || max_pld_n < BIG) miss = {miss, " AAD or payload over 8 KiB"};
     jice_tb_log::info($sformatf(
                       {
                         "acceptance span: %0d jobs, %0d queues, %0d key sizes, %0d IV lengths, ",
                         "%0d tag lengths, %0d directions, SG lists %0d/%0d/%0d, %0d empty, ",
-                        "largest AAD %0d and payload %0d bytes"
+                        "%0d forged, largest AAD %0d and payload %0d bytes"
                       },
                       n,
                       n_queue.size(),
@@ -83,6 +114,7 @@ class jice_test_accept extends jice_test_base;
                       n_sg[1],
                       n_sg[2],
                       n_empty,
+                      n_forged,
                       max_aad_n,
                       max_pld_n
                       ));
@@ -92,9 +124,15 @@ class jice_test_accept extends jice_test_base;
   endfunction
 
   virtual task body();
-    int unsigned n;
-    jice_job     j;
+    int unsigned     n;
+    int unsigned     forge_pct;
+    jice_job         j;
+    jice_job_spec    s;
+    bit              forged;
+    longint unsigned n_auth;
     n = cfg.jobs_given ? cfg.jobs : 10_000;
+    if (!$value$plusargs("FORGE_PCT=%d", forge_pct)) forge_pct = 10;
+    n_forged = 0;
     bringup((cfg.num_ctx < 64) ? cfg.num_ctx : 64);
     random_coalescing();
     env.gen.max_aad = 9216;
@@ -106,13 +144,29 @@ class jice_test_accept extends jice_test_base;
     max_pld_n = 0;
     for (int unsigned k = 0; k < n; k++) begin
       while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
-      j = env.gen.build(env.gen.rand_spec());
+      s = env.gen.rand_spec();
+      forged = (s.dir == DIR_DEC) && ($urandom_range(99, 0) < forge_pct);
+      if (forged) forge(s);
+      j = env.gen.build(s);
+      if (forged) begin
+        n_forged++;
+        if (j.refs[0].status != ST_AUTH_FAIL) begin
+          jice_tb_log::error(
+              $sformatf("%s: the reference model predicts %s", j.describe(), j.refs[0].status.name()
+              ));
+        end
+      end
       record(j);
       env.submit(j);
       if ((k + 1) % 500 == 0) jice_tb_log::info($sformatf("%0d of %0d jobs submitted", k + 1, n));
     end
     env.wait_all(20_000_000);
     expect_checked(n);
+    n_auth = env.sb.n_status.exists(int'(ST_AUTH_FAIL)) ? env.sb.n_status[int'(ST_AUTH_FAIL)] : 0;
+    if (n_auth != longint'(n_forged)) begin
+      jice_tb_log::error($sformatf(
+                         "%0d AUTH_FAIL completions for %0d forged decryptions", n_auth, n_forged));
+    end
     check_span(n);
   endtask
 

@@ -1,0 +1,53 @@
+// jice_probe: events of jice_top's internal interfaces recorded by the bench module
+//             jice_tb_probe, for tests whose claims are about timing inside the engine.
+// Function: while on is set, per core cycle (tb_top's cycle count): look-aside tokens taken
+//           from the formatter (kind, slot, AES input block), look-aside GHASH input tokens
+//           (kind, slot), field items taken by the formatter (field, slot), IV-hash port
+//           blocks taken (slot, last) and J0 results, IV-hash products issued on the GHASH
+//           spare lane; always: responses the register crossing dropped after an APB-side
+//           reset (the cover point jice_hs_cdc.dst_drop_c). Only stimulus quality and timing
+//           are judged from these records; expected values come from the reference model.
+//           All members are static: the bench module writes, the tests read.
+class jice_probe;
+
+  static bit                      on               = 1'b0;
+  static longint unsigned         n_cdc_drop       = 0;
+  // Formatter output, look-aside channel
+  static longint unsigned         ft_cyc      [$];
+  static tok_kind_e               ft_kind     [$];
+  static int unsigned             ft_slot     [$];
+  static logic            [127:0] ft_blk      [$];
+  // GHASH input, look-aside channel
+  static longint unsigned         gh_cyc      [$];
+  static gh_kind_e                gh_kind     [$];
+  static int unsigned             gh_slot     [$];
+  // Field items into the formatter
+  static longint unsigned         fd_cyc      [$];
+  static fld_e                    fd_fld      [$];
+  static int unsigned             fd_slot     [$];
+  // IV hash: blocks taken, results, spare-lane issues
+  static longint unsigned         iv_take_cyc [$];
+  static int unsigned             iv_take_slot[$];
+  static longint unsigned         iv_done_cyc [$];
+  static logic            [127:0] iv_done_j0  [$];
+  static longint unsigned         iv_sp_cyc   [$];
+
+  static function void clear();
+    ft_cyc.delete();
+    ft_kind.delete();
+    ft_slot.delete();
+    ft_blk.delete();
+    gh_cyc.delete();
+    gh_kind.delete();
+    gh_slot.delete();
+    fd_cyc.delete();
+    fd_fld.delete();
+    fd_slot.delete();
+    iv_take_cyc.delete();
+    iv_take_slot.delete();
+    iv_done_cyc.delete();
+    iv_done_j0.delete();
+    iv_sp_cyc.delete();
+  endfunction
+
+endclass : jice_probe

@@ -1,0 +1,54 @@
+// jice_tb_probe: bench monitor of internal interfaces of jice_top (records in
+//                jice_tb_pkg::jice_probe).
+// Function: reads, through hierarchical references into tb_top.u_dut and with no port or
+//           switch of the design, the formatter's token output, the GHASH unit's token
+//           input, IV-hash port and spare lane, the formatter's field input, and the
+//           register crossing's destination side (a response dropped because the request
+//           level fell while it was served: the condition of jice_hs_cdc's cover point
+//           dst_drop_c, counted whether or not recording is on).
+// Timing: samples at every rising edge of the core clock; cycle numbers are tb_top's
+//           ctl.cycle.
+module jice_tb_probe (
+    input logic clk_i
+);
+  import jice_pkg::*;
+  import jice_tb_pkg::jice_probe;
+
+  always @(posedge clk_i) begin
+    if (tb_top.u_dut.u_regs.u_cdc.dst_serve_q && tb_top.u_dut.u_regs.u_cdc.dst_ack_i &&
+        !tb_top.u_dut.u_regs.u_cdc.dst_keep && tb_top.ctl.rst_n === 1'b1) begin
+      jice_probe::n_cdc_drop++;
+    end
+    if (jice_probe::on && tb_top.ctl.rst_n === 1'b1) begin
+      if (tb_top.u_dut.u_fmt.tok_valid_o && tb_top.u_dut.u_fmt.tok_ready_i &&
+          tb_top.u_dut.u_fmt.tok_o.comp.chan == CH_LA) begin
+        jice_probe::ft_cyc.push_back(tb_top.ctl.cycle);
+        jice_probe::ft_kind.push_back(tb_top.u_dut.u_fmt.tok_o.comp.kind);
+        jice_probe::ft_slot.push_back(int'(tb_top.u_dut.u_fmt.tok_o.comp.slot));
+        jice_probe::ft_blk.push_back(tb_top.u_dut.u_fmt.tok_o.block);
+      end
+      if (tb_top.u_dut.u_ghash.in_valid_i && tb_top.u_dut.u_ghash.in_i.chan == CH_LA) begin
+        jice_probe::gh_cyc.push_back(tb_top.ctl.cycle);
+        jice_probe::gh_kind.push_back(tb_top.u_dut.u_ghash.in_i.kind);
+        jice_probe::gh_slot.push_back(int'(tb_top.u_dut.u_ghash.in_i.slot));
+      end
+      if (tb_top.u_dut.u_fmt.fld_valid_i && tb_top.u_dut.u_fmt.fld_ready_o) begin
+        jice_probe::fd_cyc.push_back(tb_top.ctl.cycle);
+        jice_probe::fd_fld.push_back(tb_top.u_dut.u_fmt.fld_i.fld);
+        jice_probe::fd_slot.push_back(int'(tb_top.u_dut.u_fmt.fld_i.slot));
+      end
+      if (tb_top.u_dut.u_ghash.ivh_valid_i && tb_top.u_dut.u_ghash.ivh_ready_o) begin
+        jice_probe::iv_take_cyc.push_back(tb_top.ctl.cycle);
+        jice_probe::iv_take_slot.push_back(int'(tb_top.u_dut.u_ghash.ivh_slot_i));
+      end
+      if (tb_top.u_dut.u_ghash.ivh_done_o) begin
+        jice_probe::iv_done_cyc.push_back(tb_top.ctl.cycle);
+        jice_probe::iv_done_j0.push_back(tb_top.u_dut.u_ghash.ivh_j0_o);
+      end
+      if (tb_top.u_dut.u_ghash.u_ivh.sp_vld_o && tb_top.u_dut.u_ghash.u_ivh.sp_meta_o != 2'd2) begin
+        jice_probe::iv_sp_cyc.push_back(tb_top.ctl.cycle);
+      end
+    end
+  end
+
+endmodule : jice_tb_probe
