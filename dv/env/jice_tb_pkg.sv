@@ -38,5 +38,7 @@ package jice_tb_pkg;
   `include "jice_il_seq.sv"
   `include "jice_il_vector.sv"
   `include "jice_il_vectors.sv"
+  `include "jice_key_scan.sv"
+  `include "jice_probe.sv"
   `include "jice_env.sv"
 endpackage : jice_tb_pkg
