@@ -15,7 +15,7 @@
 #   make synth-unit UNIT=<module> [CONFIG=...] [SDC=file]  one unit synthesized alone
 #   make pnr        [CONFIG=...] [UNIT="<module> ..."]  layout, unit by unit (default
 #                   body-controller)
-#   make gls        [CONFIG=...] [GLS_TEST=test]    netlist checks (default body-controller)
+#   make gls        [CONFIG=...]                    netlist checks (default body-controller)
 # Without CONFIG, lint, elab, test, coverage and accept run every shipped configuration.
 
 SHELL         := bash
@@ -190,18 +190,17 @@ pnr:
 # ------------------------------------------------------------------------------------------
 # gls: netlist checks of the release (specification, "Synthesis and timing", "Netlist
 #   checks"); not part of CI
-#   make gls [CONFIG=body-controller] [GLS_TEST=top_gcm_spec]  synthesizes jice_top, then
-#                  runs the netlist from X through reset in Icarus and GLS_TEST (a top-bench
-#                  test of dv/tests/suite.txt) on the netlist in Verilator
+#   make gls [CONFIG=body-controller]  runs the job test dv/gls/tb_gls_jobs.sv on the RTL
+#                  (Verilator), synthesizes jice_top, then runs the netlist from X through
+#                  reset and the job test on the netlist in Icarus
 # Runs in $(BUILD)/gls/<config>/; the ASAP7 cell models are read from $FLOW_HOME.
 # ------------------------------------------------------------------------------------------
-GLS_CFG  := $(or $(CONFIG),body-controller)
-GLS_TEST ?= top_gcm_spec
+GLS_CFG := $(or $(CONFIG),body-controller)
 
 .PHONY: gls
 
 gls:
-	@dv/gls/gls.sh $(GLS_CFG) $(BUILD)/gls/$(GLS_CFG) $(JOBS) $(GLS_TEST)
+	@dv/gls/gls.sh $(GLS_CFG) $(BUILD)/gls/$(GLS_CFG) $(JOBS)
 
 # ------------------------------------------------------------------------------------------
 # accept: the look-aside acceptance run of the requirement (specification, "Verification"):

@@ -149,6 +149,43 @@ Verdict
 Measured results
 ----------------
 
+The four survivors, with new tests, on the design of commit ``8f5bfeb``
+  ``make mutants BUILD=build-f JOBS=2 MUTANTS="M01 M07 M28 M29"`` on the working tree of
+  commit ``8f5bfeb`` (its RTL unchanged; the tests, agents and environment with the changes
+  below). The other 26 faults were not run on this commit, so the table is not yet of one
+  commit and does not measure the target.
+
+  ``M01`` (control, ``jice_sched_jtab.sv`` 175: the drain query also counts jobs of other
+    contexts taken in the cycle) is killed by ``top_key_latency``: installs and zeroizes of
+    two contexts that never have a job, each given while jobs of six other contexts are
+    being taken (a batch posted to an idle engine, the command 0..40 cycles after the first
+    descriptor beat, a memory of 4 cycles' read latency), and every zeroize bounded by the
+    specification's 11 cycles for an idle context ("Context store, key-load port and
+    H-power unit", "Timing and latencies"; the install figure there is for the unrolled AES
+    and is checked in zonal-gateway only). The unmutated design's worst zeroize is 10
+    cycles; with the fault 3 of 40 zeroizes take 12, since a take of another context's job
+    inside the drain wait restarts it.
+  ``M07`` (control, ``jice_wdma_wgen.sv`` 220: pad and skip modes left at once) still
+    survives. With the fault the mode register stays in its run mode; in that mode, once a
+    job's bytes have ended, a beat takes no byte and a burst's first beat with no byte left
+    drops the burst, which is what the pad and skip modes do, so the fault looks
+    equivalent. An eqy proof over the module's ports was tried and did not pass: eqy's
+    partitions carry no assumptions on the inputs, and its counterexamples use inputs the
+    module's rules exclude (a block other than a job's end block with fewer than 16
+    bytes). No proof file is committed; the row stays a survivor.
+  ``M28`` (data, ``jice_rdma_fld.sv`` 270: the read DMA's byte mask) is killed by
+    ``top_gcm_spec``: the AXI memory agent now answers every byte never written with a
+    fixed pseudo-random value of its address instead of zero, so the bytes that follow a
+    480-bit or 64-bit IV read through its pointer reach the IV hash unmasked and the tag
+    and ciphertext differ from the published ones.
+  ``M29`` (data, ``jice_sched.sv`` 184: every queue with queue 0's AxCACHE) is killed by
+    ``top_gcm_spec``: the agent now checks AxCACHE and AxPROT of every AR and AW against the
+    setting of the queue whose ring or job buffer the burst touches (regions registered by
+    the queue sequences, dropped when the job's completion is taken; a burst outside every
+    region is counted, not checked: ``top_malformed`` and ``top_flush`` have 36 and 9 such
+    bursts in body-controller, not yet explained). ``top_random``, the row's earlier test, draws the same AxCACHE for
+    both queues of body-controller with its seed, so the fault survives it.
+
 Run again on commit ``482cf21`` (the design of this release)
   ``make coverage BUILD=build/cov JOBS=3`` on a ``git archive`` copy of the commit, both
   configurations, every test of the suite: 84 passed, 0 failed, the known failure
@@ -232,20 +269,38 @@ Points never hit (30)
     cycles running), ``rtl/wdma/jice_wdma.sv`` 662 (second write error of one job),
     ``rtl/wdma/jice_wdma_pack.sv`` 97 (job end before its direction word).
 
-Formal properties and their concurrent twins
-  Every ``assert`` of ``dv/formal/fv_*.sv`` was compared with the concurrent assertions of
-  its cell, which ``tb_common`` runs in Verilator (``make test``). Present as concurrent
-  SVA: the arbiters' one-hot grant, ``gnt_valid``, ``gnt_idx``, grant only to a previous
-  requester, a grant after any request, and the round-robin fairness bound; the credit
-  counter's ``count_max_a`` and ``count_track_a``; the FIFO's ``count_max_a``,
-  ``count_track_a`` and output hold (``out_hold_a`` with ``out_stable_a``). Missing or
-  weaker at this commit: the credit counter's ``avail_a`` (``avail_o`` equals a non-zero
-  count) and ``count_start_a`` (the count is ``MAX`` after reset); the FIFO's
-  ``valid_count_a`` (the cell asserts one direction of the equality), ``ready_count_a``
-  (``in_ready_o`` equals not full) and ``order_a`` (words leave in order: checked only by
-  the bench's queue model); the weighted arbiter's fairness bound (the cell asserts
-  (N-1)*WMAX, the proof the sum of the other requesters' weights). These gaps keep the
-  formal part of the requirement open.
+Formal properties and their concurrent assertions
+  Checked again against the cells as they stand with this document (commit ``8f5bfeb``):
+  every ``assert`` of ``dv/formal/fv_*.sv`` has a concurrent assertion of the same
+  condition in its cell, which ``tb_common`` runs in Verilator with assertions on (``make
+  test``, the ``common_*`` tests). The six properties an earlier check listed as missing or
+  weaker (the credit counter's ``avail_a`` and ``count_start_a``, the FIFO's
+  ``valid_count_a``, ``ready_count_a`` and ``order_a``, the weighted arbiter's fairness
+  bound) were added to the cells since; none is missing now.
+
+  =============================  ==========================================================
+  Proof (``dv/formal``)          Concurrent assertion in the cell
+  =============================  ==========================================================
+  ``fv_credit``                  ``jice_credit``: ``count_max_a``, ``avail_a``,
+                                 ``count_start_a`` (the count is ``MAX`` in the first cycle
+                                 after reset), ``count_track_a``
+  ``fv_fifo`` (flop storage)     ``jice_fifo``: ``count_max_a``, ``valid_count_eq_a`` (flop
+                                 storage; ``valid_count_a`` is the one direction that also
+                                 holds with RAM storage), ``ready_count_a``,
+                                 ``count_track_a``, ``out_hold_a`` with ``out_stable_a``;
+                                 ``order_a`` and ``order_count_a`` against a shadow queue
+                                 (simulation only), the run-time form of the proof's tracked
+                                 word
+  ``fv_rr_arb`` (RR and WRR)     ``jice_wrr_arb`` (``jice_rr_arb`` is its wrapper with unit
+                                 weights): ``gnt_onehot_a``, ``gnt_valid_a``, ``gnt_idx_a``,
+                                 ``gnt_requested_a``, ``gnt_work_a``, ``fair_a`` (takes of
+                                 others against the sum of the other requesters' weights,
+                                 each the largest since the wait began: with the proof's
+                                 constant weights the proved bound, ``N - 1`` for unit
+                                 weights)
+  =============================  ==========================================================
+
+  ``make formal`` was not run for this check.
 
 Mutants (``make mutants``)
   The 30 rows of ``dv/mutants/mutants.tsv`` are deliberate test faults, each applied to a

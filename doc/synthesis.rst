@@ -250,11 +250,14 @@ or if a report or a figure is missing.
 Netlist checks: ``make gls``
 ----------------------------
 
-``make gls [CONFIG=body-controller] [GLS_TEST=top_gcm_spec] [JOBS=n]`` checks the
-synthesized netlist of the whole ``jice_top`` of the smallest shipped configuration, as the
-specification's "Verification and sign-off" asks. It is not part of CI (its synthesis and
-gate-level build take long) and runs in ``build/gls/<config>/`` with ``dv/gls/gls.sh``:
+``make gls [CONFIG=body-controller] [JOBS=n]`` checks the synthesized netlist of the whole
+``jice_top`` of the smallest shipped configuration, as the specification's "Verification and
+sign-off" asks. It is not part of CI (its synthesis and gate-level simulation take long) and
+runs in ``build/gls/<config>/`` with ``dv/gls/gls.sh``:
 
+#. Verilator builds and runs the job test ``dv/gls/tb_gls_jobs.sv`` on the RTL
+   (``rtl/jice.f``), so that a fault of the bench or the RTL is told apart from one of the
+   netlist (``rtl/``).
 #. ``syn/synth.sh`` synthesizes ``jice_top`` (as ``make synth``, in ``synth/``); the top
    module of ``1_2_yosys.v`` is renamed ``jice_top_netlist`` into
    ``jice_top_netlist.v``. A synthesis whose setup fails still gives its netlist, and the
@@ -266,20 +269,39 @@ gate-level build take long) and runs in ``build/gls/<config>/`` with ``dv/gls/gl
    ``WVALID``, ``BREADY``, ``ARVALID``, ``RREADY``, stream ``TREADY`` and ``TVALID``, the
    key port's ready and response valid, ``irq_o``, and ``PREADY`` and ``PSLVERR`` at each
    ``pclk`` edge) is checked at each falling clock edge, and one X or Z fails the check.
-#. Verilator builds the top-level bench (``dv/tb/top.f`` with ``dv/gls/gls_design.f`` in
-   place of ``rtl/jice.f``) on the netlist and runs ``GLS_TEST``, with its seed and plusargs
-   from ``dv/tests/suite.txt``, and the pass criteria of the test runner (:doc:`build`).
-   ``dv/gls/jice_top.sv`` is a shell with the RTL top's parameters and ports around
-   ``jice_top_netlist``, so that the bench, its bind statements and its tests are unchanged;
-   a bench built with parameters other than the netlist's fails on the port widths.
+#. Icarus Verilog runs the job test ``dv/gls/tb_gls_jobs.sv`` on the netlist, started from X
+   as above. The bench is plain module code (no classes), since the top-level bench of
+   ``dv/tb`` is too large for a netlist simulation: Verilator did not finish translating it
+   with the 308,035-cell netlist in 73 minutes. It reads the ID register and waits for the
+   context store's reset initialization over APB, installs four keys (AES-128 and AES-256)
+   over the key-load port, sets up queue 0 with a descriptor ring and a completion ring
+   (AxCACHE and AxPROT set to values other than zero) in a memory model of 64 KiB filled
+   with pseudo-random bytes, and posts seven jobs with one doorbell, built from test cases
+   of "The Galois/Counter Mode of Operation (GCM)", appendix B
+   (``dv/tests/cases/gcm_spec_cases.txt``; expected values from that file): encryptions with
+   a 96-bit IV, with AAD, with a 480-bit IV read through its pointer (IV hash) and a 12-byte
+   tag, with a 64-bit inline IV and an 8-byte tag, an empty job, a decryption, and a
+   decryption with a forged tag (status AUTH_FAIL, the plaintext written). Source and
+   destination buffers are at byte offsets that are not multiples of the bus width. Each
+   completion record (cookie, status, error phase, queue, context, phase bit, bytes written)
+   is checked in the cycle it appears, together with the job's output and tag bytes in
+   memory; the coalesced interrupt (count 7) must stay low until the last completion and be
+   high after it; at the end ``Q_CR_PROD``, ``Q_JOBS``, ``STATUS`` and ``IRQ_STATUS`` are
+   read, the interrupt is cleared, and no byte outside the destinations and the completion
+   ring may have changed. The memory model checks every AR and AW (INCR, full-width beats,
+   at most 16 beats, no 4 KB crossing, the queue's AxCACHE and AxPROT), ``WLAST`` and the
+   strobes. ``+trace=1`` prints every R and W beat, for a comparison of the RTL and netlist
+   runs.
 
 Cell models: the platform's ``*RVT*.v`` files and ``empty.v`` in
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they are (nothing of the platform
 is copied into the project); the RAM macros use the project's models in
-``rtl/common/asap7/``. Both simulations are zero-delay (the specify blocks of the cell models
-are ignored, ``dv/gls/gls.vlt``). The target fails when a tool, a model, the netlist or a
-report is missing, when a build fails, or when either simulation does not pass; it passes
-only when both do.
+``rtl/common/asap7/``. The simulations are zero-delay: Icarus ignores the specify blocks of
+the cell models. ``dv/gls/jice_top.sv`` is a shell with the RTL top's parameters and ports
+around ``jice_top_netlist``, so that the benches instantiate the netlist as they would the
+RTL; a bench built with parameters other than the netlist's fails on the port widths. The
+target fails when a tool, a model, the netlist or a report is missing, when a build fails,
+or when any of the three simulations does not pass; it passes only when all do.
 
 Measured results
 ----------------
@@ -404,24 +426,49 @@ placement when these figures were written, so it has no layout figures here.
 Netlist checks
 ~~~~~~~~~~~~~~
 
-``make gls`` has not been run end to end. Its steps were run one by one, as ``dv/gls/gls.sh``
-runs them, on the body-controller netlist above (``syn/synth.sh body-controller jice_top``):
+``make gls BUILD=build-f JOBS=2`` was run end to end on the working tree of commit
+``8f5bfeb`` (its RTL and synthesis settings as committed; the benches of ``dv/gls`` as they
+stand with this document), 54 minutes in all:
 
-* Reset from X in Icarus (``dv/gls/tb_gls_reset.sv``): **passed**. 421 core-cycle and 82
-  ``pclk``-cycle checks of the control outputs, from the fourth cycle of reset to 400 cycles
-  after release, found no X or Z. After release the data outputs that stay unknown behind
-  their low valids are ``AWADDR`` (29 of 32 bits), ``WDATA`` (64), ``ARADDR`` (29) and
-  ``PRDATA`` (32) and the key response status (2); the egress stream's data and ``TUSER``
-  are known. The check was also run once on a copy of the bench that never asserts the core
-  reset: it failed, with 2,526 unknown control output values.
-* ``top_gcm_spec`` on the netlist in Verilator: **not run**. Verilator (5.052) had not
-  finished translating the bench with the 308,035-cell netlist after 73 minutes (no C++
-  had been written yet), and the build was stopped. A Verilator run
-  of the 60,672-cell ``jice_tag`` netlist with the same cell models (sequential UDPs
-  included) passed in about 3 minutes, a third of it in the inlining of the cell modules,
-  so the cell models are readable; the build time of the whole netlist is the open point.
-  Until this test has passed, the release check of the specification's "Verification and
-  sign-off" for the netlist is not met.
+* Job test on the RTL in Verilator: **passed**; the seven jobs complete 474 cycles after the
+  doorbell, 1,872 core cycles in all.
+* Synthesis (``syn/synth.sh body-controller jice_top``): 308,571 cells, area 45,518 um2,
+  setup met with a worst slack of +863.4 ps (a queue's job counter in the register file),
+  hold -1.9 ps.
+* Reset from X in Icarus (``dv/gls/tb_gls_reset.sv``): **passed** in 173 s. 421 core-cycle
+  and 82 ``pclk``-cycle checks of the control outputs, from the fourth cycle of reset to 400
+  cycles after release, found no X or Z. After release the data outputs that stay unknown
+  behind their low valids are ``AWADDR`` (29 of 32 bits), ``WDATA`` (64), ``ARADDR`` (29)
+  and ``PRDATA`` (32) and the key response status (2); the egress stream's data and
+  ``TUSER`` are known. The check was also run once on a copy of the bench that never asserts
+  the core reset: it failed, with 2,526 unknown control output values.
+* Job test on the netlist in Icarus (``dv/gls/tb_gls_jobs.sv``): **failed**, in 651 s for
+  the 1,872 core cycles. A run of the same bench with ``+trace=1`` on the netlist of the
+  earlier synthesis of the same commit, compared with the RTL run, shows every R beat and
+  every W beat in the same cycle, at the same address and with the same strobes; only W data
+  differ. The completions appear in the same cycles with their cookies, contexts and byte
+  counts, and the job whose buffers are aligned to the bus (encryption of case 2) is right.
+  Every job with a buffer at an offset that is not a multiple of the bus width has wrong
+  bytes: the write data differ in the byte lanes where
+  the write DMA's rotation wraps (an empty job's tag written from lane 1 has its first 7
+  bytes zero, the other 9 right), and the decryption of case 16, read from an unaligned
+  source, gets wrong plaintext and AUTH_FAIL. The cause is in the RTL: three byte-rotation
+  selects compute their index in a narrow sum, ``d_win_q[8*(5'(l)+d_rot_q)+:8]``
+  (``jice_wdma_wgen.sv``), ``item_b[8*(4'(p)-4'(hold_n_q))+:8]`` (``jice_wdma_pack.sv``) and
+  ``beat16[8*(4'(p)-r1_q.rot)+:8]`` (``jice_rdma_fld.sv``). The language makes the index
+  expression 32 bits wide (the constant 8 is), so the sum does not wrap modulo 32 or 16 and
+  the select falls outside the vector, which synthesis leaves undefined; Verilator 5.052
+  wraps it, so every RTL test passes. Casting the sum to its width
+  (``d_win_q[8*5'(5'(l)+d_rot_q)+:8]``, ``item_b[8*4'(4'(p)-4'(hold_n_q))+:8]``,
+  ``beat16[8*4'(4'(p)-r1_q.rot)+:8]``) gives the wrap in both readings. A copy of the tree
+  with these three casts, and nothing else changed, was synthesized with ``syn/synth.sh
+  body-controller jice_top`` (308,503 cells, setup met) and run through the same Icarus
+  job test by hand: **passed**, all seven jobs, in 256 s; ``top_gcm_spec``, ``top_random``
+  and ``top_errors`` pass on that RTL in Verilator (body-controller). The casts are not in
+  the RTL of this document, so ``make gls`` fails as recorded.
+
+Until the job test passes on the netlist, the release check of the specification's
+"Verification and sign-off" for the netlist is not met.
 
 
 Known weaknesses of these figures

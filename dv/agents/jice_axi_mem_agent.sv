@@ -11,7 +11,12 @@
 //           read bursts that touch them until the test releases them. Read beats
 //           answered with an error carry random data. The agent reports protocol violations
 //           of the master it can see (WLAST position, WSTRB outside the burst's first address,
-//           a burst type other than INCR) besides the SVA of dv/sva.
+//           a burst type other than INCR) besides the SVA of dv/sva, and checks AxCACHE and
+//           AxPROT of every AR and AW against the queue whose ring or job buffer the burst
+//           touches (regions registered by the queue sequences; bursts outside every region
+//           are counted only). Bytes never written read as a fixed pseudo-random value of
+//           their address, not zero, so that a byte the engine must ignore is seen not to
+//           count.
 // Timing: samples the bus at each rising edge of clk and drives the slave signals with
 //           nonblocking assignments right after it. Reset (rst_n low) drops every transaction.
 class jice_axi_mem_agent;
@@ -55,6 +60,15 @@ class jice_axi_mem_agent;
   jice_axi_burst b_q[$];  // write bursts waiting for their B
   jice_axi_burst b_cur;
   bit b_busy;
+  // Address regions and the AxCACHE and AxPROT of their queue; owner: a job id, or -1 - q
+  // for the rings of queue q.
+  longint unsigned attr_lo[$];
+  longint unsigned attr_hi[$];
+  logic [3:0] attr_cache[$];
+  logic [2:0] attr_prot[$];
+  int attr_owner[$];
+  longint unsigned n_attr_checked;
+  longint unsigned n_attr_unknown;
 
   function new(jice_tb_cfg c, virtual jice_tb_axi_if v, jice_mem_model m);
     cfg       = c;
@@ -115,6 +129,76 @@ class jice_axi_mem_agent;
         return;
       end
     end
+  endfunction
+
+  function void add_attr(int owner, longint unsigned lo, longint unsigned hi, logic [3:0] cache,
+                         logic [2:0] prot);
+    attr_lo.push_back(lo);
+    attr_hi.push_back(hi);
+    attr_cache.push_back(cache);
+    attr_prot.push_back(prot);
+    attr_owner.push_back(owner);
+  endfunction
+
+  function void drop_attr(int owner);
+    for (int k = attr_owner.size() - 1; k >= 0; k--) begin
+      if (attr_owner[k] == owner) begin
+        attr_lo.delete(k);
+        attr_hi.delete(k);
+        attr_cache.delete(k);
+        attr_prot.delete(k);
+        attr_owner.delete(k);
+      end
+    end
+  endfunction
+
+  function void clear_attr();
+    attr_lo    = {};
+    attr_hi    = {};
+    attr_cache = {};
+    attr_prot  = {};
+    attr_owner = {};
+  endfunction
+
+  // A burst's AxCACHE and AxPROT must be those of a region it touches (a beat at a buffer's
+  // edge may also touch a neighbouring one). A burst outside every region is counted, not
+  // checked: the flush and malformed-descriptor tests reach memory that no region covers.
+  function void check_attr(jice_axi_burst b, logic [3:0] cache, logic [2:0] prot);
+    bit hit;
+    bit ok;
+    hit = 1'b0;
+    ok  = 1'b0;
+    foreach (attr_lo[k]) begin
+      if (attr_lo[k] <= b.last_addr() && b.beat_addr(0) <= attr_hi[k]) begin
+        hit = 1'b1;
+        if (attr_cache[k] == cache && attr_prot[k] == prot) ok = 1'b1;
+      end
+    end
+    if (!hit) begin
+      n_attr_unknown++;
+      jice_tb_log::debug(1, $sformatf("AXI %s outside every ring and job buffer", b.describe()));
+    end else if (!ok) begin
+      jice_tb_log::error(
+          $sformatf(
+          "AXI %s: AxCACHE %h AxPROT %h, not its queue's setting", b.describe(), cache, prot));
+    end
+    if (hit) n_attr_checked++;
+  endfunction
+
+  // Value of a byte never written: fixed per address, so a burst read twice sees the same.
+  static function byte unsigned fill_byte(longint unsigned a);
+    logic [63:0] x;
+    x = (a + 64'h9E37_79B9_7F4A_7C15) * 64'hBF58_476D_1CE4_E5B9;
+    return x[63:56] ^ x[39:32] ^ x[15:8];
+  endfunction
+
+  function logic [127:0] read_data(longint unsigned a, int unsigned nbytes);
+    logic [127:0] d;
+    d = '0;
+    for (int unsigned l = 0; l < nbytes; l++) begin
+      d[8*l+:8] = mem.written(a + 64'(l)) ? mem.read_byte(a + 64'(l)) : fill_byte(a + 64'(l));
+    end
+    return d;
   endfunction
 
   function bit idle();
@@ -192,6 +276,7 @@ class jice_axi_mem_agent;
     if (b.burst != 1)
       jice_tb_log::error($sformatf("AXI read burst type %0d, not INCR: %s", b.burst, b.describe()));
     if (b.nbytes() > 16) b.size = 4;
+    check_attr(b, vif.arcache, vif.arprot);
     read_resp(b);
     rd_q.push_back(b);
     if (rd_q.size() > max_rd_outstanding) max_rd_outstanding = rd_q.size();
@@ -280,7 +365,7 @@ class jice_axi_mem_agent;
     end
     rd_cur = b;
     if (b.resp[b.beat] == AXI_OKAY) begin
-      d = mem.read_beat(b.beat_addr(b.beat), b.nbytes());
+      d = read_data(b.beat_addr(b.beat), b.nbytes());
     end else begin
       d = {$urandom, $urandom, $urandom, $urandom};
       n_rd_err_beats++;
@@ -312,6 +397,7 @@ class jice_axi_mem_agent;
       jice_tb_log::error($sformatf("AXI write burst type %0d, not INCR: %s", b.burst, b.describe()
                          ));
     if (b.nbytes() > 16) b.size = 4;
+    check_attr(b, vif.awcache, vif.awprot);
     aw_q.push_back(b);
     n_aw++;
     last_activity = cyc;

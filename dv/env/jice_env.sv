@@ -167,6 +167,7 @@ class jice_env;
     sb.clear_rings();
     ctxs.clear();
     axi.rules = {};
+    axi.clear_attr();
     @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
     apb.lock.put(1);
@@ -414,6 +415,11 @@ class jice_env;
     if (!axi.idle()) jice_tb_log::error("AXI transactions outstanding at the end");
     if (irq.active) check_irq_counts();
     jice_tb_log::info(sb.summary());
+    jice_tb_log::info($sformatf(
+                      "AXI: AxCACHE and AxPROT checked on %0d bursts, %0d outside every region",
+                      axi.n_attr_checked,
+                      axi.n_attr_unknown
+                      ));
     jice_tb_log::info($sformatf(
                       {
                         "AXI: %0d AR, %0d R, %0d AW, %0d W, %0d B; %0d APB transfers; %0d key ",

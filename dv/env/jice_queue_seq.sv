@@ -10,7 +10,9 @@
 //           record with the job at the head of the ring order to the scoreboard, and writes
 //           Q_CR_CONS in batches; now and then it reads Q_CR_PROD and checks that every entry
 //           it counts is already in memory. Errors injected in the descriptor read or the
-//           completion write are placed here, where the ring addresses are known.
+//           completion write are placed here, where the ring addresses are known, and so
+//           are the AXI agent's regions of the rings and job buffers with the queue's AxCACHE
+//           and AxPROT.
 class jice_queue_seq;
 
   int unsigned qid;
@@ -138,6 +140,9 @@ class jice_queue_seq;
     for (int unsigned k = 0; k < (16 << cr_log2); k++) zeros.push_back(8'h00);
     mem.write_bytes(cr_base, zeros);
     sb.add_ring(cr_base, cr_base + 64'(16 << cr_log2) - 1);
+    axi.drop_attr(-1 - int'(qid));
+    axi.add_attr(-1 - int'(qid), dr_base, dr_base + 64'(64 << dr_log2) - 1, axcache, axprot);
+    axi.add_attr(-1 - int'(qid), cr_base, cr_base + 64'(16 << cr_log2) - 1, axcache, axprot);
     regs.wr(regs.qaddr(qid, Q_CTRL), qctrl(1'b0, 1'b0, 1'b0));
     regs.wr(regs.qaddr(qid, Q_DR_BASE_LO), dr_base[31:0]);
     regs.wr(regs.qaddr(qid, Q_DR_BASE_HI), dr_base[63:32]);
@@ -204,6 +209,7 @@ class jice_queue_seq;
         j.cr_seq         = cr_seq_next++;
         j.doorbell_start = t0;
         place_ring_error(j);
+        foreach (j.alloc_lo[i]) axi.add_attr(j.id, j.alloc_lo[i], j.alloc_hi[i], axcache, axprot);
         mem.write_desc(dr_addr(prod), j.desc);
         prod = (prod + 1) & dr_mask();
         j.submitted = 1'b1;
@@ -234,6 +240,7 @@ class jice_queue_seq;
     void'(sb.check_job(j, rec, cr_phase));
     if (j.desc.ctrl.irq) n_irq_cpl++;
     if (j.rule != null) axi.remove_rule(j.rule);
+    axi.drop_attr(j.id);
     release_job(j);
     advance_cr();
     n_completed++;

@@ -1,10 +1,10 @@
-// jice_top (netlist check): shell of the synthesized jice_top netlist for the top-level bench.
-// Function: the same parameters and ports as the RTL jice_top, so that tb_top, its bind
-//           statements and its tests run unchanged on the gate-level netlist. The netlist's
-//           module is renamed jice_top_netlist by dv/gls/gls.sh and has no parameters: its
-//           port widths are those of the synthesized configuration, and a bench built with
-//           other parameters fails on the port widths. Read only by make gls, in place of
-//           rtl/top/jice_top.sv.
+// jice_top (netlist check): shell of the synthesized jice_top netlist for the netlist benches.
+// Function: the same parameters and ports as the RTL jice_top, so that the benches of
+//           dv/gls (tb_gls_reset, tb_gls_jobs) instantiate the netlist as they would the RTL.
+//           The netlist's module is renamed jice_top_netlist by dv/gls/gls.sh and has no
+//           parameters: its port widths are those of the synthesized configuration, and a
+//           bench built with other parameters fails on the port widths. Read only by make
+//           gls, in place of rtl/top/jice_top.sv.
 // Latency:  none (ports connected straight through).
 // Handshakes: those of jice_top.
 module jice_top

@@ -31,6 +31,7 @@ package jice_test_pkg;
   `include "jice_test_err_last_beat.sv"
   `include "jice_test_iv_steal.sv"
   `include "jice_test_sg_mismatch.sv"
+  `include "jice_test_key_latency.sv"
 
   // The test of a name, or null.
   function automatic jice_test_base create(string name, jice_env env);
@@ -147,6 +148,11 @@ package jice_test_pkg;
       end
       "err_last_beat": begin
         jice_test_err_last_beat t;
+        t = new(name, env);
+        return t;
+      end
+      "key_latency": begin
+        jice_test_key_latency t;
         t = new(name, env);
         return t;
       end

@@ -110,10 +110,11 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | inline latency, ICV after last beat | <= 72 cycles, <= 16 cycles | not measured: inline port not built | - |
 | timing of jice_top, zonal-gateway, slow corner, before placement | no negative slack at 2 ns | 504,511 cells, worst setup slack +441 ps | `make synth CONFIG=zonal-gateway` |
 | layout of jice_aes, body-controller | routed, no DRC, no negative slack | routed, 0 DRC, setup +777.6 ps, hold -2.2 ps at the fast corner (**fails**) | `make pnr CONFIG=body-controller UNIT=jice_aes` |
-| netlist from X through reset in Icarus (body-controller) | every control output known | passed (steps of the target run one by one) | `make gls` |
+| netlist from X through reset in Icarus (body-controller) | every control output known | passed | `make gls` |
+| GCM job test on the netlist in Icarus (body-controller) | passes | **fails**: wrong bytes at unaligned buffers (passes on the RTL) | `make gls` |
 | formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 | `make formal` |
 | line and branch coverage | 90% | 98.6% lines, 98.9% branches; 185 of 187 cover points hit (**fails** on one point) | `make coverage` |
-| one-line RTL faults | 30 killed, at most 2 waived | 24 killed, 1 waived, 1 proved equivalent, 4 survive (**fails**) | `make mutants` |
+| one-line RTL faults | 30 killed, at most 2 waived | 27 killed, 1 waived, 1 proved equivalent, 1 survives (**fails**; rows of three commits) | `make mutants` |
 
 Coverage, mutants, formal, acceptance, synthesis, layout and netlist checks are not part of
 CI (the specification's "Coverage and mutation targets", "Verification" and "Synthesis and
@@ -142,9 +143,14 @@ a reason each.
   on two paths into the companion FIFO macro, before `HOLD_SLACK_MARGIN` was set; the flow
   then stopped at the GDS merge, since fixed in `syn/config.mk` but not rerun); the other
   units were not laid out.
-- **Netlist test not run:** `make gls`'s top-level test on the 308,035-cell body-controller
-  netlist did not get through Verilator's translation in 73 minutes; only the Icarus reset
-  check has passed.
+- **Netlist job test fails:** `make gls` runs `dv/gls/tb_gls_jobs.sv` (seven GCM jobs from
+  the published test cases) on the 308,571-cell body-controller netlist in Icarus; it passes
+  on the RTL, but on the netlist every buffer at an offset that is not a multiple of the bus
+  width gets wrong bytes. Three byte-rotation selects (`jice_wdma_wgen`, `jice_wdma_pack`,
+  `jice_rdma_fld`) rely on Verilator wrapping a narrow index sum, which the language and
+  synthesis do not: the synthesized engine corrupts data of unaligned buffers. With the sum
+  cast to its width in the three selects, a netlist run by hand passed the job test
+  (specification, "Synthesis and timing", "Netlist checks").
 - **Synthesis figures predate the last RTL changes** of the scheduler, DMA engines,
   formatter and register file ("Synthesis and timing" says which run measured what).
 - **H powers remain after zeroize-all** in GHASH's slot and operand registers and in the
@@ -160,20 +166,17 @@ a reason each.
 - **Prefetched descriptors survive a queue disable** and are dispatched from the old ring on
   re-enable unless the queue is flushed first (specification, "Registers").
 - **AXI address width 32..40 only** (39 on a 64-bit bus), narrower than a general AXI4 master.
-- **`make mutants` fails:** of the 30 faults, 24 are killed, M24 is waived (the route
+- **`make mutants` fails:** of the 30 faults, 27 are killed, M24 is waived (the route
   stage's pad-byte mask is unreachable from the look-aside path), M14 is proved equivalent
-  by eqy, and 4 survive: M01 (an install delayed by other contexts' dispatches, a latency
-  effect no test bounds), M07 (write-data pad and skip modes that look redundant, not
-  proved), M28 and M29 (memory filled with zeros; AXI cache and protection attributes not
-  checked). The 7 rows that had survived or moved were run on this release's RTL; the other
-  23 results are of an earlier commit.
+  by eqy, and M07 survives (write-data pad and skip modes whose beats the run mode also
+  gives once a job's bytes have ended; an eqy proof did not pass, its partitions carrying no
+  assumptions on the module's inputs). M01, M28 and M29 are killed by `top_key_latency`
+  (zeroize latency bound under other contexts' takes) and `top_gcm_spec` (memory never
+  written reads as pseudo-random bytes; AxCACHE and AxPROT checked on every AR and AW),
+  run on this release's RTL with M07; the other 26 results are of earlier commits.
 - **`make coverage` fails on one cover point:** `jice_hs_cdc.dst_drop_c` (an answer dropped
   after a reset of one side) is never hit: no test resets one clock domain during an APB
   access. Line and branch coverage pass (98.6%, 98.9%).
-- **Six properties proved by `make formal`** (credit counter, FIFO, weighted arbiter) were
-  listed as lacking an equal concurrent assertion in the cell at the coverage run; the
-  assertions were added since and are run by the common-cell tests, the list was not
-  re-checked.
 - **Coverage, mutants, formal and acceptance are not in CI:** the requirement adds them once
   every unit runs at the top level, which waits for the inline port.
 - **Test weaknesses:** `top_iv_steal` checks only that short jobs with long IVs queue
