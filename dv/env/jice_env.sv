@@ -189,6 +189,7 @@ class jice_env;
     il_sb.clear();
     axis_s.flush_partial();
     axi.rules = {};
+    axi.clear_attr();
     @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
     if (hold_apb) apb.lock.put(1);
@@ -438,6 +439,11 @@ class jice_env;
     if (irq.active) check_irq_counts();
     if (il_seq.used) il_final_checks();
     jice_tb_log::info(sb.summary());
+    jice_tb_log::info($sformatf(
+                      "AXI: AxCACHE and AxPROT checked on %0d bursts, %0d outside every region",
+                      axi.n_attr_checked,
+                      axi.n_attr_unknown
+                      ));
     jice_tb_log::info($sformatf(
                       {
                         "AXI: %0d AR, %0d R, %0d AW, %0d W, %0d B; %0d APB transfers; %0d key ",

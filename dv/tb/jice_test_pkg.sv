@@ -43,6 +43,7 @@ package jice_test_pkg;
   `include "jice_test_stale_prefetch.sv"
   `include "jice_test_domain_reset.sv"
   `include "jice_test_read_reorder.sv"
+  `include "jice_test_key_latency.sv"
 
   // The test of a name, or null.
   function automatic jice_test_base create(string name, jice_env env);
@@ -214,6 +215,11 @@ package jice_test_pkg;
       end
       "read_reorder": begin
         jice_test_read_reorder t;
+        t = new(name, env);
+        return t;
+      end
+      "key_latency": begin
+        jice_test_key_latency t;
         t = new(name, env);
         return t;
       end
