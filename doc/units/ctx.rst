@@ -294,6 +294,10 @@ E(K,J0), expected tag per      E(K,J0), expected tag              at the slot's 
 slot (tag)                                                        result taken)
 result FIFOs (tag)             computed tags                      each word as it is popped
 output registers (tag)         the result's tag                   at last use
+check FIFO (stream)            keys of checked inline frames      each word as it is popped
+key register (stream)          the frame's key                    at the frame's last token
+token register (stream)        the last token's key               the frame's last token (LEN,
+                                                                  TAG or NULL) has a zero key
 =============================  =================================  ==============================
 
 Zeroize all. When the walk ends, every context has been drained and is held, so no job that
@@ -421,9 +425,9 @@ Limitations
 * A zeroize of one context flushes the AES pipeline like zeroize-all: look-aside tokens of
   other contexts wait for the flush tokens (about 57 token cycles; with the iterative AES
   the flush occupies the round unit for about 800 cycles).
-* The key-material argument ("Key material outside the context store") covers the units
-  built in this release; the inline stream unit (not built) must clear its copies of a
-  frame's key material at the frame's last use in the same way.
+* The zeroize remanence test (``top_zeroize_remanence``) scans the look-aside structures of
+  the table; the inline unit's three rows rest on their assertions (``jice_stream_tok``:
+  no key after a frame's last token) and on the FIFO's clear, not on that scan.
 * The figures of "Timing and latencies" are estimates from the RTL or measurements in a
   copy of the design; no make target measures them.
 * An attribute access can be delayed by a formatter request for one cycle only; no test of

@@ -383,10 +383,13 @@ module jice_stream_state #(
   assign chk_valid_o = chk_fifo_valid || s2_valid_q;
   assign chk_o       = chk_fifo_valid ? chk_fifo_data : chk_in;
 
+  // A check result carries the frame's key: each word is zeroed as it is popped, so no key
+  // stays here after its frame has started (the key register of jice_stream_tok takes it).
   jice_fifo #(
-      .WIDTH($bits(il_chk_t)),
-      .DEPTH(IL_CHK_DEPTH),
-      .RAM  (1'b0)
+      .WIDTH       ($bits(il_chk_t)),
+      .DEPTH       (IL_CHK_DEPTH),
+      .RAM         (1'b0),
+      .CLEAR_ON_POP(1'b1)
   ) u_chk_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
