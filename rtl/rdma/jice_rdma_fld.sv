@@ -228,8 +228,9 @@ module jice_rdma_fld #(
   assign beat16 = 128'(r1_q.data);
 
   always_comb begin
+    // The byte index wraps modulo 16 (the cast: the product with 8 is 32 bits wide).
     for (int unsigned p = 0; p < 16; p++) begin
-      rot16[8*p+:8] = beat16[8*(4'(p)-r1_q.rot)+:8];
+      rot16[8*p+:8] = beat16[8*4'(4'(p)-r1_q.rot)+:8];
     end
     for (int unsigned p = 0; p < 16; p++) begin
       merged[8*p+:8] = r1_q.keep[p] ? carry_q[8*p+:8] : rot16[8*p+:8];

@@ -52,8 +52,9 @@ module jice_wdma_pack (
     for (int unsigned p = 0; p < 16; p++) begin
       item_b[8*p+:8] = out_i.data[127-8*p-:8];
     end
+    // The byte index wraps modulo 16 (the cast: the product with 8 is 32 bits wide).
     for (int unsigned p = 0; p < 16; p++) begin
-      rot_b[8*p+:8] = item_b[8*(4'(p)-4'(hold_n_q))+:8];
+      rot_b[8*p+:8] = item_b[8*4'(4'(p)-4'(hold_n_q))+:8];
     end
     for (int unsigned p = 0; p < 16; p++) begin
       merge_b[8*p+:8] = (5'(p) < hold_n_q) ? hold_b_q[8*p+:8] : rot_b[8*p+:8];

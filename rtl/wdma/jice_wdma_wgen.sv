@@ -280,9 +280,11 @@ module jice_wdma_wgen #(
     end
   end
 
+  // The byte index wraps modulo 32: the cast is needed because the product with 8 is 32 bits
+  // wide, so the sum inside it would otherwise not wrap (the language's sizing rules).
   always_comb begin
     for (int unsigned l = 0; l < BB; l++) begin
-      w_data_o[8*l+:8] = d_strb_q[l] ? d_win_q[8*(5'(l)+d_rot_q)+:8] : 8'h00;
+      w_data_o[8*l+:8] = d_strb_q[l] ? d_win_q[8*5'(5'(l)+d_rot_q)+:8] : 8'h00;
     end
   end
 
