@@ -369,7 +369,8 @@ formatter or inline read        2, one per cycle back to back (16 reads in 19 cy
 attribute read / write          6 / 8 (``attr_valid_i`` accepted to ``attr_rsp_valid_o``)
 inline PN update                5 (take to ``il_upd_done_o``), one per 6 cycles
 install, context idle           94 to 105 (``LANES`` = 4), 85 to 95 (``LANES`` = 2)
-zeroize one, context idle       140 (zonal-gateway), 816 (body-controller)
+zeroize one, context idle       9 to 10 to the end of its zero write; to the response 140
+                                (zonal-gateway), 816 (body-controller)
 zeroize all                     2,180 (256 contexts, zonal-gateway), 936 (16 contexts,
                                 body-controller)
 reset initialization            1,029 (256 contexts), 69 (16 contexts)

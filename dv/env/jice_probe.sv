@@ -12,6 +12,9 @@ class jice_probe;
 
   static bit                      on               = 1'b0;
   static longint unsigned         n_cdc_drop       = 0;
+  // Per accepted zeroize of one context: cycles from its acceptance on the key-load port to
+  // the end of its ZERO operation in the context store (recorded whether or not on is set).
+  static longint unsigned         zero_lat    [$];
   // Formatter output, look-aside channel
   static longint unsigned         ft_cyc      [$];
   static tok_kind_e               ft_kind     [$];

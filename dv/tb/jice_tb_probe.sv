@@ -14,6 +14,32 @@ module jice_tb_probe (
   import jice_pkg::*;
   import jice_tb_pkg::jice_probe;
 
+  // Zeroize of one context: acceptance on the key-load port to the end of its ZERO write
+  // (the key port runs one command at a time, so one pending acceptance is enough).
+  longint unsigned zero_acc;
+  bit              zero_pend = 1'b0;
+  bit              zero_op = 1'b0;
+  always @(posedge clk_i) begin
+    if (tb_top.ctl.rst_n !== 1'b1) begin
+      zero_pend = 1'b0;
+      zero_op   = 1'b0;
+    end else begin
+      if (tb_top.u_dut.key_req_valid_i && tb_top.u_dut.key_req_ready_o &&
+          tb_top.u_dut.key_req_cmd_i == 2'(KCMD_ZEROIZE)) begin
+        zero_acc  = tb_top.ctl.cycle;
+        zero_pend = 1'b1;
+      end
+      if (zero_pend && tb_top.u_dut.u_ctx.kop_zero && tb_top.u_dut.u_ctx.kop_ready) begin
+        zero_op = 1'b1;
+      end
+      if (zero_op && tb_top.u_dut.u_ctx.kop_done) begin
+        jice_probe::zero_lat.push_back(tb_top.ctl.cycle - zero_acc);
+        zero_pend = 1'b0;
+        zero_op   = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk_i) begin
     if (tb_top.u_dut.u_regs.u_cdc.dst_serve_q && tb_top.u_dut.u_regs.u_cdc.dst_ack_i &&
         !tb_top.u_dut.u_regs.u_cdc.dst_keep && tb_top.ctl.rst_n === 1'b1) begin

@@ -6,16 +6,17 @@
 //           pool of six other contexts is posted to an idle engine, and the command is given
 //           0..40 cycles after the first descriptor beat arrives (a memory of 4 cycles' read
 //           latency, no backpressure). Each command's latency, from the cycle its request is
-//           accepted to the cycle its response is taken, is checked against the
-//           specification's figures for an idle context ("Context store, key-load port and
-//           H-power unit", "Timing and latencies": zeroize one at most ZEROIZE_MAX cycles;
+//           accepted to the cycle its response is taken (a zeroize: to the end of its zero
+//           write, jice_probe::zero_lat), is checked against the specification's figures for
+//           an idle context ("Context store, key-load port and H-power unit", "Timing and
+//           latencies": zero write of a zeroize at most ZEROIZE_MAX cycles after acceptance;
 //           install at most INSTALL_MAX cycles, stated for the unrolled AES only), which hold
 //           with other contexts' jobs running: the drain wait of an idle context ends after
 //           its fixed settle and stable samples whatever other contexts do. AXI traffic must
 //           have moved during most commands; every job is checked by the scoreboard.
 class jice_test_key_latency extends jice_test_base;
 
-  localparam int unsigned ZEROIZE_MAX = 11;
+  localparam int unsigned ZEROIZE_MAX = 10;
   localparam int unsigned INSTALL_MAX_Q2 = 95;  // GHASH_LANES = 2
   localparam int unsigned INSTALL_MAX_Q4 = 105;  // GHASH_LANES = 4
 
@@ -106,8 +107,22 @@ class jice_test_key_latency extends jice_test_base;
       post_and_wait_desc(cfg.job_slots);
       repeat ($urandom_range(40, 0)) @(posedge env.ctl.clk);
       key = jice_ctx_table::rand_key();
+      jice_probe::zero_lat.delete();
       env.key.run_cmd(cmd, c, ks, key, jice_ctx_table::allow_all(), st, acc);
       lat = env.key.last_activity - acc;
+      // A zeroize is bounded up to the end of its zero write: the key-material steps after
+      // it (scrub, AES flush, GHASH scrub) do not depend on the drain.
+      if (cmd == KCMD_ZEROIZE) begin
+        if (jice_probe::zero_lat.size() != 1) begin
+          jice_tb_log::error(
+              $sformatf(
+              "zeroize of context %0d: %0d zero writes seen, not 1", c, jice_probe::zero_lat.size()
+              ));
+          lat = '1;
+        end else begin
+          lat = jice_probe::zero_lat[0];
+        end
+      end
       env.cov.sample_key(cmd, st);
       if (st != KRSP_DONE) continue;  // reported by the driver
       if (cmd == KCMD_INSTALL) env.ctxs.installed(c, ks, key, jice_ctx_table::allow_all());

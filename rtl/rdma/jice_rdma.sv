@@ -80,11 +80,13 @@ module jice_rdma #(
   // Reorder-buffer rings, one per consumer, each a power of two at a base aligned to its
   // size, so a word address is the base ORed with the ring offset. The field ring is the
   // field RAM; the descriptor and list rings share the control RAM (largest first). The
-  // field ring covers the read latency at one beat per cycle with room for the formatter to
-  // lag; a list ring holds the largest list burst (16 beats on a 64-bit bus), which on a
-  // 128-bit bus is the 16 entries the list credits allow in flight.
-  localparam int unsigned FLD_BEATS = (NREG * 8 > 64) ? NREG * 8 : 64;
-  localparam int unsigned DESC_BEATS = FLD_BEATS / 2;
+  // field ring holds a full burst for every read ID, so that the reads of the next job (its
+  // IV above all, whose hash must run while the current job streams) are issued while a
+  // long job streams through the formatter; a list ring holds the largest list burst (16
+  // beats on a 64-bit bus), which on a 128-bit bus is the 16 entries the list credits allow
+  // in flight.
+  localparam int unsigned FLD_BEATS = (NREG * BURST_MAX > 64) ? NREG * BURST_MAX : 64;
+  localparam int unsigned DESC_BEATS = ((NREG * 8 > 64) ? NREG * 8 : 64) / 2;
   localparam int unsigned LST_BEATS = 16;
   localparam int unsigned FLD_BASE = 0;
   localparam int unsigned DESC_BASE = 0;
