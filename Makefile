@@ -52,7 +52,7 @@ COMMON_CELLS := jice_sync jice_sync:-GWIDTH=4:-GSTAGES=3 jice_rst_sync jice_hs_c
   jice_credit jice_credit:-GMAX=1
 # Wrappers checked again as tiled from the ASAP7 macro models.
 COMMON_ASAP7 := jice_ram_1p:-GDEPTH=256:-GWIDTH=512 jice_ram_1p:-GDEPTH=300:-GWIDTH=40 \
-  jice_ram_1r1w:-GDEPTH=128:-GWIDTH=130 jice_ram_1r1w:-GDEPTH=96:-GWIDTH=130 \
+  jice_ram_1r1w:-GDEPTH=256:-GWIDTH=130 jice_ram_1r1w:-GDEPTH=96:-GWIDTH=130 \
   jice_ram_1r1w:-GDEPTH=32:-GWIDTH=512 \
   jice_fifo:-GRAM=1:-GDEPTH=64:-GWIDTH=145 jice_clk_gate
 

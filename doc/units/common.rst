@@ -235,7 +235,7 @@ Mapping of the arrays of the specification's memory table, as printed by the
        (16 x 256: flops)
    * - read reorder buffer, field ring
      - 1r1w
-     - 128 x 130: 1 x 3 ``fakeregfile_128x64``
+     - 256 x 130: 2 x 3 ``fakeregfile_128x64``
      - 64 x 66: 2 x 2 ``fakeregfile_32x46``
    * - read reorder buffer, descriptor and list rings
      - 1r1w

@@ -120,16 +120,18 @@ offset:
 =========  ===================================  ================  ================
 Ring       Size (beats)                         zonal-gateway     body-controller
 =========  ===================================  ================  ================
-FLD        ``max(64, 8 * RD_MAX_OUTSTANDING)``  field RAM 128     field RAM 64
-DESC       FLD / 2                              control RAM 64    control RAM 32
-                                                at 0              at 0
+FLD        ``max(64, 16 * RD_MAX_OUTSTANDING)``  field RAM 256    field RAM 64
+DESC       ``max(64, 8 * RD_MAX_OUTSTANDING)``   control RAM 64   control RAM 32
+           / 2                                  at 0              at 0
 SGL, DST   16                                   16 at 64, 80      16 at 32, 48
-RAMs                                            128 x 130,        64 x 66,
+RAMs                                            256 x 130,        64 x 66,
                                                 96 x 130          64 x 66
 =========  ===================================  ================  ================
 
-The field ring covers the 50-cycle read latency at one beat per cycle with room for the
-formatter to lag by a few jobs; the descriptor ring holds four descriptor bursts of 16 beats
+The field ring holds a full burst of 16 beats for every read ID, so the reads of the next
+job (above all a long IV, whose hash must run while the current job streams) are issued
+while a long job streams through the formatter, and it covers the 50-cycle read latency at
+one beat per cycle with room for the formatter to lag by a few jobs; the descriptor ring holds four descriptor bursts of 16 beats
 at zonal-gateway (two at body-controller); a list ring holds the largest list burst (16
 beats on a 64-bit bus), which on a 128-bit bus is the 16 entries that the list credits allow
 in flight. Every ring holds at least one burst of 16 beats. With its own RAM

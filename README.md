@@ -4,7 +4,7 @@ Jerez-ICE is a multi-context AES-GCM and GMAC crypto engine IP in SystemVerilog 
 automotive SoCs: a 128-bit datapath at one block per cycle, AES-128, -192 and -256 keys, up to
 256 key contexts, up to eight descriptor queues over scatter-gather AXI4 DMA, a key-load port,
 APB4 registers in their own clock domain, and an AXI4-Stream port for inline MACsec frame
-protection (not built yet, see the known issues). All variation is by parameters of
+protection. All variation is by parameters of
 `jice_top`; two parameter sets ship. The specification is in `doc/` (reStructuredText; its
 index page is "Jerez-ICE specification").
 
@@ -19,7 +19,8 @@ index page is "Jerez-ICE specification").
  AXI AR/R <-> jice_rdma <--- jice_sched (prefetch 4/queue, WRR, job table, completions)
                 | field items, destination segments          |
                 v                                            v
- AXIS in --> (inline unit) --> jice_fmt [inline | HKEY | look-aside] -> token arbiter
+ AXIS in --> jice_stream --> jice_fmt [inline | HKEY | look-aside] -> token arbiter
+  (ingress, split, tokens, PN state)                                      |
                                                                           |
       +------------ jice_aes (unrolled or iterative) + companion FIFO <----+
       v
@@ -28,7 +29,7 @@ index page is "Jerez-ICE specification").
       v                    v                                                     |
    jice_outseq (LA) <------+------------- tag results per channel ---------------+
       v                    v
- AXI AW/W/B <- jice_wdma  jice_outseq (IL) --> (inline unit) --> AXIS out
+ AXI AW/W/B <- jice_wdma  jice_outseq (IL) --> jice_stream (egress, ICV, status) --> AXIS out
 ```
 
 ## Features
@@ -44,8 +45,10 @@ index page is "Jerez-ICE specification").
 - Tag unit: E(K,J0) combine, truncation to 4, 8 or 12..16 bytes, constant-time compare.
 - Look-aside path: descriptor rings with prefetch of four per queue, weighted round robin,
   descriptor checks, a job table, completion records in ring order after their data's write
-  responses, stop and flush per queue; read DMA with one ID per outstanding burst, a reorder
-  buffer reserved at AR issue (RREADY always high), SG lists and gather realignment; write DMA
+  responses, stop and flush per queue, prefetched descriptors dropped when a ring is moved;
+  read DMA with 16 (4) read IDs each free again at its burst's last R beat, reorder storage
+  reserved per beat at AR issue in one ring per consumer and freed as it drains (RREADY
+  always high), SG lists and gather realignment; write DMA
   with unaligned scatter and byte strobes, tag and completion writes; the job formatter (J0
   from a 96-bit IV or GHASH(IV), inc32 counters, padding and masks, LEN block, expected tag)
   with the token arbiter and output-buffer credits.
@@ -53,7 +56,17 @@ index page is "Jerez-ICE specification").
   only over the key-load port (install, zeroize one, zeroize all); H = E(K,0^128) through the
   AES and H^2..H^q through the GHASH side port; an install waits for the context's dispatched
   jobs and holds new ones; usage policy (direction, path, queue). No register read returns key
-  or H bits.
+  or H bits. Every zeroize clears each copy of key-derived state outside the context store
+  (AES flush, GHASH scrub, per-job clearing at last use) before its response.
+- Inline MACsec port (`jice_stream`): AXI4-Stream ingress and egress at the bus width, a
+  96-bit sideband on TUSER (context, 64-bit PN field, header length, confidentiality offset,
+  mode, direction), bypass, integrity only and confidentiality with offsets 0..255; IV =
+  SCI || PN; frames split into A, P and the held-back ICV, tokens at strict priority over
+  look-aside traffic; ICV appended on transmit, stripped and compared in constant time on
+  receive, status and context on the last beat; transmit PN check-and-store with the
+  threshold event, receive replay window and next-PN update in frame order with forwarding;
+  frames failing a pre-crypto check leave zeroed; inline statistics counters. PN fields are
+  64 bits wide in the sideband and the context; this release's contexts use 32-bit PNs.
 - Registers: APB4 in the 100 MHz `pclk_i` domain with one request/acknowledge crossing, every
   register in the core domain: ID and configuration readback, per-queue ring registers,
   interrupt status with per-queue count and timer coalescing, context attribute window, PN
@@ -71,7 +84,8 @@ index page is "Jerez-ICE specification").
 | AES | unrolled, 128/192/256 | iterative, 128/256 |
 | GHASH lanes q / multiplier stages | 4 / 2 | 2 / 2 |
 | contexts / queues | 256 / 8 | 16 / 2 |
-| outstanding reads / job slots | 16 / 16 | 4 / 4 |
+| outstanding reads / job slots | 16 / 24 | 4 / 4 |
+| inline frames in flight | 8 | 4 |
 | AXI address width | 40 | 32 |
 
 The sets are `cfg/zonal-gateway.cfg` and `cfg/body-controller.cfg`; every target takes
