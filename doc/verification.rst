@@ -502,9 +502,8 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   ``top_regs`` and ``model_selftest``, had passed on a slightly older tree of the inline
   unit.
 
-``make test BUILD=<folder> JOBS=2 CONFIG=<config> TESTS='^top_<name>$'``, new and changed
-tests, both configurations
-  On the design of this release with the clearing of key material outside the context
+``make test JOBS=2 CONFIG=<config> TESTS='^top_<name>$'``, each new or changed test
+  Both configurations. On the design of this release with the clearing of key material outside the context
   store and the drop of prefetched descriptors on a ring move: ``top_zeroize_remanence``,
   ``top_stale_prefetch``, ``top_domain_reset``, ``top_read_reorder``, ``top_iv_steal`` and
   ``top_accept`` passed in both configurations. ``top_zeroize_remanence``: 0 hits after the

@@ -117,16 +117,16 @@ RAM* is the field ring; the *control RAM* holds the descriptor and list rings, e
 of two at a base aligned to its size, so a word address is the base ORed with the ring
 offset:
 
-=========  ===================================  ================  ================
-Ring       Size (beats)                         zonal-gateway     body-controller
-=========  ===================================  ================  ================
-FLD        ``max(64, 16 * RD_MAX_OUTSTANDING)``  field RAM 256    field RAM 64
-DESC       ``max(64, 8 * RD_MAX_OUTSTANDING)``   control RAM 64   control RAM 32
-           / 2                                  at 0              at 0
-SGL, DST   16                                   16 at 64, 80      16 at 32, 48
-RAMs                                            256 x 130,        64 x 66,
-                                                96 x 130          64 x 66
-=========  ===================================  ================  ================
+=========  ========================================  ================  ================
+Ring       Size (beats)                              zonal-gateway     body-controller
+=========  ========================================  ================  ================
+FLD        ``max(64, 16 * RD_MAX_OUTSTANDING)``      field RAM 256     field RAM 64
+DESC       ``max(64, 8 * RD_MAX_OUTSTANDING) / 2``   control RAM 64    control RAM 32
+                                                     at 0              at 0
+SGL, DST   16                                        16 at 64, 80      16 at 32, 48
+RAMs                                                 256 x 130,        64 x 66,
+                                                     96 x 130          64 x 66
+=========  ========================================  ================  ================
 
 The field ring holds a full burst of 16 beats for every read ID, so the reads of the next
 job (above all a long IV, whose hash must run while the current job streams) are issued
