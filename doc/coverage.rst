@@ -4,9 +4,9 @@ Coverage and mutation targets
 Two sign-off targets measure how much of the design the test suite exercises and whether
 its checks catch faults: ``make coverage`` (line, branch and functional coverage) and
 ``make mutants`` (one-line RTL faults). The requirement adds them to CI once every unit runs
-at the top level. That is not yet the case (the inline stream port is not built), so
-neither target is part of CI's ``make lint test elab``; both are run by hand, and their
-figures below say which run measured them.
+at the top level. Every unit, the inline stream unit included, now runs at the top level,
+but neither target is yet part of CI's ``make lint test elab``; both are run by hand, and
+their figures below say which run measured them.
 
 .. contents::
    :local:
@@ -64,9 +64,8 @@ Exclusions (``dv/coverage/exclusions.txt``)
   and the right counts for arms that assign; the functions' entry blocks count millions of
   times); arms that no shipped configuration reaches (AES-192 in the iterative pipeline,
   built only in body-controller; ``LANES`` = 1 in the H-power unit); and default arms of
-  state machines whose unused encodings are never written. Lines of the inline channel that
-  are built but idle (the inline unit is not) are not excluded: they are misses, listed
-  below as the inline gap.
+  state machines whose unused encodings are never written. No point of the inline stream
+  unit is excluded (its package is a ``none`` line like the others).
 
 Cover points (``dv/coverage/cover_points.txt``)
   One a line: ``<point> <configs> <test plan item>``. A point is
@@ -74,10 +73,12 @@ Cover points (``dv/coverage/cover_points.txt``)
   ``dv/env/jice_coverage.sv``, or ``<module>.<label>`` for a ``JICE_COVER`` property of the
   RTL (summed over the module's instances); ``*`` matches any text. Every point a line
   matches must be hit at least once in each listed configuration; a line that matches no
-  point of the data file fails. Bins that a configuration cannot reach (AES-192 and block
-  residues 2 and 3 in body-controller, queues above ``NUM_QUEUES - 1``) are listed only for
-  the configuration that has them. Covergroup coverage is read from the data file because
-  Verilator's ``get_coverage()`` returns 0.
+  point of the data file fails. Bins and properties that a configuration cannot reach
+  (AES-192, block residues 2 and 3 and frame length residues 8 to 15 of the 8-byte beat in
+  body-controller, queues above ``NUM_QUEUES - 1``, contexts at or above ``NUM_CTX`` where
+  the 8-bit index cannot exceed 255) are listed only for the configuration that has them.
+  Covergroup coverage is read from the data file because Verilator's ``get_coverage()``
+  returns 0.
 
 Verdict
   The target fails when a test fails, the test runner prints no closing line, a passed test
@@ -149,6 +150,80 @@ Verdict
 Measured results
 ----------------
 
+Coverage on commit ``91fb8da`` (the design of this release)
+  What was run: ``make coverage BUILD=<folder> JOBS=2``, twice, in a clone of commit
+  ``91fb8da`` (the inline stream unit, the read DMA's reorder logic and the zeroize
+  clearing), both configurations, every test of the suite, nothing partial. The figures are
+  of the second run, with ``dv/coverage/`` and ``dv/env/jice_coverage.sv`` as they stand
+  beside them; the first, with the lists as they were, gave the same data and failed also
+  on three moved exclusions and the stream package's missing ``none`` row. 104 tests passed
+  and 4 failed, so **the target fails**: ``top_iv_steal`` (the hash of a 55- to 64-byte IV
+  behind a streaming job took no GHASH cycle while the streaming job's data entered GHASH)
+  and ``top_key_latency`` (a zeroize of an idle context under traffic took 140 cycles in
+  zonal-gateway and about 820 in body-controller against the specification's 11) fail in
+  both configurations, and the same way in a body-controller build without coverage
+  (``make test``); they are not known failures, and their data is not merged. Line and branch points hit, over both configurations, after
+  the exclusions (the ``excluded`` column counts excluded points):
+
+  ========  ===============  =======  ===================  =======  ========
+  unit      lines hit/total  %        branches hit/total   %        excluded
+  ========  ===============  =======  ===================  =======  ========
+  aes       101/101          100.0    66/66                100.0    37
+  common    74/74            100.0    128/128              100.0    0
+  ctx       109/109          100.0    166/170              97.6     5
+  fmt       98/98            100.0    107/108              99.1     11
+  ghash     88/88            100.0    176/180              97.8     0
+  rdma      164/165          99.4     340/342              99.4     6
+  regs      140/141          99.3     76/76                100.0    2
+  sched     110/110          100.0    114/114              100.0    0
+  stream    217/217          100.0    400/400              100.0    0
+  tag       18/18            100.0    24/24                100.0    0
+  top       23/23            100.0    26/26                100.0    0
+  wdma      72/73            98.6     166/170              97.6     0
+  overall   1214/1217        99.8     1789/1804            99.2     61
+  ========  ===============  =======  ===================  =======  ========
+
+  Per configuration (each configuration's ``merged.dat`` of the same run, counted the same
+  way; the AES pipeline the configuration does not build has no data there):
+  zonal-gateway 1,189 of 1,193 lines (99.7%), 1,749 of 1,772 branches (98.7%);
+  body-controller 1,192 of 1,201 lines (99.3%), 1,766 of 1,790 branches (98.7%), its
+  lowest unit ``aes`` with 92.9% of lines (the AES-192 arms of the key expansion, which the
+  iterative pipeline of body-controller, without AES-192, never takes). Overall and in each
+  configuration, line and branch coverage are above the requirement's 90%, and so is every
+  unit.
+
+  Cover points: every one of the 98 lines of ``dv/coverage/cover_points.txt`` is hit in
+  each configuration it lists (171 line and configuration pairs, 377 points), among them
+  the cover properties of ``rtl/stream`` and ``jice_ghash.c_hpc_wait`` and the inline
+  covergroup ``cg_il`` (one sample per checked inline frame: mode, direction and key size;
+  offsets 0, 30, 50 and secure data shorter than the offset; frame length modulo the beat;
+  len(A) and len(P) modulo 16). ``jice_hs_cdc.dst_drop_c`` is hit by
+  ``top_domain_reset``. ``jice_stream_state.rx_full_wait_c`` is listed, as before, for
+  zonal-gateway only; it is not hit in body-controller, and whether it can be reached there
+  (four frames in flight, a log of four entries) is not shown.
+
+  Points never hit (18):
+
+  * SG lists that do not add up, cases no test builds (6): ``rtl/rdma/jice_rdma_plan.sv``
+    196, 197 (two arms: a list that ends before its field's total),
+    ``rtl/wdma/jice_wdma.sv`` 734, 736 (two arms: a job ended by a destination-list error
+    or abort recorded by the write DMA).
+  * Attribute window (3): ``rtl/ctx/jice_ctx_store.sv`` 255, 509 (attribute access to a
+    context at or above ``NUM_CTX``), 239 (an inline PN write passing a pending attribute
+    command).
+  * Inline PN event FIFO full (1): ``rtl/regs/jice_regfile.sv`` 497 (an event dropped and
+    OVERFLOW set; no test crosses more than 16 thresholds between reads).
+  * Timing corners no test reaches (8): ``rtl/ctx/jice_ctx_hpow.sv`` 156 (multiplier slot
+    busy), ``rtl/fmt/jice_fmt_iv.sv`` 143 (IV hash port busy),
+    ``rtl/ghash/jice_ghash_chan.sv`` 222, 256, 257 (second entry of a channel's slot
+    queue), ``rtl/ghash/jice_ghash_issue.sv`` 375 (lane 0 busy four cycles running),
+    ``rtl/wdma/jice_wdma.sv`` 674 (second write error of one job),
+    ``rtl/wdma/jice_wdma_wgen.sv`` 212 (a job's bytes ending on a burst's last beat).
+
+  Exclusions: the three rows whose code had moved (``jice_regfile.sv`` 302,
+  ``jice_ctx_store.sv`` 205, ``jice_fmt_la.sv`` 298) were brought to their lines, and the
+  stream package has its ``none`` row; every row excludes at least one point.
+
 The four survivors, with new tests, on the design of commit ``8f5bfeb``
   ``make mutants BUILD=build-f JOBS=2 MUTANTS="M01 M07 M28 M29"`` on the working tree of
   commit ``8f5bfeb`` (its RTL unchanged; the tests, agents and environment with the changes
@@ -186,19 +261,9 @@ The four survivors, with new tests, on the design of commit ``8f5bfeb``
     bursts in body-controller, not yet explained). ``top_random``, the row's earlier test, draws the same AxCACHE for
     both queues of body-controller with its seed, so the fault survives it.
 
-Run again on commit ``482cf21`` (the design of this release)
-  ``make coverage BUILD=build/cov JOBS=3`` on a ``git archive`` copy of the commit, both
-  configurations, every test of the suite: 84 passed, 0 failed, the known failure
-  ``top_perf_la_64b`` adds no data. Lines 942 of 955 hit (98.6%), branches 1,317 of 1,332
-  (98.9%) after 55 excluded points; lowest unit ``fmt`` with 92.4% of lines. Cover points:
-  185 of 187 (point, configuration) pairs hit; ``jice_hs_cdc.dst_drop_c`` (an answer
-  dropped after a source-side reset) was never hit, since no test resets one side during
-  an access, so the target fails. The run also reported ``jice_rr_arb.gnt_fallen_c`` missing
-  and ``rtl/common/jice_rr_arb.sv`` without data: the round-robin arbiter is now a wrapper of
-  ``jice_wrr_arb``, whose point covers both; ``dv/coverage/`` was changed to say so after
-  the run, and the run was not repeated. The aborted and SG-mismatch points missed below are
-  hit in this run (``top_flush``'s held read, ``top_sg_mismatch``).
-  ``make mutants MUTANTS="M01 M06 M07 M14 M16 M28 M29"`` on the same copy: M06 killed by
+Mutants run again on commit ``482cf21``
+  ``make mutants MUTANTS="M01 M06 M07 M14 M16 M28 M29"`` on a ``git archive`` copy of the
+  commit: M06 killed by
   ``top_install_hpow``, M16 killed at its statement's new place in ``jice_wrr_arb.sv``, M14
   equivalent by eqy, M01, M07, M28 and M29 survive, so the target fails (results in
   ``dv/mutants/mutants.tsv``). The other 23 faults were not run again on this commit.
@@ -206,68 +271,14 @@ Run again on commit ``482cf21`` (the design of this release)
 The figures below are of the earlier run.
 
 What was run
-  Both targets were run on the design, tests and benches of commit
+  ``make mutants`` was run on the design, tests and benches of commit
   ``76353984d8fa30270724cce58fd631e39ed0fa21``, exported with ``git archive`` into a folder
-  of its own, with ``scripts/coverage.py``, ``scripts/mutants.py``, ``dv/coverage/`` and
-  ``dv/mutants/`` as they stand beside these figures. Commands: ``make coverage
-  BUILD=build/cov JOBS=1`` (both configurations, every test of the suite, nothing partial);
-  ``make mutants BUILD=build/mutants JOBS=1`` (all 30); ``scripts/mutants.py run --table
-  <copy of the table with another test>`` for survivors tried against a stronger test of
-  the suite (below); ``make mutants MUTANTS=M14 JOBS=2`` for the equivalence proof. Neither
-  target is in CI yet; nothing here was run by CI. ``make accept`` (10,000 jobs) and
-  ``make formal`` were not run.
-
-Coverage (``make coverage``)
-  66 tests passed and 0 failed; the 5 known failures (``top_flush`` and ``top_rotation`` in
-  both configurations, ``top_perf_la_64b``) add no data. Line and branch points hit, after
-  the exclusions (the ``excluded`` column counts excluded points):
-
-  ========  ===============  =======  ===================  =======  ========
-  unit      lines hit/total  %        branches hit/total   %        excluded
-  ========  ===============  =======  ===================  =======  ========
-  aes       101/101          100.0    66/66                100.0    37
-  common    68/68            100.0    116/116              100.0    0
-  ctx       94/94            100.0    159/162              98.1     5
-  fmt       92/94            97.9     105/110              95.5     11
-  ghash     68/68            100.0    142/146              97.3     0
-  rdma      163/165          98.8     309/316              97.8     6
-  regs      131/132          99.2     75/76                98.7     2
-  sched     107/107          100.0    110/110              100.0    0
-  tag       15/15            100.0    24/24                100.0    0
-  top       23/23            100.0    24/24                100.0    0
-  wdma      76/77            98.7     172/176              97.7     0
-  overall   938/944          99.4     1302/1326            98.2     61
-  ========  ===============  =======  ===================  =======  ========
-
-  The packages (unit ``pkg``) have no point. Overall line and branch coverage are above the
-  requirement's 90%, and so is every unit. These figures cover the RTL that exists: the
-  inline stream unit is not built, so its code is in no total, and the inline channel's
-  lines in the formatter and register file are built but never driven.
-
-  The target fails on its cover points: 81 of the 87 (cover point, configuration) lines of
-  ``dv/coverage/cover_points.txt`` are hit; missed in both configurations are
-  ``cg_job.cp_st.aborted`` (its test ``top_flush`` is a known failure),
-  ``cg_job.cp_st.sg_mismatch`` and ``cg_job.x_ph_st.sg_x_sg_mismatch`` (no test builds an SG
-  list whose lengths do not add up), and ``jice_hs_cdc.dst_drop_c`` (no test resets the
-  source side of the register-access crossing during an access).
-
-Points never hit (30)
-  * Inline gap, the inline unit not built (5): ``rtl/fmt/jice_fmt.sv`` 276, 277 (inline
-    token select), ``rtl/regs/jice_regfile.sv`` 469, 520 (transmit PN event FIFO, fed only by
-    the inline unit).
-  * Abort of a flushed job, ``top_flush`` failing (3): ``rtl/fmt/jice_fmt_la.sv`` 108,
-    ``rtl/rdma/jice_rdma.sv`` 828, ``rtl/wdma/jice_wdma.sv`` 724 (its ABORTED arm).
-  * SG lists that do not add up, no test (10): ``rtl/rdma/jice_rdma_dst.sv`` 202, 253,
-    ``rtl/rdma/jice_rdma_plan.sv`` 196, 197 (two arms), 200, 214, 262,
-    ``rtl/wdma/jice_wdma.sv`` 722, 724 (its SG arm).
-  * Timing corners no test reaches (12): ``rtl/ctx/jice_ctx_hpow.sv`` 156 (multiplier slot
-    busy), ``rtl/ctx/jice_ctx_store.sv`` 181 (attribute access waiting), 424 (attribute
-    access to a context at or above ``NUM_CTX``), ``rtl/fmt/jice_fmt_iv.sv`` 143, 150 (IV
-    hash port busy; IV read error after part of the IV), ``rtl/fmt/jice_fmt_la.sv`` 138
-    (TAG waiting for its item), ``rtl/ghash/jice_ghash_chan.sv`` 222, 256, 257 (second entry
-    of a channel's slot queue), ``rtl/ghash/jice_ghash_issue.sv`` 351 (lane 0 busy four
-    cycles running), ``rtl/wdma/jice_wdma.sv`` 662 (second write error of one job),
-    ``rtl/wdma/jice_wdma_pack.sv`` 97 (job end before its direction word).
+  of its own, with ``scripts/mutants.py`` and ``dv/mutants/`` as they stand beside these
+  figures. Commands: ``make mutants BUILD=build/mutants JOBS=1`` (all 30);
+  ``scripts/mutants.py run --table <copy of the table with another test>`` for survivors
+  tried against a stronger test of the suite (below); ``make mutants MUTANTS=M14 JOBS=2``
+  for the equivalence proof. Neither target is in CI yet; nothing here was run by CI.
+  ``make accept`` (10,000 jobs) and ``make formal`` were not run.
 
 Formal properties and their concurrent assertions
   Checked again against the cells as they stand with this document (commit ``8f5bfeb``):
@@ -319,8 +330,8 @@ Mutants (``make mutants``)
     inside the install window. A test is requested.
   ``M07`` (control, ``jice_wdma_wgen.sv`` 220, pad and skip modes left at once) survives
     ``top_gcm_spec``, ``top_errors`` and ``top_err_last_beat``, which reach those modes
-    (coverage data of the run above): the run mode's end-of-data handling gives the same
-    beats, so the fault may be equivalent; not proved.
+    (coverage data of a run on commit ``7635398``): the run mode's end-of-data handling
+    gives the same beats, so the fault may be equivalent; not proved.
   ``M14`` (data, ``jice_sched_pf.sv`` 390, carry into the address bits above bit 31) survives
     ``top_random``: in body-controller those bits are above ``AXI_ADDR_W`` and unused.
     ``dv/mutants/M14.eqy`` states the proof with the wrapper ``eq_sched_pf.sv``. Run with

@@ -6,7 +6,12 @@
 //           per key-load command (command x response). Coverage is read from the coverage
 //           data file (verilator_coverage): Verilator's get_coverage() returns 0. Bins that a
 //           configuration cannot reach (AES-192, block residues >= q, queues >= NUM_QUEUES)
-//           stay empty in that configuration.
+//           stay empty in that configuration. One sample per checked inline frame
+//           (jice_il_scoreboard, the prediction that matched): protection mode x direction x
+//           key size, confidentiality offset and secure data shorter than it, frame length
+//           modulo the stream beat, len(A) and len(P) modulo 16; a frame that bypasses or
+//           fails a check before the crypto gives only its length residue.
+// Usage:    the inline scoreboard samples through inst, the latest coverage object built.
 class jice_coverage;
 
   covergroup cg_job with function sample (
@@ -89,14 +94,35 @@ class jice_coverage;
     x_cmd_rsp: cross cp_cmd, cp_rsp;
   endgroup
 
+  // Key size (-1 without crypto), effective offset (-1 in integrity mode), residues.
+  covergroup cg_il with function sample (
+      int mode, int dec, int ks, int ofs, bit ofs_short, int beat_res, int a_res, int p_res
+  );
+    cp_mode: coverpoint mode {bins integrity = {1}; bins conf = {2}; bins conf_ofs = {3};}
+    cp_dir: coverpoint dec {bins tx = {0}; bins rx = {1};}
+    cp_ks: coverpoint ks {bins aes128 = {0}; bins aes192 = {1}; bins aes256 = {2};}
+    cp_ofs: coverpoint ofs {bins o0 = {0}; bins o30 = {30}; bins o50 = {50};}
+    cp_ofs_short: coverpoint ofs_short {bins short = {1};}
+    cp_beat_res: coverpoint beat_res {bins r[] = {[0 : 15]};}
+    cp_a_res: coverpoint a_res {bins r[] = {[0 : 15]};}
+    cp_p_res: coverpoint p_res {bins r[] = {[0 : 15]};}
+    x_mode_dir_ks: cross cp_mode, cp_dir, cp_ks;
+  endgroup
+
+  static jice_coverage inst;
+
   int unsigned lanes;
   longint unsigned n_jobs;
+  longint unsigned n_frames;
 
   function new(int unsigned q);
-    lanes  = (q == 0) ? 1 : q;
-    n_jobs = 0;
-    cg_job = new();
-    cg_key = new();
+    lanes    = (q == 0) ? 1 : q;
+    n_jobs   = 0;
+    n_frames = 0;
+    cg_job   = new();
+    cg_key   = new();
+    cg_il    = new();
+    inst     = this;
   endfunction
 
   static function int iv_class(int unsigned n);
@@ -127,6 +153,26 @@ class jice_coverage;
 
   function void sample_key(kcmd_e cmd, krsp_e rsp);
     cg_key.sample(int'(cmd), int'(rsp));
+  endfunction
+
+  // An inline frame as its matching prediction saw it; beat_bytes is the stream data width
+  // in bytes. The crypto ran unless the frame bypassed or was dropped by a check before it.
+  function void sample_il(jice_macsec_ref m, int unsigned beat_bytes);
+    bit          crypto;
+    int unsigned body;
+    int          ofs;
+    int          ks;
+    bit          short_ofs;
+    crypto = (m.sb.mode != MS_BYPASS) && !m.stat_inc[jice_macsec_ref::STAT_DROP];
+    body   = m.frame.size();
+    if (m.sb.dir == DIR_DEC) body = (body > 16) ? body - 16 : 0;
+    ofs       = (m.sb.mode == MS_CONF) ? 0 : (m.sb.mode == MS_CONF_OFS) ? int'(m.sb.conf_ofs) : -1;
+    short_ofs = (m.sb.mode == MS_CONF_OFS) && (body < int'(m.sb.aad_len) + int'(m.sb.conf_ofs));
+    ks        = crypto ? int'(m.ctx.state.key_size) : -1;
+    cg_il.sample(crypto ? int'(m.sb.mode) : -1, int'(m.sb.dir == DIR_DEC), ks, crypto ? ofs : -1,
+                 crypto && short_ofs, int'(m.frame.size() % beat_bytes),
+                 crypto ? int'(m.a.size() % 16) : -1, crypto ? int'(m.p.size() % 16) : -1);
+    n_frames++;
   endfunction
 
 endclass : jice_coverage

@@ -165,6 +165,7 @@ class jice_il_scoreboard;
       return;
     end
     m = f.pred[f.matched];
+    if (jice_coverage::inst != null) jice_coverage::inst.sample_il(m, cfg.strm_data_w / 8);
     if (f.has_exp) begin
       why = mismatch(e, f.exp_out, f.exp_status, int'(f.sb.ctx));
       if (why != "") begin
