@@ -339,44 +339,46 @@ window enables; ``jice_ghash``: ``in_valid_i`` to the H-power RAM read address;
 Whole engine
 ~~~~~~~~~~~~
 
-``make synth CONFIG=zonal-gateway`` (the main configuration): 504,511 cells, area 87,680
-um2 (78,306 flops; RAM macros: 3 ``fakeram7_256x256``, 7 ``fakeram7_256x32``, 6
-``fakeregfile_128x64``, 36 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``), setup met with a
-worst slack of +441, hold -2.0, every endpoint constrained, no crossing outside the CDC
-limits. The worst paths are in the read DMA and the scheduler:
+``make synth CONFIG=zonal-gateway`` (the main configuration), run on the design with the
+inline stream unit, the read DMA with per-consumer reorder rings and 24 job slots (the tree
+of commit ``97e14e0`` with the inline unit's slot range checks of ``fd686e8``; the zeroize
+clearing of key material, the DMA byte-rotation width fix and the 256-beat field ring came
+after it and are not in these figures): 621,071 cells, area 105,124 um2 (96,459 flops; RAM
+macros: 3 ``fakeram7_256x256``, 10 ``fakeram7_256x32``, 6 ``fakeregfile_128x64``, 36
+``fakeregfile_32x46``, 9 ``fakeregfile_64x64``), setup met with a worst slack of +434.2,
+TNS 0, no failing endpoint, hold -2.0 (ideal clocks), every endpoint constrained, no
+crossing outside the CDC limits. The worst paths are in the scheduler:
 
 ========  ======  =====================================================================
 Slack     Cells   Path
 ========  ======  =====================================================================
-+441      21      ``m_axi_arready_i`` into the read DMA's burst state (``u_burst.s3_hcur_q``)
-+456      13      read DMA descriptor FIFO read pointer into the write enables of the
++434      12      read DMA descriptor FIFO read pointer into the write enables of the
                   scheduler's prefetch buffer RAM (register to macro)
-+561      19      ``m_axi_arready_i`` into the SG list reader's reservation
-+608      16      read DMA descriptor FIFO read pointer into the scheduler's queue halt
-                  status (register to register)
++574      18      read DMA destination-segment FIFO count into the scheduler's per-queue
+                  slot FIFO count
 ========  ======  =====================================================================
 
 Worst setup path ending in each unit of the same netlist (report section "worst path into
-each unit" of ``syn/sta.tcl``, which was added after that ``make synth`` run and run again on
-its netlist):
+each unit" of ``syn/sta.tcl``):
 
 ===================  =======  ===========================================================
 Unit (instance)      Slack    Worst path into the unit
 ===================  =======  ===========================================================
-``u_rdma``           +441     ``m_axi_arready_i`` into the burst state
-``u_sched``          +456     read DMA descriptor FIFO read pointer into the prefetch
+``u_sched``          +434     read DMA descriptor FIFO read pointer into the prefetch
                               buffer RAM write enables
-``u_regs``           +779     a queue's job counter (core side); the CDC request bus
-                              +1,831 of its 2,000 limit; the APB side +6,789
-``u_wdma``           +800     beat-queue read pointer into the write-data window
-``u_tag``            +813     result FIFO read pointer into its count
-``u_fmt``            +888     look-aside candidate into the counter block register
-``u_outseq_la``      +905     write DMA pack state into the output buffer read pointer
-``u_aes``            +984     key size of round unit 2 into its key S-box stage 1
-``u_ctx``            +999     ``key_rsp_ready_i`` into the key-port key register
-``u_ghash``          +1,019   a channel's group position into a lane 0 operand register
+``u_stream``         +740     ``m_axis_tready_i`` into the egress queue (an input-port
+                              path, 17 cells)
+``u_tag``            +819     result FIFO read pointer into the result register
+``u_wdma``           +827     B-response queue read pointer into the per-ID phase
+``u_regs``           +834     statistics counter (core side)
+``u_fmt``            +863     look-aside candidate into the counter block register
+``u_rdma``           +902     read plan slot into the segment register
+``u_ctx``            +988     ``key_req_valid_i`` into the key-port key register
+``u_outseq_la``      +989     write DMA pack state into the output buffer read pointer
+``u_ghash``          +1,005   input register into a lane 0 operand register
+``u_aes``            +1,021   key of round unit 8 into its key S-box stage 1
+``u_outseq_il``      +1,239   egress count into the inline output buffer count
 ``u_route``          +1,382   AES companion output into the H output register
-``u_outseq_il``      +1,425   output buffer count
 ===================  =======  ===========================================================
 
 ``syn/synth.sh body-controller jice_top`` (the synthesis step of ``make gls``; the same as

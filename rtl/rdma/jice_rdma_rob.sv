@@ -96,7 +96,7 @@ module jice_rdma_rob #(
   logic [ CTL_DEPTH-1:0]         carr_set;
   logic [ CTL_DEPTH-1:0]         carr_clr;
   logic                          ctl_re;
-  logic [        AW-1:0]         ctl_raddr;
+  logic [       CAW-1:0]         ctl_raddr;
   logic [      ROBW-1:0]         fld_rdata;
   logic [      ROBW-1:0]         ctl_rdata;
   logic                          fld_pend_q;
@@ -234,7 +234,7 @@ module jice_rdma_rob #(
       .waddr_i(r_waddr[CAW-1:0]),
       .wdata_i({r_resp_q, r_data_q}),
       .re_i   (ctl_re),
-      .raddr_i(ctl_raddr[CAW-1:0]),
+      .raddr_i(ctl_raddr),
       .rdata_o(ctl_rdata)
   );
 
@@ -250,7 +250,7 @@ module jice_rdma_rob #(
     end
     ctl_raddr = '0;
     for (int unsigned c = 0; c < NC; c++) begin
-      if (eng_gnt_o[c] && (c != SRC_FLD)) ctl_raddr = eng_addr_i[c];
+      if (eng_gnt_o[c] && (c != SRC_FLD)) ctl_raddr = eng_addr_i[c][CAW-1:0];
     end
   end
 
