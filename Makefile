@@ -181,7 +181,7 @@ synth-unit:
 # ------------------------------------------------------------------------------------------
 PNR_CFG  := $(or $(CONFIG),body-controller)
 PNR_TOPS := jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_tag \
-  jice_outseq jice_route jice_regs
+  jice_outseq jice_route jice_regs jice_stream
 
 .PHONY: pnr
 

@@ -55,7 +55,8 @@ Targets
   ``jice_aes``    ``UNROLLED`` = ``AES_UNROLLED``, ``KS_MASK`` = ``AES_KS_MASK``
   ``jice_ghash``  ``LANES`` = ``GHASH_LANES``, ``MUL_STAGES`` = ``GF_MUL_STAGES``,
                   ``NUM_SLOTS`` = ``JOB_SLOTS + INLINE_FRAMES``
-  any other       none: the module's defaults
+  the others      the configuration's values of their own parameters, as ``jice_top``
+                  passes them (``syn/synth.sh``); ``jice_route`` has none
   ==============  ===================================================================
 
   Flow folder ``build/synth/<config>/<module>/``.
@@ -229,7 +230,7 @@ finished layout of the smallest shipped configuration, body-controller by defaul
 ``jice_top`` of that configuration is past 40,000 cells (`Measured results`_), so the layout
 runs unit by unit, each unit once, from the same ``syn/config.mk`` and ``syn/unit.sdc``:
 ``jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_tag jice_outseq
-jice_route jice_regs`` (``jice_regs`` with ``syn/jice_top.sdc``, which holds its APB clock
+jice_route jice_regs jice_stream`` (``jice_regs`` with ``syn/jice_top.sdc``, which holds its APB clock
 and its clock crossing). ``UNIT`` lays out only the named units. Each unit runs in
 ``build/pnr/<config>/<module>/`` with ``syn/pnr.sh``:
 
@@ -392,38 +393,29 @@ specification lays it out unit by unit.
 Layout
 ~~~~~~
 
-``make pnr CONFIG=body-controller UNIT="jice_aes jice_ghash"`` was run on a copy of the
-repository taken before the settings ``GDS_ALLOW_EMPTY`` and ``HOLD_SLACK_MARGIN`` were
-added to ``syn/config.mk``; the other units of the default list were not laid out.
+``make pnr CONFIG=body-controller UNIT="jice_aes jice_tag jice_route jice_outseq"`` was run
+on a copy of the repository at commit ``8f5bfeb`` (with ``GDS_ALLOW_EMPTY`` and
+``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), one unit after the other. The RTL of
+``jice_aes`` and ``jice_route`` is unchanged since; ``jice_tag`` has since gained the
+clearing of its per-slot E(K,J0) and expected tag at slot release and the result FIFO's
+clear on pop, so its figures are of its earlier RTL. The other units of the default list
+(``jice_ghash jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_regs``) and the new
+``jice_stream`` were not laid out.
 
-``jice_aes`` (iterative, AES-128 and AES-256): the flow ran through detailed routing and the
-final report, then stopped at the merge of the final GDS, because the platform allows only
-the ``fakeram7`` macros to have no layout and the unit's companion FIFO is a
-``fakeregfile_64x64`` (``GDS_ALLOW_EMPTY`` now names both kinds). The sign-off checks of
-``syn/pnr_sta.tcl`` were run by hand on its routed database (``6_final.odb`` with
-``6_final.spef``):
+==============  ======  ======  ==========  =====  ===  ==================  =================
+Unit            Cells   Macros  Area (um2)  Util.  DRC  Setup WC / BC (ps)  Hold WC / BC (ps)
+==============  ======  ======  ==========  =====  ===  ==================  =================
+``jice_aes``    16,469  3       3,081       42%    0    +777.5 / +1,099.4   +99.8 / +38.4
+``jice_tag``    20,651  0       3,024       42%    0    +390.3 / +1,061.2   +101.6 / +48.1
+``jice_route``  2,526   0       326         46%    0    +804.1 / +1,139.8   +103.2 / +50.8
+==============  ======  ======  ==========  =====  ===  ==================  =================
 
-=============================  =========================================================
-Figure                         Value
-=============================  =========================================================
-Cells                          16,348 logic cells, 3 RAM macros, 28,095 tap, filler and
-                               decap cells
-Area, utilization              3,072 um2, 42%
-Routing                        every net routed; 0 detailed-router DRC violations
-Setup WC / BC (WNS, TNS)       +777.6 ps, 0 / +1,098.9 ps, 0
-Hold WC / BC (WNS, TNS)        +63.9 ps, 0 / **-2.2 ps, -3.5 ps (2 endpoints)**
-=============================  =========================================================
-
-The unit therefore fails the release check on fast-corner hold: the two failing paths run
-from the companion FIFO's write pointer (one flop and an inverter) into the write address of
-its ``fakeregfile_64x64`` macro, whose Liberty hold time is a flat 50 ps. The flow's own
-timing after global routing saw +25.5 ps on these paths and repaired nothing; the extracted
-parasitics took the rest. ``HOLD_SLACK_MARGIN = 50`` makes the flow's repair leave that
-room; its effect is not measured, since the layout has not been run again.
-
-``jice_ghash`` (66,426 cells after synthesis): started after ``jice_aes``; still in global
-placement when these figures were written, so it has no layout figures here.
-
+Each of the three passed every check of ``syn/pnr.sh``: the flow finished, every net routed,
+no detailed-router DRC violation, no negative setup or hold slack (TNS 0) at the slow and the
+fast corner, every port with a delay and every register clocked. ``HOLD_SLACK_MARGIN = 50``
+removed the fast-corner hold failure of ``jice_aes``'s earlier layout (-2.2 ps into the
+companion FIFO macro; now +38.4 ps). ``jice_outseq`` was still in the flow when these figures
+were written.
 
 Netlist checks
 ~~~~~~~~~~~~~~

@@ -82,6 +82,10 @@ case $top in
     params="NUM_QUEUES ${cv[NUM_QUEUES]} CFG0_VALUE $cfg0 CFG1_VALUE $cfg1 CFG2_VALUE $cfg2" ;;
   jice_route)
     params="" ;;
+  jice_stream)
+    need STRM_DATA_W NUM_CTX JOB_SLOTS INLINE_FRAMES AES_KS_MASK
+    params="STRM_DATA_W ${cv[STRM_DATA_W]} NUM_CTX ${cv[NUM_CTX]} JOB_SLOTS ${cv[JOB_SLOTS]}"
+    params+=" INLINE_FRAMES ${cv[INLINE_FRAMES]} KS_MASK ${cv[AES_KS_MASK]}" ;;
   *)
     die "no parameter mapping for $top (see the specification, 'Synthesis and timing')" ;;
 esac

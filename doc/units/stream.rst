@@ -571,8 +571,10 @@ block may be partial; no block holds bytes of two regions.
 * Timing: the beat is taken late in the cycle (through the admission's ``first_ok``), so
   every count is formed both with and without the beat and ``take`` selects one; the
   longest path of the four front modules together is 35 two-input gate levels (Yosys
-  ``ltp`` after generic mapping; 38 for ``jice_fmt`` by the same measure), which no
-  synthesis run has timed yet.
+  ``ltp`` after generic mapping; 38 for ``jice_fmt`` by the same measure). ``make synth
+  CONFIG=zonal-gateway`` on the design with this unit met setup at the slow corner: the worst
+  path into ``u_stream`` has +740 ps of slack (``m_axis_tready_i`` into the egress queue, an
+  input-port path through the port budget of the SDC), :doc:`../synthesis`, "Whole engine".
 * ICV: a 16-byte register holds the last 16 bytes written (at each beat: the old register
   and the beat shifted by the beat's length, 16:1 per byte); at ``tlast`` it is the ICV. The
   ICV item (``IT_ICV``, ``fin``) follows the last body item; its bytes in the queue are
