@@ -93,7 +93,11 @@ Clocks, resets and CDC
   limits.
 * ``rst_ni`` (core) and ``presetn_i`` (APB) may be asserted asynchronously at any time; each
   is released inside the block through ``jice_rst_sync``. After a core reset the engine is
-  idle with every context invalid and every queue disabled.
+  idle with every context invalid and every queue disabled. The APB master starts its first
+  transfer no earlier than the third ``pclk_i`` edge after ``presetn_i`` is released: a
+  setup phase on the first edge meets the APB interface still in its synchronized reset
+  (the interface's assertion ``idle_setup_a`` fires in simulation); the cause was not
+  isolated further, so this is a rule of use, not a proven margin.
 * ``test_en_i``: tie low in functional mode. High (scan) bypasses the reset synchronizers.
   The RTL has no clock gate: its datapath registers have valid-driven enables from which
   the integrator's flow may insert clock gates; such gates take their test enable from the
