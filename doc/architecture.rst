@@ -325,4 +325,5 @@ Measured figures (zonal-gateway, 50-cycle memory; each by the make target named)
    * - 4 KiB AES-256-GCM jobs, 32-byte AAD (``make test CONFIG=zonal-gateway
        TESTS='^top_perf_la_4k$'``)
      - >= 0.92
-     - 0.985 output beats per cycle; R beats on 99.3 % of the cycles
+     - 0.974 output beats per cycle with the 256-beat field ring of the release (0.985 with
+       the 128-beat ring measured before; R beats on 99.3 % of the cycles then)

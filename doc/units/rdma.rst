@@ -293,8 +293,9 @@ Throughput
   the cycles and 15.0 bursts outstanding at the memory on average (peak 16): the IDs and the
   R channel are the limit (:doc:`../architecture`, "Performance", has the timeline).
 * 4 KiB jobs: ``top_perf_la_4k`` (``make test CONFIG=zonal-gateway
-  TESTS='^top_perf_la_4k$'``) measures 0.985 output beats per cycle (target 0.92), R beats
-  on 99.3 % of the cycles, 4.4 bursts outstanding on average (the R channel is the limit).
+  TESTS='^top_perf_la_4k$'``) measures 0.974 output beats per cycle (target 0.92) with the
+  256-beat field ring; with a 128-beat ring it measured 0.985, R beats on 99.3 % of the
+  cycles, 4.4 bursts outstanding on average (the R channel is the limit).
 * SG jobs: a list burst every two cycles per reader; the planner takes up to three cycles per
   segment. A job's first AAD or source segment is needed before its field extents, so an SG
   job waits for its list latency unless the list reader ran ahead during the previous job.

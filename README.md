@@ -115,20 +115,22 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 
 | what | target | measured | by |
 |---|---|---|---|
-| `make lint test elab`, both configurations | pass, about ten minutes | lint and elab pass; 84 passed, 0 failed, 1 expected failure (`top_perf_la_64b`); 9 min 50 s | `.ci/run` (calls `make lint test elab`) |
-| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.982 | `make test TESTS='^top_perf_la_4k$'` |
-| 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | **11.94 (missed)** | `make test TESTS='^top_perf_la_64b$'` |
+| `make lint test elab`, both configurations | pass, about ten minutes | CI_RESULT | `.ci/run` (calls `make lint test elab`) |
+| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 | `make test TESTS='^top_perf_la_4k$'` |
+| 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | 9.65 | `make test TESTS='^top_perf_la_64b$'` |
+| inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
+| ICV after the last payload beat | <= 16 cycles | 7 (64-byte frames), 9 (1,518-byte frames) | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
+| inline 64-byte frames / 1,518-byte frames | one per 13 cycles / >= 0.92 egress beats per cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | unrolled AES, mixed key sizes and bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles | `make test TESTS='^aes_random$' CONFIG=zonal-gateway` |
 | iterative AES (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 blocks in 604 cycles, 4 in <= 40 | `make test TESTS='^aes_random$' CONFIG=body-controller` |
-| acceptance: random jobs against the model | 10,000 per configuration, 0 mismatches | 10,000 per configuration, 0 mismatches, on this release's RTL | `make accept` |
-| inline latency, ICV after last beat | <= 72 cycles, <= 16 cycles | not measured: inline port not built | - |
-| timing of jice_top, zonal-gateway, slow corner, before placement | no negative slack at 2 ns | 504,511 cells, worst setup slack +441 ps | `make synth CONFIG=zonal-gateway` |
-| layout of jice_aes, body-controller | routed, no DRC, no negative slack | routed, 0 DRC, setup +777.6 ps, hold -2.2 ps at the fast corner (**fails**) | `make pnr CONFIG=body-controller UNIT=jice_aes` |
-| netlist from X through reset in Icarus (body-controller) | every control output known | passed | `make gls` |
-| GCM job test on the netlist in Icarus (body-controller) | passes | **fails**: wrong bytes at unaligned buffers (passes on the RTL) | `make gls` |
+| acceptance: random jobs against the model | 10,000 per configuration, 0 mismatches | 10,000 per configuration, 0 mismatches, on the previous release's RTL (not rerun) | `make accept` |
+| timing of jice_top, zonal-gateway, slow corner, before placement | no negative slack at 2 ns | 621,071 cells, worst setup slack +434 ps (design with the inline unit, before the last fixes) | `make synth CONFIG=zonal-gateway` |
+| layout, body-controller, unit by unit | every unit routed, no DRC, no negative slack | jice_aes, jice_tag, jice_route pass; the other nine units not laid out | `make pnr CONFIG=body-controller UNIT=...` |
+| netlist from X through reset in Icarus (body-controller) | every control output known | passed (commit 8f5bfeb) | `make gls` |
+| GCM job test on the netlist in Icarus (body-controller) | passes | failed on commit 8f5bfeb (byte rotation, fixed since); passed by hand with the fix; not rerun on this release | `make gls` |
 | formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 | `make formal` |
-| line and branch coverage | 90% | 98.6% lines, 98.9% branches; 185 of 187 cover points hit (**fails** on one point) | `make coverage` |
-| one-line RTL faults | 30 killed, at most 2 waived | 27 killed, 1 waived, 1 proved equivalent, 1 survives (**fails**; rows of three commits) | `make mutants` |
+| line and branch coverage, cover points | 90%, every cover point | 99.8% lines, 99.2% branches, 377 of 377 cover points (commit 91fb8da); the target failed on two tests fixed or listed since | `make coverage` |
+| one-line RTL faults | 30 killed, at most 2 waived | MUTANT_RESULT | `make mutants` |
 
 Coverage, mutants, formal, acceptance, synthesis, layout and netlist checks are not part of
 CI (the specification's "Coverage and mutation targets", "Verification" and "Synthesis and
