@@ -398,24 +398,24 @@ on a copy of the repository at commit ``8f5bfeb`` (with ``GDS_ALLOW_EMPTY`` and
 ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), one unit after the other. The RTL of
 ``jice_aes`` and ``jice_route`` is unchanged since; ``jice_tag`` has since gained the
 clearing of its per-slot E(K,J0) and expected tag at slot release and the result FIFO's
-clear on pop, so its figures are of its earlier RTL. The other units of the default list
+clear on pop, so its figures are of its earlier RTL; ``jice_outseq`` is unchanged. The other units of the default list
 (``jice_ghash jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_regs``) and the new
 ``jice_stream`` were not laid out.
 
-==============  ======  ======  ==========  =====  ===  ==================  =================
-Unit            Cells   Macros  Area (um2)  Util.  DRC  Setup WC / BC (ps)  Hold WC / BC (ps)
-==============  ======  ======  ==========  =====  ===  ==================  =================
-``jice_aes``    16,469  3       3,081       42%    0    +777.5 / +1,099.4   +99.8 / +38.4
-``jice_tag``    20,651  0       3,024       42%    0    +390.3 / +1,061.2   +101.6 / +48.1
-``jice_route``  2,526   0       326         46%    0    +804.1 / +1,139.8   +103.2 / +50.8
-==============  ======  ======  ==========  =====  ===  ==================  =================
+===============  ======  ======  ==========  =====  ===  ==================  =================
+Unit             Cells   Macros  Area (um2)  Util.  DRC  Setup WC / BC (ps)  Hold WC / BC (ps)
+===============  ======  ======  ==========  =====  ===  ==================  =================
+``jice_aes``     16,469  3       3,081       42%    0    +777.5 / +1,099.4   +99.8 / +38.4
+``jice_tag``     20,651  0       3,024       42%    0    +390.3 / +1,061.2   +101.6 / +48.1
+``jice_route``   2,526   0       326         46%    0    +804.1 / +1,139.8   +103.2 / +50.8
+``jice_outseq``  14,633  0       2,135       42%    0    +403.2 / +619.0     +103.9 / +51.5
+===============  ======  ======  ==========  =====  ===  ==================  =================
 
-Each of the three passed every check of ``syn/pnr.sh``: the flow finished, every net routed,
+Each of the four passed every check of ``syn/pnr.sh``: the flow finished, every net routed,
 no detailed-router DRC violation, no negative setup or hold slack (TNS 0) at the slow and the
 fast corner, every port with a delay and every register clocked. ``HOLD_SLACK_MARGIN = 50``
 removed the fast-corner hold failure of ``jice_aes``'s earlier layout (-2.2 ps into the
-companion FIFO macro; now +38.4 ps). ``jice_outseq`` was still in the flow when these figures
-were written.
+companion FIFO macro; now +38.4 ps).
 
 Netlist checks
 ~~~~~~~~~~~~~~

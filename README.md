@@ -115,7 +115,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 
 | what | target | measured | by |
 |---|---|---|---|
-| `make lint test elab`, both configurations | pass, about ten minutes | CI_RESULT | `.ci/run` (calls `make lint test elab`) |
+| `make lint test elab`, both configurations | pass, about ten minutes | lint and elab pass; 107 passed, 0 failed, 1 expected failure (`top_iv_steal` at body-controller); 9 min 7 s | `.ci/run` (calls `make lint test elab`) |
 | AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 | `make test TESTS='^top_perf_la_4k$'` |
 | 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | 9.65 | `make test TESTS='^top_perf_la_64b$'` |
 | inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
@@ -125,7 +125,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | iterative AES (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 blocks in 604 cycles, 4 in <= 40 | `make test TESTS='^aes_random$' CONFIG=body-controller` |
 | acceptance: random jobs against the model | 10,000 per configuration, 0 mismatches | 10,000 per configuration, 0 mismatches, on the previous release's RTL (not rerun) | `make accept` |
 | timing of jice_top, zonal-gateway, slow corner, before placement | no negative slack at 2 ns | 621,071 cells, worst setup slack +434 ps (design with the inline unit, before the last fixes) | `make synth CONFIG=zonal-gateway` |
-| layout, body-controller, unit by unit | every unit routed, no DRC, no negative slack | jice_aes, jice_tag, jice_route pass; the other nine units not laid out | `make pnr CONFIG=body-controller UNIT=...` |
+| layout, body-controller, unit by unit | every unit routed, no DRC, no negative slack | jice_aes, jice_tag, jice_route, jice_outseq pass (commit 8f5bfeb); the other eight units not laid out | `make pnr CONFIG=body-controller UNIT=...` |
 | netlist from X through reset in Icarus (body-controller) | every control output known | passed (commit 8f5bfeb) | `make gls` |
 | GCM job test on the netlist in Icarus (body-controller) | passes | failed on commit 8f5bfeb (byte rotation, fixed since); passed by hand with the fix; not rerun on this release | `make gls` |
 | formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 | `make formal` |
@@ -141,34 +141,53 @@ timing" say what each run was made on).
 One list: features not built, missed targets, failing tests and known weaknesses, a line and
 a reason each.
 
-- **Inline stream port not built.** Its specification is "Inline stream unit"; in the RTL
-  the ingress holds TREADY low and the egress is idle, the formatter's inline token input,
-  the inline output sequencer and the register file's PN-event and statistics inputs are
-  tied off, and no inline context access exists in the context store. So use case 2 (MACsec
-  frame protection, replay window, TX PN and threshold events), its acceptance with scapy
-  frames through the engine, and the 72-cycle and 16-cycle inline targets are not met. The
-  scapy vectors (`dv/tests/cases/macsec_vectors.txt`) are checked only against the
-  reference model (`model_selftest`).
-- **Small-job target missed:** 11.94 cycles per completion against 10 (`top_perf_la_64b`,
-  listed in `dv/tests/known_failures.txt`). Each of the 16 job slots is held about 189
-  cycles (memory, AES, GHASH, tag, write responses), so 16 slots give about 11.9; with 24
-  slots a private run measured 10.71, then the 16 read reorder regions limit. Two attempts
-  made; more slots and regions, or freeing the slot at the job's end record, are the paths
-  left.
-- **Layout not passed:** `make pnr` has laid out `jice_aes` only (fast-corner hold -2.2 ps
-  on two paths into the companion FIFO macro, before `HOLD_SLACK_MARGIN` was set; the flow
-  then stopped at the GDS merge, since fixed in `syn/config.mk` but not rerun); the other
-  units were not laid out.
-- **Netlist job test fails:** `make gls` runs `dv/gls/tb_gls_jobs.sv` (seven GCM jobs from
-  the published test cases) on the 308,571-cell body-controller netlist in Icarus; it passes
-  on the RTL, but on the netlist every buffer at an offset that is not a multiple of the bus
-  width gets wrong bytes. Three byte-rotation selects (`jice_wdma_wgen`, `jice_wdma_pack`,
-  `jice_rdma_fld`) rely on Verilator wrapping a narrow index sum, which the language and
-  synthesis do not: the synthesized engine corrupts data of unaligned buffers. With the sum
-  cast to its width in the three selects, a netlist run by hand passed the job test
-  (specification, "Synthesis and timing", "Netlist checks").
-- **Synthesis figures predate the last RTL changes** of the scheduler, DMA engines,
-  formatter and register file ("Synthesis and timing" says which run measured what).
+- **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
+  `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb; `jice_tag` has
+  changed since); `jice_ghash`, `jice_ctx`, `jice_fmt`, `jice_sched`, `jice_rdma`,
+  `jice_wdma`, `jice_regs` and `jice_stream` were not laid out. The release check of the
+  requirement is therefore not met.
+- **Netlist job test not rerun:** `make gls` on commit 8f5bfeb failed its job test on the
+  netlist (unaligned buffers got wrong bytes: three byte-rotation selects relied on a
+  narrow index sum wrapping, which the language and synthesis do not do; fixed in this
+  release). A by-hand netlist run of that commit with the fix passed all seven jobs; `make
+  gls` has not been run on this release's RTL (with the inline unit).
+- **Synthesis figures are of a slightly older tree:** `make synth CONFIG=zonal-gateway` ran
+  on the design with the inline unit before the zeroize clearing, the DMA index fix and the
+  256-beat field ring (specification, "Synthesis and timing"); body-controller was
+  synthesized only by `make gls` on commit 8f5bfeb.
+- **`top_iv_steal` fails at body-controller (listed in `dv/tests/known_failures.txt`):** in
+  2 of 8 rounds a long IV's hash starts only after the streaming job's data has entered
+  GHASH (its IV arrives after the stream with 4 read IDs and 4 job slots); the result is
+  correct, but the hash takes no spare-lane cycle during the stream.
+- **MUTANT_LINE
+- **Coverage, mutants and formal are not in CI** although every unit now runs at the top
+  level, where the requirement adds them; `make coverage` last ran on commit 91fb8da (99.8%
+  lines, 99.2% branches, every cover point hit; it failed on `top_iv_steal` and
+  `top_key_latency`, since fixed at zonal-gateway and listed at body-controller), `make
+  formal` passes 7 of 7.
+- **`make accept` not rerun:** the 10,000-job acceptance ran on the previous release's RTL;
+  its new share of forged-tag decryptions ran only in `top_accept`'s 60 jobs per
+  configuration.
+- **A zeroize of one context stalls other contexts' look-aside tokens** for its AES flush:
+  about 57 token cycles at zonal-gateway, about 800 cycles with the iterative AES of
+  body-controller (specification, "Context store, key-load port and H-power unit").
+- **APB reset release:** the APB master must wait three `pclk_i` edges after `presetn_i`
+  rises before its first transfer; a transfer on the first edge fires the APB interface's
+  `idle_setup_a` assertion. The cause was not isolated (specification, "Integration guide").
+- **Inline margins and gaps:** 1,518-byte frames reach 0.925 egress beats per cycle against
+  0.92 (each frame's last beat waits about 8 cycles for its tag); the paths that forward a
+  receive next-PN update into a frame being read are hit only on a few timing alignments of
+  `top_il_state`; the receive next-PN update is not exercised during a key change
+  (`top_il_keys` keeps those frames deterministic); counter wrap of the inline statistics
+  and PN event FIFO overflow are not tested; a statistics or PN event check runs only when
+  nothing is in flight.
+- **Zeroize remanence scan:** `top_zeroize_remanence` reads the look-aside structures of the
+  key-material table and finds no secret after either zeroize; it does not read the
+  Karatsuba partial products (covered by the GHASH scrub's assertions) or the inline unit's
+  check FIFO and key register (covered by their assertions and the FIFO's clear on pop).
+- **Stray reads in two tests:** `top_malformed` and `top_flush` make AXI bursts outside every
+  region the bench registered (counted, not failed); whether these are gaps of the bench's
+  registration or real stray reads was not investigated.
 - **No clock gating instantiated:** the registers have valid-driven enables for the
   integrator's clock-gate insertion; `jice_clk_gate` is not used by any unit.
 - **An abort arriving after a job's LEN token is ignored** (the job completes with its own
@@ -176,21 +195,12 @@ a reason each.
 - **Clock rule:** `pclk_i` must not be faster than `clk_i` (`jice_hs_cdc`, asserted in
   simulation).
 - **AXI address width 32..40 only** (39 on a 64-bit bus), narrower than a general AXI4 master.
-- **`make mutants` fails:** of the 30 faults, 27 are killed, M24 is waived (the route
-  stage's pad-byte mask is unreachable from the look-aside path), M14 is proved equivalent
-  by eqy, and M07 survives (write-data pad and skip modes whose beats the run mode also
-  gives once a job's bytes have ended; an eqy proof did not pass, its partitions carrying no
-  assumptions on the module's inputs). M01, M28 and M29 are killed by `top_key_latency`
-  (zeroize latency bound under other contexts' takes) and `top_gcm_spec` (memory never
-  written reads as pseudo-random bytes; AxCACHE and AxPROT checked on every AR and AW),
-  run on this release's RTL with M07; the other 26 results are of earlier commits.
-- **`make coverage` fails on one cover point:** `jice_hs_cdc.dst_drop_c` (an answer dropped
-  after a reset of one side) is never hit: no test resets one clock domain during an APB
-  access. Line and branch coverage pass (98.6%, 98.9%).
-- **Coverage, mutants, formal and acceptance are not in CI:** the requirement adds them once
-  every unit runs at the top level, which waits for the inline port.
-- **Test weaknesses:** `top_iv_steal` checks only that short jobs with long IVs queue
-  behind a streaming job, not that GHASH cycles were shared; acceptance jobs carry no tag
-  failure (`top_tag_fail` covers those); the route stage's pad-byte mask cannot be reached
-  by a look-aside test (waived mutant, `dv/mutants/waivers.txt`); the expected tag arriving
-  after its GHASH sum is reached only by the inline channel.
+- **Packet numbers:** the sideband and context PN fields are 64 bits, but every context uses
+  32-bit PNs (extended packet numbers are for the next release); a PN of 0 or above
+  2^32-1 is refused with PN_INVALID.
+- **Test weaknesses:** `top_read_reorder` observes ID reuse and reorder-ring wrap only from
+  outside the read DMA; `top_iv_steal`'s rate and timing thresholds are the bench's reading
+  of the specification; the route stage's pad-byte mask is redundant on both paths (the
+  split and the formatter mask first), so its mutant M24 survives and is waived; the
+  expected tag arriving after its GHASH sum is reached only by inline receive frames, with
+  no test showing that branch taken.
