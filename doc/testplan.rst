@@ -412,7 +412,7 @@ memory model with a 50-cycle read latency; the test fails when the target is mis
        cycles
      - ``top_perf_la_64b``
      - none
-     - known failure (11.94 cycles per completion measured)
+     - tested (9.65 cycles per completion measured)
    * - Inline encryption, AES-256: at most 72 cycles from the first ingress beat to the
        first egress beat, with the look-aside channel idle and saturating the engine
      - ``top_il_perf``

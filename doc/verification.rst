@@ -452,7 +452,15 @@ What was run
 Figures are from the runs named here; a test or target not named was not run for this
 section.
 
-``make test BUILD=<folder> TESTS='^top_' JOBS=2`` (both configurations)
+``.ci/run`` on a clean clone with an empty HOME (``make lint test elab``, both
+configurations)
+  On the design of this release (inline unit, read DMA with per-consumer reorder rings and
+  24 job slots at zonal-gateway, zeroize clearing, prefetch drop): lint and elab pass; 107
+  passed, 0 failed, 1 expected failure (``top_iv_steal`` at body-controller, listed in
+  ``dv/tests/known_failures.txt``); 9 min 7 s of wall time. ``top_perf_la_64b`` 9.65 cycles
+  per completion, ``top_perf_la_4k`` 0.974 output beats per cycle.
+
+``make test BUILD=<folder> TESTS='^top_' JOBS=2`` (both configurations), previous release
   50 top-level test runs (24 tests in both configurations and the two performance tests at
   zonal-gateway): 49 passed, 0 failed, 1 expected failure not counted. The expected failure
   is ``top_perf_la_64b`` (zonal-gateway): 11.94 cycles per completion measured against the
