@@ -452,9 +452,8 @@ What was run
 Figures are from the runs named here; a test or target not named was not run for this
 section.
 
-``.ci/run`` on a clean clone with an empty HOME (``make lint test elab``, both
-configurations)
-  On the design of this release (inline unit, read DMA with per-consumer reorder rings and
+``.ci/run`` on a clean clone with an empty HOME (``make lint test elab``)
+  Both configurations. On the design of this release (inline unit, read DMA with per-consumer reorder rings and
   24 job slots at zonal-gateway, zeroize clearing, prefetch drop): lint and elab pass; 107
   passed, 0 failed, 1 expected failure (``top_iv_steal`` at body-controller, listed in
   ``dv/tests/known_failures.txt``); 9 min 7 s of wall time. ``top_perf_la_64b`` 9.65 cycles
