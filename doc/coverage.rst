@@ -104,7 +104,8 @@ The draw
   The lines were drawn once, with the command and seed in the table's header:
   ``scripts/mutants.py candidates`` lists the candidate lines of the design files of
   ``rtl/jice.f`` at a fixed commit, and ``shuf`` with a random source seeded by a pass
-  phrase (``openssl enc -aes-256-ctr`` over zeros) orders them. A candidate line is a
+  phrase (``openssl enc -aes-256-ctr`` over zeros) orders them (the file list is read as
+  it was at that commit, so the draw can be repeated on any later tree). A candidate line is a
   statement or condition of logic: a line with an assignment, an ``if``, a ``case`` or a
   ``?:``, outside comments, declarations, module headers, port connections, enumerations,
   assertion macros and ``ifndef SYNTHESIS`` blocks, and not the assignment of a bare name or
@@ -114,6 +115,13 @@ The draw
   every line passed over and why. Each fault is a meaningful one-line change: an inverted
   condition, an off-by-one compare, a wrong index or field, a dropped term, a wrong next
   state.
+
+Following the design
+  When the RTL changes, each row's line is set to where its drawn statement now is: the
+  statement is followed from the draw commit through every commit that changed its file
+  (a line diff per commit), also into another file when the statement moved (M16, into
+  ``jice_wrr_arb.sv``). A drawn statement that no longer exists is said so in its row's
+  result and in the table's header; it is never replaced by another line.
 
 Each fault
   These are deliberate test faults: each is applied to a copy of the tree, never to the
@@ -141,11 +149,15 @@ Results
 Verdict
   The target fails unless every selected fault is killed, or survived and waived in
   ``dv/mutants/waivers.txt`` (at most two, each with its reason), or survived and proved
-  equivalent. A survivor needs a new test or a proof of equivalence with eqy: for a fault
-  with a file ``dv/mutants/<id>.eqy``, a survivor is handed to ``eqy`` in its copy, with
-  the unmutated tree in ``gold/`` beside the mutated one; the result is ``survived;
-  equivalent by eqy`` only when eqy ends in PASS, and any other end (a failed, undecided or
-  timed-out proof) leaves it a survivor.
+  equivalent. A survivor needs a new test or a proof of equivalence: for a fault with a file
+  ``dv/mutants/<id>.eqy``, a survivor is handed to ``eqy`` in its copy, with the unmutated
+  tree in ``gold/`` beside the mutated one; for a fault with ``dv/mutants/<id>.sby`` (a
+  SymbiYosys miter of the unmutated and the mutated module, with the module's input rules
+  as assumptions), to ``sby`` in the same way. The result is ``survived; equivalent by
+  eqy`` or ``survived; equivalent by sby`` only when eqy ends in PASS or every sby task
+  does; any other end (a failed, undecided or timed-out proof) leaves it a survivor. The
+  proof is run by ``make mutants MUTANTS=<id>``; its log is ``eqy_run.log`` or
+  ``sby_run.log`` in the fault's copy, ``$(BUILD)/mutants/<id>/``.
 
 Measured results
 ----------------
@@ -224,61 +236,57 @@ Coverage on commit ``91fb8da`` (the design of this release)
   ``jice_ctx_store.sv`` 205, ``jice_fmt_la.sv`` 298) were brought to their lines, and the
   stream package has its ``none`` row; every row excludes at least one point.
 
-The four survivors, with new tests, on the design of commit ``8f5bfeb``
-  ``make mutants BUILD=build-f JOBS=2 MUTANTS="M01 M07 M28 M29"`` on the working tree of
-  commit ``8f5bfeb`` (its RTL unchanged; the tests, agents and environment with the changes
-  below). The other 26 faults were not run on this commit, so the table is not yet of one
-  commit and does not measure the target.
+All 30 faults on the design of commit ``91fb8da``
+  ``make mutants BUILD=<folder> JOBS=2 MUTANTS_UPDATE=1`` (all 30 rows, body-controller) on
+  the working tree of commit ``91fb8da``: its RTL, tests and benches, with ``dv/mutants/``
+  and ``scripts/mutants.py`` as they stand beside these figures; the rows' lines follow
+  their drawn statements to this commit (every drawn statement still exists). The
+  SymbiYosys step was added to ``scripts/mutants.py`` after that run had started, in which
+  M07 survived its test; ``make mutants MUTANTS=M07 JOBS=1`` on the same tree then ran the
+  test and the proof, and its result is the row's. Every baseline passed but
+  ``top_key_latency``, so M01 did not run there; it was run afterwards with the test's
+  bound brought to the specification (below). Results (``dv/mutants/mutants.tsv``): 27
+  killed (14 of the 15 in control logic, 13 of the 15 in the datapath), by a check, an
+  assertion or the watchdog; none failed to build, timed out or was stale; two survivors
+  proved equivalent and one waived, so the target is met (at most two waived: one).
 
   ``M01`` (control, ``jice_sched_jtab.sv`` 175: the drain query also counts jobs of other
-    contexts taken in the cycle) is killed by ``top_key_latency``: installs and zeroizes of
-    two contexts that never have a job, each given while jobs of six other contexts are
-    being taken (a batch posted to an idle engine, the command 0..40 cycles after the first
-    descriptor beat, a memory of 4 cycles' read latency), and every zeroize bounded by the
-    specification's 11 cycles for an idle context ("Context store, key-load port and
-    H-power unit", "Timing and latencies"; the install figure there is for the unrolled AES
-    and is checked in zonal-gateway only). The unmutated design's worst zeroize is 10
-    cycles; with the fault 3 of 40 zeroizes take 12, since a take of another context's job
-    inside the drain wait restarts it.
-  ``M07`` (control, ``jice_wdma_wgen.sv`` 220: pad and skip modes left at once) still
-    survives. With the fault the mode register stays in its run mode; in that mode, once a
-    job's bytes have ended, a beat takes no byte and a burst's first beat with no byte left
-    drops the burst, which is what the pad and skip modes do, so the fault looks
-    equivalent. An eqy proof over the module's ports was tried and did not pass: eqy's
-    partitions carry no assumptions on the inputs, and its counterexamples use inputs the
-    module's rules exclude (a block other than a job's end block with fewer than 16
-    bytes). No proof file is committed; the row stays a survivor.
-  ``M28`` (data, ``jice_rdma_fld.sv`` 270: the read DMA's byte mask) is killed by
-    ``top_gcm_spec``: the AXI memory agent now answers every byte never written with a
-    fixed pseudo-random value of its address instead of zero, so the bytes that follow a
-    480-bit or 64-bit IV read through its pointer reach the IV hash unmasked and the tag
-    and ciphertext differ from the published ones.
-  ``M29`` (data, ``jice_sched.sv`` 184: every queue with queue 0's AxCACHE) is killed by
-    ``top_gcm_spec``: the agent now checks AxCACHE and AxPROT of every AR and AW against the
-    setting of the queue whose ring or job buffer the burst touches (regions registered by
-    the queue sequences, dropped when the job's completion is taken; a burst outside every
-    region is counted, not checked: ``top_malformed`` and ``top_flush`` have 36 and 9 such
-    bursts in body-controller, not yet explained). ``top_random``, the row's earlier test, draws the same AxCACHE for
-    both queues of body-controller with its seed, so the fault survives it.
+    contexts taken in the cycle): not run on ``91fb8da``, where ``top_key_latency`` failed on
+    the unmutated RTL (its bound of 11 cycles on the whole zeroize predated the key-material
+    sequence, store scrub, zero-key flush tokens and GHASH scrub). The test now bounds a
+    zeroize of an idle context from its acceptance to the end of its zero write by the
+    specification's 10 cycles ("Context store, key-load port and H-power unit", "Timing and
+    latencies"; the steps after the write do not depend on the drain); ``make mutants
+    MUTANTS=M01 JOBS=4`` on commit ``a1a0382`` (whose RTL differs from ``91fb8da`` only in
+    ``jice_rdma.sv`` and ``jice_rdma_rob.sv``, files no row names): baseline passed, M01
+    killed.
+  ``M07`` (control, ``jice_wdma_wgen.sv`` 220: pad and skip modes left at once) survives
+    ``top_gcm_spec`` and is proved equivalent by ``dv/mutants/M07.sby``. With the fault the
+    mode register never leaves its run mode; once a job's bytes have ended, the run mode
+    gives a beat with no byte where the pad mode gives one, and drops a burst at its first
+    beat where the skip mode drops it, so the two differ in no output. The proof is a
+    miter (``dv/mutants/fv_m07.sv``) of the unmutated and the mutated module, renamed after
+    reading, with the same inputs, asserting in every cycle equal valid and ready outputs
+    and equal payloads under their valids (W data, strobes and last; AW entry; ID record;
+    finish record). Its assumptions are the module's input rules, each once as an immediate
+    assume: reset in the first cycle; a block other than a job's end block carries 16 bytes,
+    a job's end block at most 16; a burst entry's lanes are below the bus width, and a
+    one-beat burst's first lane is at or below its last (the segment splitter gives no
+    burst for a zero-length segment); a burst entry is held until taken. ``abc pdr`` proves
+    it at 64 bits (body-controller) and at 128 bits (zonal-gateway); a cover task reaches a
+    beat with no byte and a dropped burst. Without the one-beat lane rule the proof fails
+    (a one-beat burst with its first lane above its last), so the miter does see a
+    difference of the two copies; eqy, whose partitions carry no assumptions, could not
+    prove it. Command: ``make mutants MUTANTS=M07 BUILD=<folder>`` (the test, then sby in
+    the fault's copy; 2 to 6 minutes a task).
+  ``M14`` (data, ``jice_sched_pf.sv`` 427: carry into the address bits above bit 31)
+    survives ``top_random`` and is proved equivalent by ``dv/mutants/M14.eqy``: in
+    body-controller those bits are above ``AXI_ADDR_W`` and unused.
+  ``M24`` (data, ``jice_route.sv`` 84: the route stage's byte mask) survives
+    ``top_il_errors``; waived in ``dv/mutants/waivers.txt``, whose reason is that the read
+    DMA and the inline path zero every byte past an item's length, so neither path can show
+    the missing mask (not proved equivalent).
 
-Mutants run again on commit ``482cf21``
-  ``make mutants MUTANTS="M01 M06 M07 M14 M16 M28 M29"`` on a ``git archive`` copy of the
-  commit: M06 killed by
-  ``top_install_hpow``, M16 killed at its statement's new place in ``jice_wrr_arb.sv``, M14
-  equivalent by eqy, M01, M07, M28 and M29 survive, so the target fails (results in
-  ``dv/mutants/mutants.tsv``). The other 23 faults were not run again on this commit.
-
-The figures below are of the earlier run.
-
-What was run
-  ``make mutants`` was run on the design, tests and benches of commit
-  ``76353984d8fa30270724cce58fd631e39ed0fa21``, exported with ``git archive`` into a folder
-  of its own, with ``scripts/mutants.py`` and ``dv/mutants/`` as they stand beside these
-  figures. Commands: ``make mutants BUILD=build/mutants JOBS=1`` (all 30);
-  ``scripts/mutants.py run --table <copy of the table with another test>`` for survivors
-  tried against a stronger test of the suite (below); ``make mutants MUTANTS=M14 JOBS=2``
-  for the equivalence proof. Neither target is in CI yet; nothing here was run by CI.
-  ``make accept`` (10,000 jobs) and ``make formal`` were not run.
 
 Formal properties and their concurrent assertions
   Checked again against the cells as they stand with this document (commit ``8f5bfeb``):
@@ -312,43 +320,3 @@ Formal properties and their concurrent assertions
   =============================  ==========================================================
 
   ``make formal`` was not run for this check.
-
-Mutants (``make mutants``)
-  The 30 rows of ``dv/mutants/mutants.tsv`` are deliberate test faults, each applied to a
-  copy of the tree and run against its test in body-controller (the smallest shipped
-  configuration; every drawn line is in it). Every baseline passed. 23 faults are killed
-  (12 of the 15 in control logic, 11 of the 15 in the datapath), by a check, an assertion
-  or the watchdog; no fault failed to build, timed out or was stale (M16's text had moved
-  from the drawn line 64 to line 65, and the run says so). M15 survives ``top_gmac_empty`` and is
-  killed by ``top_random``, which the table now names. Survivors, and what was done:
-
-  ``M01`` (control, ``jice_sched_jtab.sv`` 175, drain query counts other contexts' jobs)
-    survives ``top_keys``: the fault only delays an install or zeroize while other contexts'
-    jobs are dispatched; no test bounds that latency. A check is requested.
-  ``M06`` (control, ``jice_ctx_keyport.sv`` 315, install sets no hold) survives
-    ``top_keys`` and ``top_install_hpow``: no test has a job of the context dispatched
-    inside the install window. A test is requested.
-  ``M07`` (control, ``jice_wdma_wgen.sv`` 220, pad and skip modes left at once) survives
-    ``top_gcm_spec``, ``top_errors`` and ``top_err_last_beat``, which reach those modes
-    (coverage data of a run on commit ``7635398``): the run mode's end-of-data handling
-    gives the same beats, so the fault may be equivalent; not proved.
-  ``M14`` (data, ``jice_sched_pf.sv`` 390, carry into the address bits above bit 31) survives
-    ``top_random``: in body-controller those bits are above ``AXI_ADDR_W`` and unused.
-    ``dv/mutants/M14.eqy`` states the proof with the wrapper ``eq_sched_pf.sv``. Run with
-    ``make mutants MUTANTS=M14 JOBS=2``, eqy proved 3,631 of 3,663 partitions and failed on
-    the 32 high bits of the unobserved 64-bit address, still matched under the port name
-    ``u_pf.drd_req_addr_o``; that name is now also excluded from matching in the file, and
-    the proof has not been run again. Until it passes, M14 is a survivor.
-  ``M24`` (data, ``jice_route.sv`` 84, the route stage's byte mask) survives ``top_gcm_spec``:
-    the read DMA already zeroes the bytes past a block's length; waived in
-    ``dv/mutants/waivers.txt`` until the inline path, the other source of these tokens,
-    exists.
-  ``M28`` (data, ``jice_rdma_fld.sv`` 270, the read DMA's byte mask) survives
-    ``top_gcm_spec`` and ``top_accept``: the route stage masks again, and the memory model
-    reads unwritten bytes as zero, so the bytes past a buffer are zero anyway. A non-zero
-    memory fill is requested.
-  ``M29`` (data, ``jice_sched.sv`` 177, every queue with queue 0's AxCACHE) survives
-    ``top_random``: no check compares AxCACHE or AxPROT with the queue's setting. A check is
-    requested.
-
-  ``make mutants`` therefore fails: survivors without a test or proof remain.

@@ -13,7 +13,8 @@ tree without build/ and .git); the product files are never changed. Before the f
 configuration) is run on an unmutated copy: a fault whose test fails there is recorded as
 not run. A build error or a wall-clock time-out is not a kill; a test failure (a check, an
 assertion or the bench's cycle watchdog) is. A survivor with dv/mutants/<id>.eqy is handed
-to eqy in its copy (the unmutated tree in gold/); only a PASS makes it equivalent.
+to eqy, one with dv/mutants/<id>.sby to SymbiYosys, in its copy (the unmutated tree in
+gold/); only a PASS (of every task) makes it equivalent.
 """
 import argparse
 import os
@@ -44,10 +45,26 @@ ELAB_ONLY = ("rtl/common/jice_ram_macro_pkg.sv",)
 RESULT_RE = re.compile(r"^(PASS|FAIL) (\S+) (\S+): (.*)$")
 
 
+def design_files_at(commit, flist=cov.DESIGN_F, seen=None):
+    """Source files of a Verilator file list as it was at a commit, following -f."""
+    seen = set() if seen is None else seen
+    text = subprocess.run(["git", "show", f"{commit}:{flist}"], capture_output=True,
+                          text=True, check=True).stdout
+    files = []
+    for line in text.splitlines():
+        words = line.split("//", 1)[0].split()
+        if words and words[0] == "-f" and os.path.normpath(words[1]) not in seen:
+            seen.add(os.path.normpath(words[1]))
+            files += design_files_at(commit, os.path.normpath(words[1]), seen)
+        elif words and not words[0].startswith(("+", "-")):
+            files += [os.path.normpath(w) for w in words]
+    return files
+
+
 def candidates(commit):
     """Lines of logic in the design files at a commit (rule: "Coverage and mutation targets")."""
     out = []
-    for path in cov.design_files(cov.DESIGN_F):
+    for path in design_files_at(commit):
         if path in ELAB_ONLY:
             continue
         text = subprocess.run(["git", "show", f"{commit}:{path}"], capture_output=True,
@@ -237,6 +254,30 @@ def prove_eqy(row, root, jobs, timeout):
     return False, f"eqy did not prove it ({last[0]})"
 
 
+def prove_sby(row, root, jobs, timeout):
+    """Equivalence proof of a surviving fault with dv/mutants/<id>.sby (a SymbiYosys miter of
+    the unmutated and the mutated module under the module's input rules), run in the fault's
+    copy with the unmutated tree in gold/; every task must end in PASS."""
+    cfg = os.path.join("dv", "mutants", f"{row['id']}.sby")
+    copy_tree(os.path.join(root, "gold"))
+    env = dict(os.environ, TMPDIR="/tmp")
+    cmd = ["sby", "-f", "-j", str(jobs), "--prefix", "sby_run", cfg]
+    try:
+        res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, env=env,
+                             timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return False, f"sby time-out after {timeout} s"
+    except OSError as exc:
+        return False, f"sby cannot run: {exc}"
+    with open(os.path.join(root, "sby_run.log"), "w", encoding="utf-8") as f:
+        f.write(" ".join(cmd) + "\n" + res.stdout + res.stderr)
+    done = re.findall(r"\[sby_run_(\S+)\] DONE \((\w+)", res.stdout)
+    if res.returncode == 0 and done and all(word == "PASS" for _, word in done):
+        return True, f"equivalent by sby ({cfg}, {len(done)} tasks)"
+    bad = [f"{task} {word}" for task, word in done if word != "PASS"] or ["no task result"]
+    return False, f"sby did not prove it ({', '.join(bad)})"
+
+
 def clean(root):
     shutil.rmtree(os.path.join(root, "build"), ignore_errors=True)
 
@@ -284,9 +325,11 @@ def cmd_run(args):
                 limit = max(args.timeout, int(10 * base[key][1]))
                 word, detail, _ = run_tests_in(root, {r["test"]}, r["config"], args.jobs,
                                                limit, "mutant_run.log")[r["test"]]
-                if word == "pass" and os.path.isfile(os.path.join("dv", "mutants",
-                                                                 f"{r['id']}.eqy")):
-                    proved, why = prove_eqy(r, root, args.jobs, args.eqy_timeout)
+                proof = os.path.join("dv", "mutants", r["id"])
+                prover = (prove_eqy if os.path.isfile(proof + ".eqy") else
+                          prove_sby if os.path.isfile(proof + ".sby") else None)
+                if word == "pass" and prover:
+                    proved, why = prover(r, root, args.jobs, args.eqy_timeout)
                     detail = why
                     word = "equivalent" if proved else "pass"
                     note = f"; {why}" + note
@@ -315,7 +358,7 @@ def cmd_run(args):
         res = results[r["id"]]
         word = res.split()[0].rstrip(":;")
         counts[word] = counts.get(word, 0) + 1
-        proved = res.startswith("survived; equivalent by eqy")
+        proved = res.startswith("survived; equivalent by")
         if not (res.startswith("killed") or proved or (res == "survived" and r["id"] in waived)):
             bad.append(r["id"])
     n_ctrl = sum(1 for r in rows if r["class"] == "control")
@@ -359,7 +402,7 @@ def main():
     r.add_argument("--update", action="store_true", help="write results into the table")
     r.add_argument("--keep", action="store_true", help="keep the build output of each copy")
     r.add_argument("--eqy-timeout", type=int, default=3600,
-                   help="wall-clock seconds of an equivalence proof")
+                   help="wall-clock seconds of an equivalence proof (eqy or sby)")
     args = ap.parse_args()
     if args.cmd == "candidates":
         for line in candidates(args.commit):
