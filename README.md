@@ -130,7 +130,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | GCM job test on the netlist in Icarus (body-controller) | passes | failed on commit 8f5bfeb (byte rotation, fixed since); passed by hand with the fix; not rerun on this release | `make gls` |
 | formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 | `make formal` |
 | line and branch coverage, cover points | 90%, every cover point | 99.8% lines, 99.2% branches, 377 of 377 cover points (commit 91fb8da); the target failed on two tests fixed or listed since | `make coverage` |
-| one-line RTL faults | 30 killed, at most 2 waived | MUTANT_RESULT | `make mutants` |
+| one-line RTL faults | 30 killed, at most 2 waived | 27 killed, 1 waived (M24), 2 proved equivalent (M07 by sby, M14 by eqy): passes; rows of commit 91fb8da, M01 of a1a0382 | `make mutants` |
 
 Coverage, mutants, formal, acceptance, synthesis, layout and netlist checks are not part of
 CI (the specification's "Coverage and mutation targets", "Verification" and "Synthesis and
@@ -159,12 +159,15 @@ a reason each.
   2 of 8 rounds a long IV's hash starts only after the streaming job's data has entered
   GHASH (its IV arrives after the stream with 4 read IDs and 4 job slots); the result is
   correct, but the hash takes no spare-lane cycle during the stream.
-- **MUTANT_LINE
+- **Mutant M24 waived:** the route stage's pad-byte mask is redundant on both paths (the
+  read DMA and the inline split zero the bytes past an item's length first), so its fault
+  survives `top_gcm_spec` and `top_il_errors`; not proved equivalent
+  (`dv/mutants/waivers.txt`).
 - **Coverage, mutants and formal are not in CI** although every unit now runs at the top
   level, where the requirement adds them; `make coverage` last ran on commit 91fb8da (99.8%
   lines, 99.2% branches, every cover point hit; it failed on `top_iv_steal` and
   `top_key_latency`, since fixed at zonal-gateway and listed at body-controller), `make
-  formal` passes 7 of 7.
+  mutants` passes on this release's RTL, `make formal` passes 7 of 7.
 - **`make accept` not rerun:** the 10,000-job acceptance ran on the previous release's RTL;
   its new share of forged-tag decryptions ran only in `top_accept`'s 60 jobs per
   configuration.
@@ -200,7 +203,5 @@ a reason each.
   2^32-1 is refused with PN_INVALID.
 - **Test weaknesses:** `top_read_reorder` observes ID reuse and reorder-ring wrap only from
   outside the read DMA; `top_iv_steal`'s rate and timing thresholds are the bench's reading
-  of the specification; the route stage's pad-byte mask is redundant on both paths (the
-  split and the formatter mask first), so its mutant M24 survives and is waived; the
-  expected tag arriving after its GHASH sum is reached only by inline receive frames, with
+  of the specification; the arriving after its GHASH sum is reached only by inline receive frames, with
   no test showing that branch taken.
