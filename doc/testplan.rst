@@ -462,7 +462,8 @@ Corner cases of the requirement
        issues while a streaming job's data enters GHASH, its rate kept, J0 ready ahead of the
        job's data), ``top_random``, ``top_vectors``
      - ``cg_job.x_iv_dir.*``
-     - tested
+     - tested at zonal-gateway; known failure at body-controller (in 2 of 8 rounds the IV
+       arrives after the stream, ``dv/tests/known_failures.txt``)
    * - A read error on the last beat of one job while the next job's accumulator fills
      - ``top_err_last_beat``
      - ``cg_job.x_ph_st.pld_x_rd_*``, ``cg_job.x_ph_st.etag_x_rd_*``
