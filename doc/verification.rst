@@ -456,7 +456,7 @@ section.
   Both configurations. On the design of this release (inline unit, read DMA with per-consumer reorder rings and
   24 job slots at zonal-gateway, zeroize clearing, prefetch drop): lint and elab pass; 107
   passed, 0 failed, 1 expected failure (``top_iv_steal`` at body-controller, listed in
-  ``dv/tests/known_failures.txt``); 9 min 7 s of wall time. ``top_perf_la_64b`` 9.65 cycles
+  ``dv/tests/known_failures.txt``); 8 min 5 s of wall time. ``top_perf_la_64b`` 9.65 cycles
   per completion, ``top_perf_la_4k`` 0.974 output beats per cycle.
 
 ``make test BUILD=<folder> TESTS='^top_' JOBS=2`` (both configurations), previous release

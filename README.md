@@ -115,7 +115,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 
 | what | target | measured | by |
 |---|---|---|---|
-| `make lint test elab`, both configurations | pass, about ten minutes | lint and elab pass; 107 passed, 0 failed, 1 expected failure (`top_iv_steal` at body-controller); 9 min 7 s | `.ci/run` (calls `make lint test elab`) |
+| `make lint test elab`, both configurations | pass, about ten minutes | lint and elab pass; 107 passed, 0 failed, 1 expected failure (`top_iv_steal` at body-controller); 8 min 5 s on a clean clone | `.ci/run` (calls `make lint test elab`) |
 | AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 | `make test TESTS='^top_perf_la_4k$'` |
 | 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | 9.65 | `make test TESTS='^top_perf_la_64b$'` |
 | inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
