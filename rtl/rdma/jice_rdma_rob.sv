@@ -160,8 +160,8 @@ module jice_rdma_rob #(
   assign r_fld   = fld_q[r_id_q];
 
   // Per ID: the RAM and word of its next beat, set at allocation, advanced inside the ring
-  // per beat. An ID is never allocated
-  // while it still receives beats (it is free only after its last one).
+  // per beat. An ID is never allocated while it still receives beats (it is free only after
+  // its last one).
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NREG; r++) begin
       if (alloc_oh[r]) begin

@@ -326,14 +326,7 @@ module jice_stream_state #(
   // A context without extended packet numbers takes PNs 1 .. 2^32-1.
   assign pn_range_bad = (s2_q.pn == '0) || (s2_q.pn > IL_PN32_MAX);
 
-  always_comb begin
-    case (rst_w.key_size)
-      KS_128:  ks_bad = !KS_MASK[KS_MASK_128];
-      KS_192:  ks_bad = !KS_MASK[KS_MASK_192];
-      KS_256:  ks_bad = !KS_MASK[KS_MASK_256];
-      default: ks_bad = 1'b1;
-    endcase
-  end
+  assign ks_bad = !jice_aes_pkg::ks_supported(rst_w.key_size, KS_MASK);
 
   assign pol_bad = !rst_w.policy.allow_il || ks_bad ||
                    ((s2_q.dir == DIR_ENC) ? !rst_w.policy.allow_enc : !rst_w.policy.allow_dec);
