@@ -54,6 +54,8 @@ class jice_key_driver;
     vif.req_xpn    = 1'b0;
     vif.req_ssci   = '0;
     vif.req_salt   = '0;
+    vif.req_usage  = '0;
+    vif.req_key2   = '0;
     vif.rsp_ready  = 1'b0;
   endfunction
 

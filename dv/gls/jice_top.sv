@@ -106,9 +106,11 @@ module jice_top
     input  logic                     key_req_xpn_i,     // install with extended PNs
     input  logic [       SSCI_W-1:0] key_req_ssci_i,    // XPN install: SSCI
     input  logic [       SALT_W-1:0] key_req_salt_i,    // XPN install: salt
+    input  logic [              1:0] key_req_usage_i,   // install: usage_e (0 GCM)
+    input  logic [        KEY_W-1:0] key_req_key2_i,    // XTS install: Key2
     output logic                     key_rsp_valid_o,
     input  logic                     key_rsp_ready_i,
-    output logic [              1:0] key_rsp_status_o,  // krsp_e
+    output logic [              2:0] key_rsp_status_o,  // krsp_e
     output logic [        CTX_W-1:0] key_rsp_ctx_o,
     // interrupt (core clock domain level)
     output logic                     irq_o
@@ -196,6 +198,8 @@ module jice_top
       .key_req_xpn_i(key_req_xpn_i),
       .key_req_ssci_i(key_req_ssci_i),
       .key_req_salt_i(key_req_salt_i),
+      .key_req_usage_i(key_req_usage_i),
+      .key_req_key2_i(key_req_key2_i),
       .key_rsp_valid_o(key_rsp_valid_o),
       .key_rsp_ready_i(key_rsp_ready_i),
       .key_rsp_status_o(key_rsp_status_o),

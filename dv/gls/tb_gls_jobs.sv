@@ -158,7 +158,7 @@ module tb_gls_jobs #(
   logic [      KEY_W-1:0] kreq_key;
   logic [           15:0] kreq_policy;
   logic                   krsp_valid;
-  logic [            1:0] krsp_status;
+  logic [            2:0] krsp_status;
   logic [      CTX_W-1:0] krsp_ctx;
   logic                   irq;
 
@@ -249,6 +249,8 @@ module tb_gls_jobs #(
       .key_req_xpn_i   (1'b0),
       .key_req_ssci_i  ('0),
       .key_req_salt_i  ('0),
+      .key_req_usage_i ('0),
+      .key_req_key2_i  ('0),
       .key_rsp_valid_o (krsp_valid),
       .key_rsp_ready_i (1'b1),
       .key_rsp_status_o(krsp_status),

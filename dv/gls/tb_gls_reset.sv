@@ -78,7 +78,7 @@ module tb_gls_reset #(
   logic [    TUSER_W-1:0] m_axis_tuser_o;
   logic                   key_req_ready_o;
   logic                   key_rsp_valid_o;
-  logic [            1:0] key_rsp_status_o;
+  logic [            2:0] key_rsp_status_o;
   logic [      CTX_W-1:0] key_rsp_ctx_o;
   logic                   irq_o;
 
@@ -180,6 +180,8 @@ module tb_gls_reset #(
       .key_req_xpn_i   (1'b0),
       .key_req_ssci_i  ('0),
       .key_req_salt_i  ('0),
+      .key_req_usage_i ('0),
+      .key_req_key2_i  ('0),
       .key_rsp_valid_o (key_rsp_valid_o),
       .key_rsp_ready_i (1'b1),
       .key_rsp_status_o(key_rsp_status_o),
@@ -298,7 +300,7 @@ module tb_gls_reset #(
              count_x(1024'(m_axi_araddr_o), AXI_ADDR_W));
     $display("info: m_axis_tdata %0d, m_axis_tuser %0d, prdata %0d, key_rsp_status %0d", count_x(
              1024'(m_axis_tdata_o), STRM_DATA_W), count_x(1024'(m_axis_tuser_o), TUSER_W), count_x(
-             1024'(prdata_o), 32), count_x(1024'(key_rsp_status_o), 2));
+             1024'(prdata_o), 32), count_x(1024'(key_rsp_status_o), 3));
     $display("info: %0d core-cycle checks of %0d control outputs, %0d pclk-cycle checks", checks,
              NUM_CTL, pchecks);
     if ((errors == 0) && (checks > CHECK_CYCLES) && (pchecks > 0)) begin

@@ -139,7 +139,7 @@ class jice_job_ref;
     c     = dsc.ctrl;
     src_t = src_bytes(dsc);
     dst_t = dst_bytes(dsc);
-    if (c.rsvd23 || c.rsvd15 != '0 || c.rsvd7 != '0) return "CTRL reserved bit set";
+    if (c.rsvd23 || c.alg != '0 || c.du_size != '0) return "CTRL reserved bit set";
     if (dsc.sgcnt.rsvd != '0) return "SGCNT reserved bit set";
     if (dsc.aad_len[31:24] != '0) return "AADLEN reserved bit set";
     if (dsc.pld_len[31:24] != '0) return "PLDLEN reserved bit set";

@@ -22,7 +22,7 @@ module jice_keyport_sva #(
     input logic [     15:0] req_policy,
     input logic             rsp_valid,
     input logic             rsp_ready,
-    input logic [      1:0] rsp_status,
+    input logic [      2:0] rsp_status,
     input logic [CTX_W-1:0] rsp_ctx
 );
   `include "jice_assert.svh"

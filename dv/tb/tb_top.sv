@@ -206,6 +206,8 @@ module tb_top #(
       .key_req_xpn_i   (key.req_xpn),
       .key_req_ssci_i  (key.req_ssci),
       .key_req_salt_i  (key.req_salt),
+      .key_req_usage_i (key.req_usage),
+      .key_req_key2_i  (key.req_key2),
       .key_rsp_valid_o (key.rsp_valid),
       .key_rsp_ready_i (key.rsp_ready),
       .key_rsp_status_o(key.rsp_status),

@@ -59,8 +59,8 @@ class jice_test_malformed extends jice_test_base;
     end
     j = env.gen.build(s);
     case (m)
-      0: j.desc.ctrl.rsvd7 = 2'($urandom_range(3, 1));
-      1: j.desc.ctrl.rsvd15 = 3'($urandom_range(7, 1));
+      0: j.desc.ctrl.du_size = 2'($urandom_range(3, 1));
+      1: j.desc.ctrl.alg = 3'($urandom_range(7, 1));
       2: j.desc.ctrl.rsvd23 = 1'b1;
       3: j.desc.sgcnt.rsvd = 2'($urandom_range(3, 1));
       4: j.desc.aad_len[31:24] = 8'($urandom_range(255, 1));

@@ -426,6 +426,10 @@ module jice_ctx_keyport #(
                           (state_q == KS_HPWR) || ((state_q == KS_ZWR) && !walk);
   assign lock_idx_o = idx_q;
 
+  // Install fields of the next release (usage, Key2), not yet used by the sequencer.
+  logic unused_req;
+  assign unused_req = ^{kreq_i.usage, kreq_i.key2};
+
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------

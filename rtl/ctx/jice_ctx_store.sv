@@ -195,8 +195,9 @@ module jice_ctx_store #(
   logic                       arsp_pd_q;
   logic                       arsp_load;
 
-  // Every field below the reserved bits is stored (rx_exh is the top stored bit).
-  localparam int unsigned ST_RSVD_W = $bits(st_q.rsvd);
+  // Every field below the usage and reserved bits is stored (rx_exh is the top stored bit);
+  // usage is not stored yet and reads as USE_GCM.
+  localparam int unsigned ST_RSVD_W = $bits(st_q.rsvd) + $bits(st_q.usage);
   `JICE_STATIC_ASSERT(g_st_rsvd_chk, ST_USED_W + ST_RSVD_W == ST_W,
                       "jice_ctx_store: stored state bits and reserved bits")
 
@@ -529,6 +530,7 @@ module jice_ctx_store #(
   assign il_upd_done_o  = int_wr && (mo_own_q == OWN_IL);
   assign rd_rsp_o.ctx   = rsp_ctx_q;
   assign rd_rsp_o.key   = rsp_key_q;
+  assign rd_rsp_o.ikey  = '0;  // the inverse-cipher key array is not built yet
   if (HW < HPOW_W) begin : g_hpow_pad
     assign rd_rsp_o.hpow = {{(HPOW_W - HW) {1'b0}}, rsp_hpow_q};
   end else begin : g_hpow_full

@@ -237,13 +237,15 @@ module jice_fmt_ctxq
                         ctx_rsp_i.state.policy.rsvd, ctx_rsp_i.state.policy.allow_il,
                         ctx_rsp_i.state.replay_win, ctx_rsp_i.state.rx_next_pn,
                         ctx_rsp_i.state.pn_thresh, ctx_rsp_i.state.tx_pn, ctx_rsp_i.state.sci,
-                        ctx_rsp_i.state.xpn, ctx_rsp_i.salt};
+                        ctx_rsp_i.state.xpn, ctx_rsp_i.salt, ctx_rsp_i.state.usage,
+                        ctx_rsp_i.ikey};
 
   // Job fields of the read and write DMA, not of the formatter.
   logic unused_job;
   assign unused_job = ^{job_i.aad_sg, job_i.src_sg, job_i.dst_sg, job_i.irq, job_i.aad_cnt,
                         job_i.src_cnt, job_i.dst_cnt, job_i.iv_ptr, job_i.aad_ptr,
-                        job_i.src_ptr, job_i.dst_ptr, job_i.axprot, job_i.axcache};
+                        job_i.src_ptr, job_i.dst_ptr, job_i.axprot, job_i.axcache,
+                        job_i.alg, job_i.du_size};
 
   // Signals that only the assertions read.
   logic unused_chk;

@@ -208,6 +208,7 @@ module jice_fmt_la
 
   assign cand_o.key      = job_q.key;
   assign cand_o.key_size = job_q.key_size;
+  assign cand_o.aes_dir  = AES_FWD;
 
   always_comb begin
     cand_o.comp       = '0;

@@ -50,6 +50,14 @@ package jice_pkg;
   localparam int unsigned BURST_MAX = 16;  // beats per AXI burst
   localparam int unsigned PAGE_BYTES = 4096;  // AXI bursts never cross this boundary
 
+  // Chain unit and return path (specification, "Chain unit and return path").
+  localparam int unsigned MAX_CHAINS = 16;  // largest CHAINS
+  localparam int unsigned CHAIN_W = 4;  // chain index
+  localparam int unsigned CRD_LEN_W = 9;  // bytes of one chain read request, 1..256
+  localparam int unsigned CMSG_WORDS = 4;  // CMAC message buffer words per chain
+  localparam int unsigned XTW_BUFS = 2;  // XTS tweak buffers
+  localparam int unsigned XTW_DEPTH = 4;  // words per XTS tweak buffer
+
   // AES pipeline latency in cycles from an accepted input to its output, unrolled
   // architecture: initial AddRoundKey stage plus 14 round units of four stages.
   localparam int unsigned AES_ROUND_STAGES = 4;
@@ -97,6 +105,36 @@ package jice_pkg;
     DIR_DEC = 1'b1
   } dir_e;
 
+  // Algorithm of a look-aside job (descriptor CTRL[15:13]); 5..7 reserved.
+  typedef enum logic [2:0] {
+    ALG_GCM        = 3'd0,  // GCM or GMAC
+    ALG_CMAC       = 3'd1,  // AES-CMAC generate or verify (NIST SP 800-38B)
+    ALG_XTS        = 3'd2,  // AES-XTS (IEEE Std 1619-2018)
+    ALG_KW_IMPORT  = 3'd3,  // key import, blob wrapped with KW (NIST SP 800-38F)
+    ALG_KWP_IMPORT = 3'd4   // key import, blob wrapped with KWP (NIST SP 800-38F)
+  } alg_e;
+
+  // Usage of a context, set at install.
+  typedef enum logic [1:0] {
+    USE_GCM  = 2'd0,  // GCM, GMAC and inline MACsec
+    USE_CMAC = 2'd1,
+    USE_XTS  = 2'd2,
+    USE_KEK  = 2'd3   // key-encryption key: key import only
+  } usage_e;
+
+  // Direction of the AES cipher for one token.
+  typedef enum logic {
+    AES_FWD = 1'b0,  // forward cipher, key field = the cipher key
+    AES_INV = 1'b1   // inverse cipher, key field = the inverse-cipher key
+  } aes_dir_e;
+
+  // XTS data-unit size (descriptor CTRL[7:6]); 3 reserved.
+  typedef enum logic [1:0] {
+    DU_WHOLE = 2'd0,  // the whole payload is one data unit
+    DU_512   = 2'd1,
+    DU_4K    = 2'd2
+  } du_size_e;
+
   // Completion and egress status codes.
   typedef enum logic [7:0] {
     ST_OK             = 8'd0,
@@ -111,7 +149,9 @@ package jice_pkg;
     ST_SG_MISMATCH    = 8'd9,
     ST_ABORTED        = 8'd10,
     ST_PN_INVALID     = 8'd11,  // inline transmit: PN not above the last transmitted PN
-    ST_REPLAY         = 8'd12   // inline receive: PN outside the replay window
+    ST_REPLAY         = 8'd12,  // inline receive: PN outside the replay window
+    ST_UNWRAP_FAIL    = 8'd13,  // key import: integrity value, length or padding check failed
+    ST_KEY_REFUSED    = 8'd14   // key import: the install was refused (XTS Key1 = Key2)
   } status_e;
 
   // Job phase in which an error was seen.
@@ -126,7 +166,8 @@ package jice_pkg;
     PH_TAG_WR   = 4'd7,  // tag write
     PH_DESC     = 4'd8,  // descriptor read (halts the queue; no completion)
     PH_CPL_WR   = 4'd9,  // completion write (halts the queue)
-    PH_DISPATCH = 4'd10  // checks at dispatch (malformed, context, policy)
+    PH_DISPATCH = 4'd10,  // checks at dispatch (malformed, context, policy)
+    PH_BLOB     = 4'd11   // key import: wrapped blob read
   } phase_e;
 
   // Fields of a look-aside job as delivered by the read DMA to the formatter.
@@ -153,11 +194,13 @@ package jice_pkg;
     KCMD_RSVD        = 2'd3
   } kcmd_e;
 
-  typedef enum logic [1:0] {
-    KRSP_DONE         = 2'd0,
-    KRSP_BAD_INDEX    = 2'd1,
-    KRSP_BAD_KEY_SIZE = 2'd2,
-    KRSP_BAD_CMD      = 2'd3
+  typedef enum logic [2:0] {
+    KRSP_DONE         = 3'd0,
+    KRSP_BAD_INDEX    = 3'd1,
+    KRSP_BAD_KEY_SIZE = 3'd2,
+    KRSP_BAD_CMD      = 3'd3,
+    KRSP_BAD_USAGE    = 3'd4,  // usage not built, or not allowed with the key size or XPN
+    KRSP_BAD_KEY2     = 3'd5   // XTS install with Key1 equal to Key2
   } krsp_e;
 
   // Inline MACsec protection mode (sideband).
@@ -188,9 +231,9 @@ package jice_pkg;
     logic [7:0]          ctx;        // [31:24] context index
     logic                rsvd23;     // [23]
     logic [IVLEN_W-1:0]  iv_len;     // [22:16] IV length in bytes, 1..64
-    logic [2:0]          rsvd15;     // [15:13]
+    logic [2:0]          alg;        // [15:13] algorithm (alg_e); 5..7 reserved
     logic [TAGLEN_W-1:0] tag_len;    // [12:8] tag length in bytes: 4, 8, 12..16
-    logic [1:0]          rsvd7;      // [7:6]
+    logic [1:0]          du_size;    // [7:6] XTS data-unit size (du_size_e); else zero
     logic                irq;        // [5] completion counts toward the queue interrupt
     logic                dst_sg;     // [4] destination pointer is an SG list
     logic                src_sg;     // [3] source pointer is an SG list
@@ -221,6 +264,18 @@ package jice_pkg;
     desc_ctrl_t       ctrl;      // bytes 0..3
   } desc_t;
 
+  // Import attributes: descriptor bytes 24..39 of a key import (ALG 3 and 4), as they are.
+  typedef struct packed {
+    logic [63:0]      rsvd_hi;   // bytes 32..39, zero
+    logic [31:0]      ssci;      // bytes 28..31, XPN: SSCI, byte 28 (its first) in [7:0]
+    policy_t          policy;    // bytes 26..27
+    logic [2:0]       rsvd;      // byte 25 [7:5], zero
+    logic             xpn;       // byte 25 [4]
+    logic [1:0]       usage;     // byte 25 [3:2] (usage_e)
+    logic [1:0]       key_size;  // byte 25 [1:0] (key_size_e)
+    logic [CTX_W-1:0] tgt_ctx;   // byte 24, target context
+  } imp_attr_t;
+
   // Scatter-gather entry, 16 bytes.
   typedef struct packed {
     logic [31:0]        rsvd;  // bytes 12..15, zero
@@ -244,6 +299,8 @@ package jice_pkg;
   // Look-aside job record: a parsed, checked descriptor bound to a job slot
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
+    alg_e                alg;
+    du_size_e            du_size;    // XTS; DU_WHOLE for every other algorithm
     logic [SLOT_W-1:0]   slot;
     logic [QUEUE_W-1:0]  qid;
     logic [CTX_W-1:0]    ctx;
@@ -260,7 +317,8 @@ package jice_pkg;
     logic [SGCNT_W-1:0]  dst_cnt;
     logic [LEN_W-1:0]    aad_len;
     logic [LEN_W-1:0]    pld_len;
-    logic [BLK_W-1:0]    iv;         // inline IV, internal block order, zero padded
+    logic [BLK_W-1:0]    iv;         // inline IV, internal block order, zero padded; an
+                                     // import's imp_attr_t; an XTS job's tweak
     logic [PTR_W-1:0]    iv_ptr;
     logic [PTR_W-1:0]    aad_ptr;
     logic [PTR_W-1:0]    src_ptr;
@@ -299,6 +357,12 @@ package jice_pkg;
   // ---------------------------------------------------------------------------------------
   // Companion field: travels beside the cipher through the companion FIFO.
   typedef struct packed {
+    logic                ret;     // return token: the AES output goes to the chain unit
+    logic [CHAIN_W-1:0]  chain;   // chain of a return token, a chain-end marker or a MAC
+    logic                cend;    // chain-end marker of a chain job (TOK_FILL, last)
+    logic                mac;     // MAC token of a CMAC chain (its output to the tag unit)
+    logic                xts;     // XTS TEXT token: output = AES output XOR data (tweak)
+    logic                sres;    // job-end marker of a job that reports its own result
     tok_kind_e           kind;
     chan_e               chan;
     logic [SLOT_W-1:0]   slot;
@@ -318,6 +382,7 @@ package jice_pkg;
     logic [BLK_W-1:0] block;     // AES input: J0, counter block, or 0^128 for HKEY
     logic [KEY_W-1:0] key;       // key bytes from bit 255 down; AES-128 in [255:128]
     key_size_e        key_size;
+    aes_dir_e         aes_dir;   // forward or inverse cipher (key = inverse-cipher key)
     comp_t            comp;
   } tok_t;
 
@@ -364,6 +429,8 @@ package jice_pkg;
 
   // Channel output buffer entry (route stage -> output sequencer).
   typedef struct packed {
+    logic                det;      // job-end marker of a chain job (detached from the order)
+    logic                sres;     // job-end marker of a job that reports its own result
     logic                job_end;  // marker written at the job's last token: take the result
     logic [SLOT_W-1:0]   slot;
     logic [NBYTES_W-1:0] nbytes;
@@ -372,6 +439,7 @@ package jice_pkg;
 
   // Output sequencer item: a job's data blocks, then one end record.
   typedef struct packed {
+    logic                det;      // end record of a detached chain job (no result taken)
     logic                job_end;  // 1: end record (status, tag); 0: data block
     logic [SLOT_W-1:0]   slot;
     logic [NBYTES_W-1:0] nbytes;   // data: valid bytes; end: tag length
@@ -386,7 +454,8 @@ package jice_pkg;
   // Non-key state word of a context (one 320-bit RAM word). The three PN fields are 64 bits
   // wide; a context without extended packet numbers uses their low 32 bits.
   typedef struct packed {
-    logic [9:0]          rsvd;
+    logic [7:0]          rsvd;
+    usage_e              usage;       // set by install
     logic                rx_exh;      // receive PN exhausted (XPN: good frame with PN 2^64-1),
                                       // set by the inline unit, cleared by install and zeroize
     logic                xpn;         // extended packet numbers (GCM-AES-XPN), set by install
@@ -414,6 +483,7 @@ package jice_pkg;
   typedef struct packed {
     logic [CTX_W-1:0]  ctx;
     logic [KEY_W-1:0]  key;
+    logic [KEY_W-1:0]  ikey;   // inverse-cipher key (last Nk words of the key expansion)
     logic [HPOW_W-1:0] hpow;   // H^1 at [127:0], H^(k+1) at [128k +: 128]
     ctx_state_t        state;
     ctx_salt_t         salt;
@@ -428,12 +498,86 @@ package jice_pkg;
     policy_t          policy;
     logic             xpn;       // INSTALL: extended packet numbers, with ssci and salt
     ctx_salt_t        salt;      // INSTALL with xpn: SSCI and salt; ignored otherwise
+    usage_e           usage;     // INSTALL: usage of the context
+    logic [KEY_W-1:0] key2;      // INSTALL with usage XTS: Key2 (same size as the key)
   } kreq_t;
 
   typedef struct packed {
     krsp_e            status;
     logic [CTX_W-1:0] ctx;
   } krsp_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Chain unit records (specification, "Chain unit and return path", "Ports")
+  // ---------------------------------------------------------------------------------------
+  // AES output of a return token, route stage -> chain unit.
+  typedef struct packed {
+    logic [CHAIN_W-1:0] chain;
+    logic [BLK_W-1:0]   block;
+  } chain_ret_t;
+
+  // One read extent of a chain, chain unit -> read DMA.
+  typedef struct packed {
+    logic [CHAIN_W-1:0]   chain;
+    logic [SLOT_W-1:0]    slot;
+    logic [PTR_W-1:0]     addr;
+    logic [CRD_LEN_W-1:0] len;      // 1..256 bytes
+    fld_e                 fld;      // FLD_PLD (blob, message, SG entry), FLD_TAG (CMAC MAC)
+    logic                 cont;     // continues the chain's open field (carry kept)
+    logic                 fend;     // ends the field (its last item may be short)
+    logic                 sgl;      // an SG entry read: its own field, carry untouched
+    logic [2:0]           axprot;
+    logic [3:0]           axcache;
+  } crd_req_t;
+
+  // One item of a chain read, read DMA -> chain unit (no backpressure).
+  typedef struct packed {
+    logic [CHAIN_W-1:0]  chain;
+    fld_e                fld;       // echoed from the request
+    logic                sgl;       // echoed from the request
+    logic [BLK_W-1:0]    data;      // internal block order, zero beyond nbytes
+    logic [NBYTES_W-1:0] nbytes;    // 0..16
+    logic                last;      // last item of the request
+    status_e             err;       // ST_OK, ST_RD_SLVERR, ST_RD_DECERR (nbytes 0, last)
+  } crd_item_t;
+
+  // End of an import's unwrap, chain unit -> key-load sequencer.
+  typedef struct packed {
+    logic             install;   // 1: install the unwrapped key into tgt
+    logic             flush;     // no install: push the AES flush first
+    logic [CTX_W-1:0] tgt;
+    key_size_e        key_size;
+    usage_e           usage;
+    policy_t          policy;
+    logic             xpn;
+    ctx_salt_t        salt;      // SSCI (byte 28 in [31:24]) and salt; zero without XPN
+    logic [KEY_W-1:0] key;       // zero when install = 0
+    logic [KEY_W-1:0] key2;      // XTS Key2; zero otherwise
+  } imp_res_t;
+
+  // Result of a chain job (import, early end of a CMAC job, CMAC MAC), to the write DMA.
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    status_e             status;
+    phase_e              phase;
+    logic [NBYTES_W-1:0] nbytes;    // CMAC generate: MAC length; else 0
+    logic [BLK_W-1:0]    data;      // CMAC generate: the MAC, zero beyond nbytes; else 0
+  } chain_res_t;
+
+  // CMAC job's direction, tag length and expected MAC, chain unit -> tag unit.
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    dir_e                dir;
+    logic [TAGLEN_W-1:0] tag_len;
+    logic [BLK_W-1:0]    exp;       // expected MAC on verify, zero beyond tag_len
+    logic                clr;       // clear the slot's registers (chain ended early)
+  } tag_cmac_t;
+
+  // C_n of a CMAC job's MAC token, route stage -> tag unit.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [BLK_W-1:0]  mac;
+  } tag_cmac_mac_t;
 
   // ---------------------------------------------------------------------------------------
   // Inline stream sideband (tuser of the first ingress beat) and egress status

@@ -467,7 +467,7 @@ module jice_regfile #(
   end
 
   // Reserved bits and has_key of the response are not shown by the window.
-  assign unused_attr = ^{attr_rsp_i.rsvd, attr_rsp_i.has_key};
+  assign unused_attr = ^{attr_rsp_i.rsvd, attr_rsp_i.has_key, attr_rsp_i.usage};
   assign attr_valid_o = attr_vld_q;
   assign attr_write_o = attr_wr_q;
   assign attr_idx_o = ctx_sel_q;

@@ -112,8 +112,8 @@ module jice_sched_chk
   always_comb begin : p_checks
     desc_sgcnt_t sgc;
     sgc = d_desc_q.sgcnt;
-    c_flags_d.rsvd    = d_desc_q.ctrl.rsvd23 || (|d_desc_q.ctrl.rsvd15)
-                        || (|d_desc_q.ctrl.rsvd7) || (|sgc.rsvd)
+    c_flags_d.rsvd    = d_desc_q.ctrl.rsvd23 || (|d_desc_q.ctrl.alg)
+                        || (|d_desc_q.ctrl.du_size) || (|sgc.rsvd)
                         || (|d_desc_q.aad_len[31:32-RSVD_LEN_W])
                         || (|d_desc_q.pld_len[31:32-RSVD_LEN_W])
                         || (!d_desc_q.ctrl.iv_inline && (|d_desc_q.iv_field[BLK_W-1:PTR_W]));

@@ -501,6 +501,7 @@ module jice_stream_check #(
   logic unused_chk;
   assign unused_chk = ^{chk_fifo_ready, cred_count, adm_i.alen, adm_i.a_all, adm_i.conf_ofs,
                         adm_i.mode, ctx_rsp_i.hpow, ctx_rsp_i.ctx, rst_w.rsvd, rst_w.has_key,
+                        rst_w.usage, ctx_rsp_i.ikey,
                         hi_idx, s2_rx_look_q};
 
   // ---------------------------------------------------------------------------------------

@@ -81,6 +81,7 @@ module jice_outseq
   assign res_ready_o = load && head.job_end;
 
   always_comb begin
+    out_d         = '0;  // det: no detached chain job yet
     out_d.job_end = head.job_end;
     out_d.slot    = head.slot;
     out_d.nbytes  = head.nbytes;
@@ -114,7 +115,7 @@ module jice_outseq
 
   // Signals that only the assertions read.
   logic unused_chk;
-  assign unused_chk = ^{res_i.slot, buf_in_ready};
+  assign unused_chk = ^{res_i.slot, buf_in_ready, head.det, head.sres};
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -197,11 +197,16 @@ module jice_route
 
   assign obuf_we_o = obuf_we_q;
   always_comb begin
+    obuf_o         = '0;  // det and sres: no chain job or self-result marker yet
     obuf_o.job_end = last_q;
     obuf_o.slot    = slot_q;
     obuf_o.nbytes  = nbytes_q;
     obuf_o.data    = side_q;
   end
+
+  // Companion fields of the return path, CMAC and XTS, not yet used by this stage.
+  logic unused_comp;
+  assign unused_comp = ^{c.ret, c.chain, c.cend, c.mac, c.xts, c.sres};
 
   // ---------------------------------------------------------------------------------------
   // Assertions

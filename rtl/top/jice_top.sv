@@ -109,9 +109,11 @@ module jice_top
     input  logic                     key_req_xpn_i,     // install with extended PNs
     input  logic [       SSCI_W-1:0] key_req_ssci_i,    // XPN install: SSCI
     input  logic [       SALT_W-1:0] key_req_salt_i,    // XPN install: salt
+    input  logic [              1:0] key_req_usage_i,   // install: usage_e (0 GCM)
+    input  logic [        KEY_W-1:0] key_req_key2_i,    // XTS install: Key2
     output logic                     key_rsp_valid_o,
     input  logic                     key_rsp_ready_i,
-    output logic [              1:0] key_rsp_status_o,  // krsp_e
+    output logic [              2:0] key_rsp_status_o,  // krsp_e
     output logic [        CTX_W-1:0] key_rsp_ctx_o,
     // interrupt (core clock domain level)
     output logic                     irq_o
@@ -125,7 +127,7 @@ module jice_top
   localparam int unsigned NUM_SLOTS = JOB_SLOTS + INLINE_FRAMES;
   localparam bit UNROLLED = (AES_UNROLLED != 0);
   localparam logic [2:0] KS_MASK = AES_KS_MASK[2:0];
-  localparam bit AES_INV = (AES_INV_EN != 0);
+  localparam bit AES_INV_BUILT = (AES_INV_EN != 0);
   localparam int unsigned LA_OBUF_DEPTH = UNROLLED ? 64 : 16;
   localparam int unsigned IL_OBUF_DEPTH = UNROLLED ? 64 : 16;
 
@@ -613,6 +615,8 @@ module jice_top
     kreq.policy   = policy_t'(key_req_policy_i);
     kreq.xpn      = key_req_xpn_i;
     kreq.salt     = '{ssci: key_req_ssci_i, salt: key_req_salt_i};
+    kreq.usage    = usage_e'(key_req_usage_i);
+    kreq.key2     = key_req_key2_i;
   end
 
   assign key_rsp_status_o = krsp.status;
@@ -743,7 +747,7 @@ module jice_top
   jice_aes #(
       .UNROLLED(UNROLLED),
       .KS_MASK (KS_MASK),
-      .INV_EN  (AES_INV),
+      .INV_EN  (AES_INV_BUILT),
       .COMP_W  (COMP_W)
   ) u_aes (
       .clk_i        (clk_i),
@@ -751,7 +755,7 @@ module jice_top
       .in_valid_i   (tok_valid),
       .in_ready_o   (tok_ready),
       .in_cipher_i  (tok_cipher),
-      .in_inv_i     (1'b0),
+      .in_inv_i     (tok.aes_dir == AES_INV),
       .in_block_i   (tok.block),
       .in_key_i     (tok.key),
       .in_key_size_i(tok.key_size),

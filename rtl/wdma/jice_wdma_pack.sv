@@ -158,7 +158,7 @@ module jice_wdma_pack (
   end
 
   logic unused_chk;
-  assign unused_chk = ^out_i.slot;
+  assign unused_chk = ^{out_i.slot, out_i.det};  // det: no detached chain job yet
 
   // ---------------------------------------------------------------------------------------
   // Assertions
