@@ -157,15 +157,15 @@ package jice_pkg;
   // Job phase in which an error was seen.
   typedef enum logic [3:0] {
     PH_NONE     = 4'd0,
-    PH_SG       = 4'd1,  // SG list read
-    PH_IV       = 4'd2,  // IV read
-    PH_AAD      = 4'd3,  // AAD read
-    PH_PLD      = 4'd4,  // payload read
-    PH_ETAG     = 4'd5,  // expected-tag read
-    PH_DATA_WR  = 4'd6,  // output data write
-    PH_TAG_WR   = 4'd7,  // tag write
-    PH_DESC     = 4'd8,  // descriptor read (halts the queue; no completion)
-    PH_CPL_WR   = 4'd9,  // completion write (halts the queue)
+    PH_SG       = 4'd1,   // SG list read
+    PH_IV       = 4'd2,   // IV read
+    PH_AAD      = 4'd3,   // AAD read
+    PH_PLD      = 4'd4,   // payload read
+    PH_ETAG     = 4'd5,   // expected-tag read
+    PH_DATA_WR  = 4'd6,   // output data write
+    PH_TAG_WR   = 4'd7,   // tag write
+    PH_DESC     = 4'd8,   // descriptor read (halts the queue; no completion)
+    PH_CPL_WR   = 4'd9,   // completion write (halts the queue)
     PH_DISPATCH = 4'd10,  // checks at dispatch (malformed, context, policy)
     PH_BLOB     = 4'd11   // key import: wrapped blob read
   } phase_e;
@@ -533,12 +533,12 @@ package jice_pkg;
   // One item of a chain read, read DMA -> chain unit (no backpressure).
   typedef struct packed {
     logic [CHAIN_W-1:0]  chain;
-    fld_e                fld;       // echoed from the request
-    logic                sgl;       // echoed from the request
-    logic [BLK_W-1:0]    data;      // internal block order, zero beyond nbytes
-    logic [NBYTES_W-1:0] nbytes;    // 0..16
-    logic                last;      // last item of the request
-    status_e             err;       // ST_OK, ST_RD_SLVERR, ST_RD_DECERR (nbytes 0, last)
+    fld_e                fld;     // echoed from the request
+    logic                sgl;     // echoed from the request
+    logic [BLK_W-1:0]    data;    // internal block order, zero beyond nbytes
+    logic [NBYTES_W-1:0] nbytes;  // 0..16
+    logic                last;    // last item of the request
+    status_e             err;     // ST_OK, ST_RD_SLVERR, ST_RD_DECERR (nbytes 0, last)
   } crd_item_t;
 
   // End of an import's unwrap, chain unit -> key-load sequencer.
@@ -560,8 +560,8 @@ package jice_pkg;
     logic [SLOT_W-1:0]   slot;
     status_e             status;
     phase_e              phase;
-    logic [NBYTES_W-1:0] nbytes;    // CMAC generate: MAC length; else 0
-    logic [BLK_W-1:0]    data;      // CMAC generate: the MAC, zero beyond nbytes; else 0
+    logic [NBYTES_W-1:0] nbytes;  // CMAC generate: MAC length; else 0
+    logic [BLK_W-1:0]    data;    // CMAC generate: the MAC, zero beyond nbytes; else 0
   } chain_res_t;
 
   // CMAC job's direction, tag length and expected MAC, chain unit -> tag unit.
@@ -569,8 +569,8 @@ package jice_pkg;
     logic [SLOT_W-1:0]   slot;
     dir_e                dir;
     logic [TAGLEN_W-1:0] tag_len;
-    logic [BLK_W-1:0]    exp;       // expected MAC on verify, zero beyond tag_len
-    logic                clr;       // clear the slot's registers (chain ended early)
+    logic [BLK_W-1:0]    exp;      // expected MAC on verify, zero beyond tag_len
+    logic                clr;      // clear the slot's registers (chain ended early)
   } tag_cmac_t;
 
   // C_n of a CMAC job's MAC token, route stage -> tag unit.
