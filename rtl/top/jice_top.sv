@@ -19,6 +19,8 @@ module jice_top
     parameter int unsigned AES_UNROLLED       = 1,    // 1 unrolled, 0 iterative round unit
     parameter int unsigned AES_KS_MASK        = 7,    // bit 0 AES-128, 1 AES-192, 2 AES-256
     parameter int unsigned AES_INV_EN         = 1,    // 1: the AES inverse cipher is built
+    parameter int unsigned KWRAP_EN           = 1,    // 1: key import by AES key wrap built
+    parameter int unsigned CHAINS             = 16,   // chains of the chain unit, 2..16
     parameter int unsigned GHASH_LANES        = 4,    // q
     parameter int unsigned GF_MUL_STAGES      = 2,
     parameter int unsigned NUM_CTX            = 256,
@@ -161,6 +163,11 @@ module jice_top
                       "AES_KS_MASK must enable at least one key size of three")
   `JICE_STATIC_ASSERT(g_chk_unrolled, AES_UNROLLED < 2, "AES_UNROLLED must be 0 or 1")
   `JICE_STATIC_ASSERT(g_chk_inv_en, AES_INV_EN < 2, "AES_INV_EN must be 0 or 1")
+  `JICE_STATIC_ASSERT(g_chk_kwrap_en, KWRAP_EN < 2, "KWRAP_EN must be 0 or 1")
+  `JICE_STATIC_ASSERT(g_chk_kwrap_inv, (KWRAP_EN == 0) || (AES_INV_EN == 1),
+                      "KWRAP_EN needs the AES inverse cipher (AES_INV_EN = 1)")
+  `JICE_STATIC_ASSERT(g_chk_chains, (KWRAP_EN == 0) || ((CHAINS >= 2) && (CHAINS <= MAX_CHAINS)),
+                      "CHAINS must be 2..16")
 
   // Configuration readback (CFG0..CFG2)
   localparam logic [31:0] CFG0_VALUE = {
