@@ -9,7 +9,9 @@
 //           MACsec state traffic ("Inline stream unit", ports of jice_stream_check and
 //           jice_ctx): context reads accepted, the RX log lookup one cycle after each (hit
 //           and context), RX next-PN pushes, PN updates taken by the context store and
-//           their write pulses, install operations and key-load commands accepted;
+//           their write pulses, the PN recovery's entries of XPN receive frames at their
+//           check (cycle, frame index, context) and its record writes (cycle, frame index),
+//           install operations and key-load commands accepted;
 //           always: responses the register crossing dropped after an APB-side reset (the
 //           cover point jice_hs_cdc.dst_drop_c). Only stimulus quality and timing are
 //           judged from these records; expected values come from the reference model.
@@ -62,6 +64,13 @@ class jice_probe;
   static int unsigned             upd_ctx     [$];
   static bit                      upd_rx      [$];
   static longint unsigned         upd_done_cyc[$];
+  // PN recovery (jice_stream_pnrec): entries at the check, and the recovered PNs written
+  // into the frame records (three cycles after an entry, or after a second recovery).
+  static longint unsigned         pr_in_cyc   [$];
+  static int unsigned             pr_in_idx   [$];
+  static int unsigned             pr_in_ctx   [$];
+  static longint unsigned         pr_rec_cyc  [$];
+  static int unsigned             pr_rec_idx  [$];
   static longint unsigned         ins_cyc     [$];
   static int unsigned             ins_ctx     [$];
   static longint unsigned         kacc_cyc    [$];
@@ -110,11 +119,45 @@ class jice_probe;
     upd_ctx.delete();
     upd_rx.delete();
     upd_done_cyc.delete();
+    pr_in_cyc.delete();
+    pr_in_idx.delete();
+    pr_in_ctx.delete();
+    pr_rec_cyc.delete();
+    pr_rec_idx.delete();
     ins_cyc.delete();
     ins_ctx.delete();
     kacc_cyc.delete();
     kacc_cmd.delete();
     kacc_ctx.delete();
+  endfunction
+
+  // Second recoveries of frames of context c followed in the next cycle by the check of a
+  // frame of c ("Inline stream unit", PN recovery: the frame one cycle ahead at the compare
+  // is taken from its stage registers). A record write in cycle w without an entry of the
+  // same frame in w - 3 comes from a second recovery, which entered in w - 3; the next
+  // frame then entered in w - 2. Returns the count of such pairs in the records.
+  static function int unsigned pr_retry_then_check(int unsigned c);
+    int unsigned n;
+    n = 0;
+    foreach (pr_rec_cyc[r]) begin
+      int own;  // latest entry of the written frame before the write
+      bit first;
+      bit next;
+      own   = -1;
+      first = 1'b0;
+      next  = 1'b0;
+      foreach (pr_in_cyc[i]) begin
+        if (pr_in_cyc[i] >= pr_rec_cyc[r]) break;
+        if (pr_in_idx[i] == pr_rec_idx[r]) own = i;
+        if (pr_in_cyc[i] + 3 == pr_rec_cyc[r] && pr_in_idx[i] == pr_rec_idx[r]) first = 1'b1;
+      end
+      if (own < 0 || first || pr_in_ctx[own] != c) continue;
+      foreach (pr_in_cyc[i]) begin
+        if (pr_in_cyc[i] + 2 == pr_rec_cyc[r] && pr_in_ctx[i] == c) next = 1'b1;
+      end
+      if (next) n++;
+    end
+    return n;
   endfunction
 
 endclass : jice_probe

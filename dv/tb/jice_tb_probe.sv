@@ -9,7 +9,8 @@
 //           dst_drop_c, counted whether or not recording is on); with il_on, the inline
 //           unit's MACsec state traffic at the ports the specification gives
 //           jice_stream_check (rd_valid_i, rd_ready_i, rd_idx_i, look_ctx_o, rx_look_hit_i,
-//           rx_push_i, rx_push_ctx_i, rx_push_val_i) and jice_ctx (il_upd_*), the context
+//           rx_push_i, rx_push_ctx_i, rx_push_val_i), jice_stream_pnrec (in_valid_i,
+//           in_idx_i, in_ctx_i, rec_valid_o, rec_idx_o) and jice_ctx (il_upd_*), the context
 //           store's INSTALL operation and the key-load port's acceptances. Always checks the
 //           inline unit's token output: an AAD token has no byte set at or beyond its
 //           nbytes ("Inline stream unit": split items are zero beyond nbytes, and a frame
@@ -141,6 +142,18 @@ module jice_tb_probe (
         jice_probe::push_cyc.push_back(tb_top.ctl.cycle);
         jice_probe::push_ctx.push_back(int'(tb_top.u_dut.u_stream.u_state.u_check.rx_push_ctx_i));
         jice_probe::push_val.push_back(64'(tb_top.u_dut.u_stream.u_state.u_check.rx_push_val_i));
+      end
+      if (tb_top.u_dut.u_stream.u_state.u_check.u_pnrec.in_valid_i) begin
+        jice_probe::pr_in_cyc.push_back(tb_top.ctl.cycle);
+        jice_probe::pr_in_idx.push_back(
+            int'(tb_top.u_dut.u_stream.u_state.u_check.u_pnrec.in_idx_i));
+        jice_probe::pr_in_ctx.push_back(
+            int'(tb_top.u_dut.u_stream.u_state.u_check.u_pnrec.in_ctx_i));
+      end
+      if (tb_top.u_dut.u_stream.u_state.u_check.u_pnrec.rec_valid_o) begin
+        jice_probe::pr_rec_cyc.push_back(tb_top.ctl.cycle);
+        jice_probe::pr_rec_idx.push_back(
+            int'(tb_top.u_dut.u_stream.u_state.u_check.u_pnrec.rec_idx_o));
       end
       if (tb_top.u_dut.u_ctx.il_upd_valid_i && tb_top.u_dut.u_ctx.il_upd_ready_o) begin
         jice_probe::upd_cyc.push_back(tb_top.ctl.cycle);

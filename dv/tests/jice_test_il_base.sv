@@ -149,9 +149,10 @@ class jice_test_il_base extends jice_test_key_base;
   endfunction
 
   // A receive frame of XPN context c protected with PN t, sec bytes of secure data, random
-  // mode, offset and header; the model must give xpn_intend()'s verdict and recovered PN.
+  // mode and offset, a header of aad bytes (random 20 or 28 when negative); the model must
+  // give xpn_intend()'s verdict and recovered PN.
   function jice_il_frame xpn_rx(int unsigned c, logic [PN_W-1:0] t, bit forged, int unsigned sec,
-                                string name);
+                                string name, int aad = -1);
     logic         [PN_W-1:0] r;
     status_e                 st;
     jice_il_frame            f;
@@ -164,7 +165,7 @@ class jice_test_il_base extends jice_test_key_base;
         $urandom_range(
             40, 0
         ),
-        rand_aad(),
+        (aad < 0) ? rand_aad() : aad,
         forged ? jice_il_gen::FORGE_ICV : jice_il_gen::FORGE_NONE,
         $sformatf(
             "%s, PN %h", name, t)

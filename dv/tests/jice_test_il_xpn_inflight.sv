@@ -31,6 +31,20 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
   localparam int unsigned LONG = 1500;
   localparam int unsigned N_TIMINGS = 13;
   localparam longint unsigned IN_FLIGHT_MARGIN = 8;
+  // Bypass cases: A's secure data (its egress frame is longer than the egress queue and
+  // output register, so its last beat and verdict wait for TREADY) and header; the header
+  // and largest secure data of B (B waits with all its bytes in the ingress queue, which must
+  // leave room for C's first beat, so B is short); the cycles A and B settle in with TREADY
+  // low; the offsets of the TREADY rise from C's burst; the spread of the B and C PNs above
+  // their bases.
+  localparam int unsigned BYP_A_SEC = 96;
+  localparam int BYP_A_AAD = 28;
+  localparam int BYP_B_AAD = 20;
+  localparam int unsigned BYP_B_SEC = 4;
+  localparam int unsigned BYP_SETTLE = 600;
+  localparam int BYP_K_MIN = -24;
+  localparam int BYP_K_MAX = 40;
+  localparam int unsigned BYP_SPAN = 32'h0010_0000;
 
   // Kinds of frame B.
   localparam int unsigned B_NEAR = 0;  // PN[31:0] just below M
@@ -45,6 +59,9 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
   int unsigned n_b_first;
   int unsigned n_inflight;
   int unsigned n_inflight_b2b;
+  int unsigned n_byp_cases;
+  int unsigned n_byp_hit;
+  string       byp_hit_at;
 
   function new(string n, jice_env e);
     super.new(n, e);
@@ -53,6 +70,9 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
     n_b_first      = 0;
     n_inflight     = 0;
     n_inflight_b2b = 0;
+    n_byp_cases    = 0;
+    n_byp_hit      = 0;
+    byp_hit_at     = "";
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -271,6 +291,119 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // Bypass case: a frame recovered again after its wait, and in the next cycle the check of a
+  // new frame of its context ("Inline stream unit", PN recovery: the compare takes the PN of
+  // the frame one cycle ahead from its stage registers, its record not yet written)
+  // ---------------------------------------------------------------------------------------
+  // Egress TREADY is held low while A (LPN crossing M as in run_case) and B (PN[31:0] in the
+  // far half, so B waits for A's verdict) are sent and settle: A's last beat, and so its
+  // verdict, waits for the egress. Then C is sent and TREADY is raised k cycles after C's
+  // burst starts (k < 0: before it): when A's verdict comes two cycles before C's check,
+  // B is recovered again in the cycle before C's check. C's PN[31:0] recovers into the 2^31
+  // block of M from the state A leaves, and into the next 2^32 from the state B leaves: B's
+  // PN is at or above C's T - 1, so C must wait for B's verdict; C is protected under the PN
+  // recovered in frame order (or, c_late, under the PN of the state A leaves, so its ICV
+  // fails). Every frame against the model; the probe counts the timings made.
+  task run_bypass_case(logic [PN_W-1:0] m, logic [WINDOW_W-1:0] w, bit c_late, int k, string tag);
+    jice_il_frame              fs   [$];
+    jice_il_frame              fc   [$];
+    jice_il_frame              fa;
+    jice_il_frame              fb;
+    logic         [  PN_W-1:0] d;
+    logic         [  PN_W-1:0] e;
+    logic         [  PN_W-1:0] n0;
+    logic         [  PN_W-1:0] pa;
+    logic         [  PN_W-1:0] na;
+    logic         [  PN_W-1:0] pb;
+    logic         [  PN_W-1:0] pc;
+    logic         [  PN_W-1:0] pc_a;
+    logic         [  PN_W-1:0] tc;
+    logic         [PN32_W-1:0] xb;
+    logic         [PN32_W-1:0] xc;
+    int unsigned               kc;
+    int unsigned               kr;
+    int unsigned               hits;
+    string                     what;
+    what = $sformatf(
+        "%s: bypass case, M %h, window %0d, C %s, TREADY %0d cycles after C",
+        tag,
+        m,
+        w,
+        c_late ? "late" : "good",
+        k
+    );
+    env.phase_name = {"il_xpn_inflight: ", what};
+    d = PN_W'($urandom_range(4, 1));
+    e = PN_W'($urandom_range(3, 0));
+    n0 = m - d + PN_W'(w);  // LPN = M - d
+    pa = m + PN_W'(w) - 64'd1 + e;  // A leaves LPN = M + e
+    set_rx(cx, n0, w, 1'b1);
+    fa = xpn_rx(cx, pa, 1'b0, BYP_A_SEC, "bypass case A", BYP_A_AAD);
+    na = env.il_seq.attr(cx).rx_next_pn;
+    xb = PN32_W'(m + P31 + PN_W'(w) + PN_W'($urandom_range(BYP_SPAN, 0)));
+    pb = xpn_recover(xb, na, w);
+    if (pb == xpn_recover(xb, n0, w)) begin
+      jice_tb_log::error(
+          $sformatf(
+          "test construction: B (PN[31:0] %h) recovers %h from both LPNs, %s", xb, pb, what));
+    end
+    fb     = xpn_rx(cx, pb, 1'b0, $urandom_range(BYP_B_SEC, 1), "bypass case B", BYP_B_AAD);
+    fb.gap = 0;
+    xc     = PN32_W'(m + e + PN_W'($urandom_range(BYP_SPAN, 1)));
+    pc_a   = xpn_recover(xc, na, w);
+    pc     = xpn_recover(xc, env.il_seq.attr(cx).rx_next_pn, w);
+    // C's T - 1 from the state A leaves: (pc_a[63:31] + 1) * 2^31 + window - 1.
+    tc     = (((pc_a >> 31) + 64'd1) << 31) + PN_W'(w) - 64'd1;
+    if (pc == pc_a || pb < tc) begin
+      jice_tb_log::error($sformatf(
+                         "test construction: C (PN[31:0] %h) recovers %h and %h, B's PN %h, T - 1 %h, %s",
+                         xc,
+                         pc_a,
+                         pc,
+                         pb,
+                         tc,
+                         what
+                         ));
+    end
+    fc.push_back(xpn_rx(
+                 cx,
+                 c_late ? pc_a : pc,
+                 1'b0,
+                 short_len(),
+                 c_late ? "bypass case C, under the PN before B" : "bypass case C"
+                 ));
+    fc[0].gap = 0;
+    jice_probe::il_clear();
+    jice_probe::il_on     = 1'b1;
+    env.axis_s.ready_rate = 0;
+    fs.push_back(fa);
+    fs.push_back(fb);
+    burst(fs);
+    repeat (BYP_SETTLE) @(posedge env.axis_m.vif.clk);
+    kc = (k < 0) ? -k : 0;
+    kr = (k > 0) ? k : 0;
+    fork
+      begin
+        repeat (kc) @(posedge env.axis_m.vif.clk);
+        burst(fc);
+      end
+      begin
+        repeat (kr) @(posedge env.axis_m.vif.clk);
+        env.axis_s.ready_rate = 100;
+      end
+    join
+    phase_end(what, '{cx});
+    jice_probe::il_on = 1'b0;
+    hits = jice_probe::pr_retry_then_check(cx);
+    n_byp_cases++;
+    if (hits > 0) begin
+      n_byp_hit++;
+      byp_hit_at = {byp_hit_at, $sformatf(" %0d", k)};
+    end
+    jice_tb_log::debug(1, $sformatf("%s: %0d second recoveries followed by a check", what, hits));
+  endtask
+
   // Idle ingress cycles between A's last beat and B's first.
   static function longint unsigned gap_of(jice_il_frame fa, jice_il_frame fb);
     if (fb.t_in_first <= fa.t_in_last) return 0;
@@ -333,7 +466,29 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
         i++;
       end
     end
-    il_expect(n_cases * 2);
+    // Bypass cases: TREADY raised at every offset from C's burst in BYP_K_MIN..BYP_K_MAX,
+    // over the multiples of 2^31 with room above them, window 0, small and large.
+    for (int k = BYP_K_MIN; k <= BYP_K_MAX; k++) begin
+      int unsigned bi;
+      bi = int'(k - BYP_K_MIN);
+      case (bi % 3)
+        0: w = 32'd0;
+        1: w = 32'($urandom_range(64, 1));
+        default: w = 32'h0010_0000;
+      endcase
+      run_bypass_case(ms[bi%5], w, (bi % 4) == 3, k, names[bi%5]);
+    end
+    jice_tb_log::info($sformatf(
+                      "il_xpn_inflight: %0d bypass cases, %0d with a second recovery followed by a check of the context (TREADY offsets%s)",
+                      n_byp_cases,
+                      n_byp_hit,
+                      byp_hit_at
+                      ));
+    if (n_byp_hit == 0) begin
+      jice_tb_log::error(
+          "no bypass case recovered a frame again in the cycle before a check of its context");
+    end
+    il_expect(n_cases * 2 + n_byp_cases * 3);
     jice_tb_log::info($sformatf(
                       {
                         "il_xpn_inflight: %0d cases, %0d B frames discriminating, %0d read ",

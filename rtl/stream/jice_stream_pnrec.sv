@@ -412,6 +412,7 @@ module jice_stream_pnrec #(
   `JICE_COVER(c_inc_sat, v2_q && inc_sat)
   `JICE_COVER(rec_wait_c, wait_d)
   `JICE_COVER(rec_retry_c, v1_q && rt1_q)
+  `JICE_COVER(rec_byp_c, v1_q && v2_q && mask1_q[idx2_q])
 
 `ifndef SYNTHESIS
   // The recovery and the sums against the formula on 64 bits, from copies of the inputs.
