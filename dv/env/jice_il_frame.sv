@@ -8,7 +8,9 @@
 //           entirely (matched gives which). An independent expectation (a vector file line)
 //           may be set with has_exp, exp_out and exp_status. Times (link edge counts): the
 //           first and last ingress handshakes, set by the sequence; the egress record, set
-//           by the scoreboard.
+//           by the scoreboard, which also lists every prediction that matched (match_all:
+//           a test that predicts a frame for each place an event may have taken finds the
+//           places that explain all its frames).
 // Usage:    built by jice_il_seq.build() (or jice_il_seq.frame()), submitted with
 //           jice_il_seq.submit(); after the check, egress and matched are set.
 class jice_il_frame;
@@ -30,6 +32,8 @@ class jice_il_frame;
   bit              sent;
   bit              checked;
   int              matched;
+  // Every prediction the egress matched entirely (matched is the first of them).
+  int              match_all  [$];
   jice_il_egress   egress;
 
   function new(int unsigned i, string n, bytes_t frame, il_sideband_t side);

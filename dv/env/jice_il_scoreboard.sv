@@ -3,7 +3,7 @@
 //           with the oldest submitted frame not yet seen, so the order is the arrival order:
 //           the egress bytes exactly, the status and context of TUSER on the last beat and
 //           its reserved bits zero, against each prediction of the frame (any one may match
-//           entirely) and against the frame's independent expectation when it has one. A
+//           entirely; every one that does is listed in the frame's match_all) and against the frame's independent expectation when it has one. A
 //           frame with no submitted frame left is an error. For the frame that matched it
 //           adds the statistics increments (stat_exp, since the last read) and, for a frame
 //           whose transmit PN crossed its context's threshold, the context index to the model
@@ -159,13 +159,15 @@ class jice_il_scoreboard;
     f         = exp.pop_front();
     f.egress  = e;
     first_why = "";
+    f.match_all = {};
     foreach (f.pred[k]) begin
       why = mismatch(e, f.pred[k].out, f.pred[k].status, int'(f.sb.ctx));
       if (why == "") begin
-        f.matched = k;
-        break;
+        if (f.matched < 0) f.matched = k;
+        f.match_all.push_back(k);
+      end else if (first_why == "") begin
+        first_why = why;
       end
-      if (first_why == "") first_why = why;
     end
     f.checked = 1'b1;
     n_checked++;

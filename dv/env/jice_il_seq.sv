@@ -22,6 +22,8 @@
 //           the attributes read back. build() takes a frame made elsewhere; add more
 //           predictions to a frame (jice_il_frame.add_pred) before submit() when its context
 //           may change under it, and then call set_state() with the state the test decides.
+//           raise_rx_pn() makes a receive next-PN raise over APB (CTX_CMD RAISE) and
+//           raise_attr() applies one to attrs[] at the current point of the frame order.
 class jice_il_seq;
 
   jice_tb_cfg            cfg;
@@ -191,6 +193,38 @@ class jice_il_seq;
     st.replay_en  = replay_en;
     write_attrs(c, st);
   endtask
+
+  // Receive next-PN raise of context c to w ("Registers", "Receive next PN raise"): writes
+  // CTX_RX_PN and CTX_RX_PN_HI, then CTX_CMD with RAISE alone, and reads the two registers,
+  // which then hold the next PN after the raise (next); t_cmd and t_done are the stream
+  // link's cycle counts just before the CTX_CMD write starts and just after it completed
+  // (the raise's cycle P lies between). attrs[] is not changed: the caller places the raise
+  // in the frame order (raise_attr()) once it knows where it fell.
+  task raise_rx_pn(int unsigned c, logic [PN_W-1:0] w, output logic [PN_W-1:0] next,
+                   output longint unsigned t_cmd, output longint unsigned t_done);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    win_lock.get(1);
+    regs.wr(REG_CTX_SEL, 32'(c));
+    regs.wr(REG_CTX_RX_PN, w[31:0]);
+    regs.wr(REG_CTX_RX_PN_HI, w[63:32]);
+    t_cmd = drv.vif.cycle;
+    regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_RAISE_BIT);
+    t_done = drv.vif.cycle;
+    regs.rd(REG_CTX_RX_PN, lo);
+    regs.rd(REG_CTX_RX_PN_HI, hi);
+    win_lock.put(1);
+    next = {hi, lo};
+  endtask
+
+  // The raise of context c to w placed at this point of the frame order: next PN =
+  // max(next PN, w) unless RX_EXH is set (jice_macsec_ref::raise()).
+  function void raise_attr(int unsigned c, logic [PN_W-1:0] w);
+    ctx_state_t a;
+    a = attr(c);
+    if (!ctxs.rx_exh(c) && w > a.rx_next_pn) a.rx_next_pn = w;
+    attrs[c] = a;
+  endfunction
 
   // Reads the attributes of context c through the window (READ command, then the ten
   // attribute registers); status is CTX_STATUS.

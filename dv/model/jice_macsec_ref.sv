@@ -22,6 +22,14 @@
 //           with PN at or above next PN sets next PN = PN + 1 (64 bits; XPN saturates at
 //           2^64-1), and a good XPN frame with PN 2^64-1 sets RX_EXH, after which next PN no
 //           longer changes.
+//           Receive next-PN raise (CTX_CMD RAISE, "Registers", "Receive next PN raise"):
+//           raise() gives the state after a raise to W, one more step between two frames'
+//           verdicts: next PN = max(next PN, W) on 64 bits for both context kinds, unchanged
+//           with RX_EXH set; RX_EXH and every other field unchanged. A receive frame of an
+//           XPN context whose check came before the raise and whose verdict comes after it
+//           recovers its PN from its next PN at the check, not from the raised one:
+//           process_rx_split() takes that next PN apart from the state of the verdict
+//           (replay check and update), which is the raised one.
 class jice_macsec_ref;
 
   localparam int unsigned ICV_BYTES = 16;
@@ -77,6 +85,11 @@ class jice_macsec_ref;
   bit                        pn_recovered;
   logic           [PN_W-1:0] lpn;
   bytes_t                    iv_used;
+
+  // Next PN the PN recovery of an XPN receive frame uses (the frame's copy at its check),
+  // when rec_split is set (process_rx_split); else the state's next PN.
+  bit                        rec_split = 1'b0;
+  logic           [PN_W-1:0] rec_next;
 
   // RX_EXH of a state word, and the word with RX_EXH set to v.
   static function bit rx_exh(ctx_state_t st);
@@ -150,6 +163,15 @@ class jice_macsec_ref;
     hi = l[PN_W-1:PN32_W];
     if (l[PN32_W-1] && !x[PN32_W-1]) hi = hi + 1'b1;
     return {hi, x};
+  endfunction
+
+  // The context state after a receive next-PN raise to w: next PN = max(next PN, w) on 64
+  // bits unless RX_EXH is set; RX_EXH and the other fields as they were.
+  static function ctx_state_t raise(ctx_state_t st, logic [PN_W-1:0] w);
+    ctx_state_t r;
+    r = st;
+    if (!rx_exh(st) && w > st.rx_next_pn) r.rx_next_pn = w;
+    return r;
   endfunction
 
   // Next PN after a good receive frame with PN pn at or above it: pn + 1 on 64 bits,
@@ -265,8 +287,10 @@ class jice_macsec_ref;
     end
     a = slice(frame, 0, alen);
     if (sb.dir == DIR_DEC && xpn) begin
-      lpn          = lowest_pn(ctx.state.rx_next_pn, ctx.state.replay_win);
-      pn_full      = recover_pn(sb.pn[PN32_W-1:0], ctx.state.rx_next_pn, ctx.state.replay_win);
+      logic [PN_W-1:0] n_rec;
+      n_rec        = rec_split ? rec_next : ctx.state.rx_next_pn;
+      lpn          = lowest_pn(n_rec, ctx.state.replay_win);
+      pn_full      = recover_pn(sb.pn[PN32_W-1:0], n_rec, ctx.state.replay_win);
       pn_recovered = 1'b1;
     end
     iv_used = frame_iv(ctx, pn_full);
@@ -321,6 +345,17 @@ class jice_macsec_ref;
         if (xpn && pn_full == PN64_MAX) state = with_rx_exh(state, 1'b1);
       end
     end
+  endfunction
+
+  // process() for a receive frame whose check saw next PN n_check and whose verdict meets
+  // the state of cx (a raise came between): the XPN recovery from n_check, the replay check
+  // and the next-PN update from cx.
+  function void process_rx_split(bytes_t frm, il_sideband_t side, jice_ctx_info_t cx,
+                                 jice_eng_cfg_t ecfg, logic [PN_W-1:0] n_check);
+    rec_split = 1'b1;
+    rec_next  = n_check;
+    process(frm, side, cx, ecfg);
+    rec_split = 1'b0;
   endfunction
 
   function void fail_early(status_e st, string why, int unsigned body_len);
