@@ -535,6 +535,13 @@ Register file: ``jice_regs``
      input  jice_pkg::ctx_state_t         attr_rsp_i,
      input  logic                         attr_rsp_ctx_valid_i,
      input  logic                         attr_rsp_pending_i,
+     // receive next-PN raise (to jice_stream raise_*; CTX_CMD RAISE)
+     output logic                         raise_valid_o,
+     input  logic                         raise_ready_i,
+     output logic [jice_pkg::CTX_W-1:0]   raise_ctx_o,
+     output logic [jice_pkg::PN_W-1:0]    raise_pn_o,
+     input  logic                         raise_done_i,     // pulse
+     input  logic [jice_pkg::PN_W-1:0]    raise_next_i,     // next PN after the raise
      // inline unit events
      input  logic                         pn_evt_valid_i,
      input  logic [jice_pkg::CTX_W-1:0]   pn_evt_ctx_i,

@@ -31,7 +31,9 @@ Offset   Name           Access  Fields
                                 [23:21] AES_KS_MASK (bit 0 AES-128, 1 AES-192, 2 AES-256),
                                 [31:24] AXI_ADDR_W
 0x00C    CFG1           RO      [15:0] NUM_CTX, [23:16] JOB_SLOTS, [31:24] RD_MAX_OUTSTANDING
-0x010    CFG2           RO      [7:0] INLINE_FRAMES, [15:8] stream data bytes
+0x010    CFG2           RO      [7:0] INLINE_FRAMES, [15:8] stream data bytes, [16] CMAC_EN,
+                                [17] XTS_EN, [18] KWRAP_EN, [28:24] CHAINS (see `Algorithms
+                                and context usage`_); [23:19] and [31:29] read 0
 0x020    CTRL           RW      [0] ENABLE: look-aside dispatch on; [1] INLINE_EN: the inline
                                 port accepts frames. Reset 0.
 0x024    STATUS         RO      [0] IDLE: no job or frame in flight; [1] KEY_BUSY: a key-load
@@ -117,9 +119,12 @@ Offset   Name           Access  Fields
 0x400    CTX_SEL        RW      [7:0] context index for CTX_CMD
 0x404    CTX_CMD        WO      [0] READ: load the window from the context; [1] WRITE: store
                                 the window fields selected by CTX_WMASK into the context
-                                (read-modify-write of the state word). The APB write
-                                completes when the command has (a context at or above
-                                NUM_CTX gives PSLVERR).
+                                (read-modify-write of the state word); [2] RAISE: raise
+                                the context's receive next PN to {CTX_RX_PN_HI, CTX_RX_PN}
+                                if that is higher, with frames in flight (`Receive next PN
+                                raise`_). The APB write completes when the command has (a
+                                context at or above NUM_CTX gives PSLVERR, as does RAISE
+                                together with READ or WRITE).
 0x408    CTX_STATUS     RO      after READ: [0] VALID, [1] PENDING (install or zeroize in
                                 progress), [5:4] key size, [6] XPN (extended packet
                                 numbers, set by install), [7] RX_EXH (receive PN
@@ -152,15 +157,17 @@ install) uses all 64 bits of each field. A write command writes each selected fi
 from the low and high register of its pair, so both are set before CTX_CMD. No register
 reads the key, the H powers, the SSCI or the salt of a context.
 
-Receive attributes and frames in flight: the inline unit updates a context's receive next PN
-at each good frame's verdict from the value it read at the frame's check and the updates of
-the frames ahead of it (:doc:`units/stream`, "MACsec state"), not from a later attribute
-write. A write of RX_PN, WINDOW or REPLAY while receive frames of that context are in the
-inline unit can therefore be overwritten by the PN update of such a frame, and a frame
-checked after the write can be verified against a next PN that the write did not set.
-Software writes these fields only while no receive frame of the context is in flight: with
-the context's receive traffic stopped and STATUS.IDLE read as 1, or before the context's
-first frame. RX_EXH is never changed by an attribute write.
+Plain writes of receive attributes and frames in flight: the inline unit updates a
+context's receive next PN at each good frame's verdict from the value it read at the
+frame's check and the updates of the frames ahead of it (:doc:`units/stream`, "MACsec
+state"), not from a later attribute write. A WRITE of RX_PN, WINDOW or REPLAY while receive
+frames of that context are in the inline unit can therefore be overwritten by the PN update
+of such a frame, and a frame checked after the write can be verified against a next PN that
+the write did not set. Software makes these writes only while no receive frame of the
+context is in flight: with the context's receive traffic stopped and STATUS.IDLE read as 1,
+or before the context's first frame. To move the lowest acceptable PN up while frames flow,
+software uses RAISE, below, never a WRITE. RX_EXH is never changed by an attribute write or
+a raise.
 
 RX_EXH (CTX_STATUS[7], state word bit 309, :doc:`formats`, "Context state word") is set only
 by the inline unit, when a good receive frame with PN 2^64-1 passes on an XPN context; from
@@ -168,6 +175,71 @@ then on, with replay protection on, every receive frame of the context fails wit
 No attribute write changes it: a write command with CTX_WMASK.RX_PN stores next PN and
 leaves RX_EXH as it is, so a context whose receive PN space is exhausted is made usable
 again only by a new install (which clears it, as zeroize does).
+
+Receive next PN raise
+~~~~~~~~~~~~~~~~~~~~~
+
+Key agreement raises a receive SA's lowest acceptable PN while the SA carries traffic
+(IEEE Std 802.1AE-2018, the KaY's update of a receive SA's next PN, which MKA of IEEE Std
+802.1X-2020 makes on the MKPDUs of each peer). The raise does this
+without stopping the context's frames:
+
+* Encoding: CTX_SEL = the context; CTX_RX_PN = bits [31:0] of *W* and CTX_RX_PN_HI = bits [63:32];
+  then write CTX_CMD = 0x4 (RAISE alone; bits [31:3] are ignored). CTX_WMASK is not used
+  and keeps its value. A write with RAISE and READ or WRITE set gets PSLVERR and does
+  nothing; so does RAISE with CTX_SEL at or above NUM_CTX.
+* Effect: the context's receive next PN becomes max(*N*, *W*) on 64 bits, where *N* is its
+  next PN with every earlier update applied (the state word and every pending PN update of
+  the inline unit, below). Next PN never falls: a *W* at or below *N* changes nothing. With
+  RX_EXH set (CTX_STATUS[7]) the raise changes nothing; RX_EXH is never changed by a raise.
+  The same rule holds for contexts with 32-bit PNs and for XPN contexts: the compare is on
+  64 bits (with 32-bit PNs software keeps *W* at or below 2^32; *W* = 2^32 makes every later
+  frame a replay with replay protection on, as after a frame with PN 2^32-1).
+* The value goes the way of the frames' own next-PN updates: into the inline unit's RX log
+  (coalesced with a pending entry of the context like a frame's update), through the same
+  forwarding to frames in flight, and from the log into the state word by the same
+  read-modify-write of that one field. So no frame update can overwrite it with a lower
+  value, and no other attribute is touched.
+* Completion: the APB write completes (PREADY) once the raise has taken effect, in the
+  inline unit's raise cycle *P* below. CTX_RX_PN and CTX_RX_PN_HI then hold the next PN
+  after the raise, max(*N*, *W*) (or *N* with RX_EXH set); the other window registers and
+  CTX_STATUS keep their values. A raise of a context whose install or zeroize is in
+  progress waits for its end (PREADY stays low); otherwise it takes a few core cycles
+  more than a CTX_CMD READ (:doc:`units/stream`, "Receive next PN raise").
+* The state word reaches the raised value when the RX log has written it (the log's
+  writes run independently of the stream, a few core cycles each); a CTX_CMD READ made at
+  once after the raise may still return the older word, as it may for a frame's update.
+
+Which frames see a raise. The raise takes effect in one core cycle *P* of the inline unit
+(:doc:`units/stream`, "Receive next PN raise"). The receive verdicts (replay check and
+next-PN update, at frame end) are made in arrival order, and none is made from the raise's
+start until *P* included, so *P* lies between the verdicts of two frames, and the raise is
+one more step in the sequence of the context's next-PN updates:
+
+#. Next PN: between the verdicts of the frames *k* - 1 and *k* (*k* the first frame whose
+   verdict comes after *P*), next PN := max(next PN, *W*) unless RX_EXH is set. The frames
+   before *k* are verified without the raise; frame *k* and every later frame have their
+   replay check made against next PN with the raise in it, and a good verdict advances next
+   PN only when the frame's PN is at or above it (so a frame with a lower PN never lowers
+   it, with replay protection on or off). With replay protection on, a frame with PN +
+   window below that next PN fails with REPLAY.
+#. PN recovery of an XPN context (IEEE Std 802.1AE-2018, 10.6.2): a frame whose check (its
+   context answer) comes in *P* or later, which includes every frame admitted after *P*,
+   recovers its PN from next PN with the raise in it. A frame checked before *P* keeps the
+   PN it recovered at its check, even when its verdict comes after *P* (its replay check,
+   item 1, still uses the raised value); a frame that waits for the verdicts of earlier
+   frames and is recovered a second time recovers from its copy of next PN as it stands
+   at that second recovery, so with the raise in it when that is after *P*.
+
+What a test sees at the ports: *P* is after the setup phase of the APB write of CTX_CMD and
+before its PREADY. A frame whose last egress beat was transferred before that setup phase
+is verified without the raise; a frame whose first ingress beat is transferred after that
+PREADY is verified with it (items 1 and 2). For the frames between, *k* is one of them or
+the first frame after them; a test predicts each verdict for every possible *k* and checks
+that one *k* explains all of them. For an XPN context, which of those frames were checked
+before *P* (item 2) is not visible at the ports either, so a test keeps the raise from
+moving *LPN* into another 2^31 block than those frames' PNs need, or accepts either
+recovery for them.
 
 Inline statistics
 -----------------
@@ -189,28 +261,39 @@ Offset   Name             Counts
 Algorithms and context usage
 ----------------------------
 
-Specified; not yet built in RTL. These fields are added to registers of the tables above
-(their rows there describe the built engine):
+CFG2[28:16] tell software which next-release algorithms the configuration builds. They are
+built: read-only, from the ``jice_top`` parameters through ``CFG2_VALUE``:
+
+=========  ==========  ===========================================================
+Bits       Name        Value
+=========  ==========  ===========================================================
+[16]       CMAC_EN     AES-CMAC built: 0 (no configuration of this release builds it)
+[17]       XTS_EN      AES-XTS built: 0 (no configuration of this release builds it)
+[18]       KWRAP_EN    the ``jice_top`` parameter ``KWRAP_EN``: key import by AES key
+                       wrap
+[28:24]    CHAINS      the ``jice_top`` parameter ``CHAINS`` (chains of the chain
+                       unit) when KWRAP_EN, CMAC_EN or XTS_EN is set, else 0
+=========  ==========  ===========================================================
+
+Bits [23:19] and [31:29] read 0. Both shipped configurations set ``KWRAP_EN`` = 1, so
+zonal-gateway reads CFG2[18:16] = 3'b100 and CHAINS = 16, body-controller 3'b100 and
+CHAINS = 4. Software checks these bits before it posts a CMAC, XTS or import descriptor: a
+descriptor of an algorithm the configuration leaves out ends with ``DESC_MALFORMED``
+(:doc:`formats`, "Descriptor", the algorithm table).
+
+Specified; not yet built in RTL: the context's usage in CTX_STATUS:
 
 =======  =============  ======  ==============================================================
 Offset   Name           Access  Added fields
 =======  =============  ======  ==============================================================
-0x010    CFG2           RO      [16] CMAC_EN, [17] XTS_EN, [18] KWRAP_EN: the configuration
-                                has AES-CMAC, AES-XTS, key import by AES key wrap (the
-                                ``jice_top`` parameters of the same names); [28:24] CHAINS:
-                                chains of the chain unit (0 when none of the three is
-                                built); [23:19] and [31:29] read 0
 0x408    CTX_STATUS     RO      after READ: [9:8] USAGE, the context's usage (``usage_e``:
                                 0 GCM, 1 CMAC, 2 XTS, 3 KEK; set by install or import, 0
                                 after a zeroize)
 =======  =============  ======  ==============================================================
 
-zonal-gateway reads CFG2[18:16] = 3'b111 and CHAINS = 16, body-controller 3'b101 and 4.
-Software checks these bits before it posts a CMAC, XTS or import descriptor: a descriptor
-of an algorithm the configuration leaves out ends with ``DESC_MALFORMED`` (:doc:`formats`,
-"Descriptor", the algorithm table). CTX_STATUS bit 7 is taken by RX_EXH; bits [15:10] and [3:2] stay zero. No
-register returns an inverse-cipher key, a Key2, an unwrapped key or a KEK: the attribute
-window reads the state word only (:doc:`units/ctx`).
+CTX_STATUS bit 7 is taken by RX_EXH; bits [15:10] and [3:2] stay zero. No register returns
+an inverse-cipher key, a Key2, an unwrapped key or a KEK: the attribute window reads the
+state word only (:doc:`units/ctx`).
 
 Interrupt coalescing
 --------------------

@@ -349,6 +349,24 @@ int jice_ctx_attr_write(struct jice_dev *dev, unsigned ctx, const struct jice_ct
   return JICE_OK;
 }
 
+int jice_ctx_rx_pn_raise(struct jice_dev *dev, unsigned ctx, uint64_t pn, uint64_t *next)
+{
+  if (dev == NULL || ctx >= dev->num_ctx) {
+    return JICE_EINVAL;
+  }
+  reg_wr(dev, JICE_REG_CTX_SEL, ctx);
+  reg_wr(dev, JICE_REG_CTX_RX_PN, (uint32_t)pn);
+  reg_wr(dev, JICE_REG_CTX_RX_PN_HI, (uint32_t)(pn >> 32));
+  /* RAISE alone: merged with the frames' next-PN updates in the inline unit; the write
+   * completes once it has taken effect, and the RX PN registers then hold the result. */
+  reg_wr(dev, JICE_REG_CTX_CMD, 1u << JICE_CTXCMD_RAISE_BIT);
+  if (next != NULL) {
+    *next = ((uint64_t)reg_rd(dev, JICE_REG_CTX_RX_PN_HI) << 32) |
+            (uint64_t)reg_rd(dev, JICE_REG_CTX_RX_PN);
+  }
+  return JICE_OK;
+}
+
 int jice_key_busy(struct jice_dev *dev)
 {
   return (int)((reg_rd(dev, JICE_REG_STATUS) >> JICE_STATUS_KEY_BUSY_BIT) & 1u);

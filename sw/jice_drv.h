@@ -1,9 +1,9 @@
 /* jice_drv.h: small bare-metal driver of the Jerez-ICE look-aside rings.
  *
  * Covers ring setup, descriptor post, completion poll, interrupt acknowledge, queue stop and
- * flush, the PN event FIFO and the context attribute window. Record layouts are those of the
- * specification, section "Memory and record formats"; register offsets come from
- * jice_regs.h (generated from rtl/pkg/jice_reg_pkg.sv).
+ * flush, the PN event FIFO, the context attribute window and the receive next PN raise.
+ * Record layouts are those of the specification, section "Memory and record formats";
+ * register offsets come from jice_regs.h (generated from rtl/pkg/jice_reg_pkg.sv).
  *
  * Keys: keys never travel over APB. Install, zeroize and zeroize-all are commands of the
  * dedicated key-load port, driven by the HSM, which also carries the SSCI and salt of a
@@ -170,6 +170,13 @@ int jice_ctx_attr_read(struct jice_dev *dev, unsigned ctx, struct jice_ctx_attr 
                        struct jice_ctx_info *info);
 int jice_ctx_attr_write(struct jice_dev *dev, unsigned ctx, const struct jice_ctx_attr *attr,
                         unsigned wmask);
+
+/* Raises the receive next PN of context ctx to pn if that is higher (CTX_CMD RAISE), with the
+ * context's receive frames in flight: next PN never falls, RX_EXH is unchanged, and a context
+ * with RX_EXH set keeps its next PN. Returns when the raise has taken effect; *next (may be
+ * NULL) gets the next PN after it. The plain jice_ctx_attr_write of the receive next PN is
+ * only for a context without receive frames in flight. */
+int jice_ctx_rx_pn_raise(struct jice_dev *dev, unsigned ctx, uint64_t pn, uint64_t *next);
 
 /* Key-load port activity as software can see it (STATUS.KEY_BUSY). */
 int jice_key_busy(struct jice_dev *dev);

@@ -36,6 +36,11 @@
 #define JICE_CFG1_RDOUT_LSB          24u          /* [31:24] RD_MAX_OUTSTANDING */
 #define JICE_CFG2_FRAMES_LSB         0u           /* [7:0]   INLINE_FRAMES */
 #define JICE_CFG2_STRM_BYTES_LSB     8u           /* [15:8]  stream data width in bytes */
+#define JICE_CFG2_CMAC_EN_BIT        16u          /* AES-CMAC built */
+#define JICE_CFG2_XTS_EN_BIT         17u          /* AES-XTS built */
+#define JICE_CFG2_KWRAP_EN_BIT       18u          /* key import by AES key wrap built */
+#define JICE_CFG2_CHAINS_LSB         24u          /* [28:24] chains of the chain unit */
+#define JICE_CFG2_CHAINS_W           5u
 #define JICE_CTRL_ENABLE_BIT         0u           /* engine dispatches look-aside jobs */
 #define JICE_CTRL_INLINE_EN_BIT      1u           /* inline port accepts frames */
 #define JICE_STATUS_IDLE_BIT         0u           /* no job or frame in flight */
@@ -78,7 +83,7 @@
 #define JICE_QSTAT_HALT_STAT_LSB     8u           /* [15:8] status_e */
 #define JICE_QSTAT_INFLIGHT_LSB      16u          /* [21:16] */
 #define JICE_REG_CTX_SEL             0x400u       /* RW, [7:0] context */
-#define JICE_REG_CTX_CMD             0x404u       /* WO: 1 read, 2 write */
+#define JICE_REG_CTX_CMD             0x404u       /* WO: 1 read, 2 write, 4 raise */
 #define JICE_REG_CTX_STATUS          0x408u       /* RO */
 #define JICE_REG_CTX_WMASK           0x40Cu       /* RW */
 #define JICE_REG_CTX_SCI_LO          0x410u       /* RW */
@@ -93,6 +98,7 @@
 #define JICE_REG_CTX_RX_PN_HI        0x434u       /* RW, RX next PN [63:32] */
 #define JICE_CTXCMD_READ_BIT         0u
 #define JICE_CTXCMD_WRITE_BIT        1u
+#define JICE_CTXCMD_RAISE_BIT        2u           /* receive next PN := max(current, RX_PN regs) */
 #define JICE_CTXST_VALID_BIT         0u           /* usable by jobs */
 #define JICE_CTXST_PENDING_BIT       1u           /* install or zeroize in progress */
 #define JICE_CTXST_KEYSIZE_LSB       4u           /* [5:4] key_size_e */

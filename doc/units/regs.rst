@@ -90,7 +90,10 @@ One access at a time, in four steps of one core cycle each:
    the read word (register multiplexer of registered sources) and its side effect happens
    (a PN_EVT read pops the FIFO). A CTX_CMD write with READ or WRITE set goes on to the
    attribute access: ``attr_valid_o`` until ``attr_ready_i``, then the wait for
-   ``attr_rsp_valid_i``; READ loads the window and CTX_STATUS from the response.
+   ``attr_rsp_valid_i``; READ loads the window and CTX_STATUS from the response. A CTX_CMD
+   write with RAISE set (and READ and WRITE clear) goes on to the raise instead:
+   ``raise_valid_o`` until ``raise_ready_i``, then the wait for ``raise_done_i``, which
+   loads CTX_RX_PN and CTX_RX_PN_HI from ``raise_next_i``.
 4. RESP: the response word is registered and ``dst_ack`` pulses in the next cycle.
 
 PSLVERR rules
@@ -104,8 +107,9 @@ for:
   Q_STATUS, Q_DR_CONS, Q_CR_PROD, CTX_STATUS);
 * any access to a per-queue register of a queue at or above ``NUM_QUEUES``;
 * a write with PSTRB other than ``4'b1111`` (PSTRB is not looked at on a read);
-* a CTX_CMD write with READ or WRITE set while CTX_SEL is at or above ``NUM_CTX`` (no
-  attribute access is made);
+* a CTX_CMD write with READ, WRITE or RAISE set while CTX_SEL is at or above ``NUM_CTX``
+  (no attribute access or raise is made);
+* a CTX_CMD write with RAISE set together with READ or WRITE (neither is made);
 * a write to Q_DR_BASE_LO, Q_DR_BASE_HI, Q_DR_SIZE, Q_CR_BASE_LO, Q_CR_BASE_HI or Q_CR_SIZE
   of a queue whose ``ring_busy`` is high: ENABLE set, the registered Q_STATUS.IDLE low, or a
   flush pending. The scheduler reads these registers while the queue is enabled, while a
@@ -157,6 +161,18 @@ Register behavior
   CTX_WMASK; a PN bit of the mask selects the whole 64-bit field, so software sets both
   halves first. With both bits set, the write is made and the window is loaded from the
   word written. The APB write completes when the response has come back.
+* Receive next PN raise (CTX_CMD RAISE, :doc:`../registers`, "Receive next PN raise"):
+  ``raise_ctx_o`` = CTX_SEL and ``raise_pn_o`` = the 64-bit RX next PN register (CTX_RX_PN_HI
+  and CTX_RX_PN), registers held from ``raise_valid_o`` to ``raise_done_i``; the inline unit
+  (:doc:`stream`, "Receive next PN raise") makes next PN max(current, written) through its
+  RX update path and answers with ``raise_done_i`` (a pulse) and ``raise_next_i``, the next
+  PN after the raise, which the register file loads into the 64-bit RX next PN register
+  (CTX_RX_PN, CTX_RX_PN_HI); no other window register, CTX_STATUS or CTX_WMASK changes. The
+  APB write completes after ``raise_done_i``. The raise does not use the attribute port
+  (``attr_*``): the inline unit reads the context itself.
+* CFG2: the parameter ``CFG2_VALUE`` (built by ``jice_top`` from the field positions of
+  ``jice_reg_pkg``: INLINE_FRAMES, the stream data bytes, CMAC_EN = 0, XTS_EN = 0,
+  KWRAP_EN, CHAINS).
 
 Interrupts (``jice_irq``)
 -------------------------
@@ -193,8 +209,9 @@ APB protocol (PENABLE only with PSEL and after a setup cycle, address, control a
 data stable while PREADY is low, PREADY only in the access phase, an access phase in IDLE
 only on the first edge after reset); the crossing request held
 with stable data until accepted (``JICE_ASSERT_HS``); one acknowledge per request; the
-attribute handshake and its response only while waited for; the PN FIFO count in range;
-the coalescing counters in range; no ring base or size write to a queue whose
+attribute handshake and its response only while waited for; the raise handshake
+(``JICE_ASSERT_HS``) and ``raise_done_i`` only while a raise is waited for; the PN FIFO
+count in range; the coalescing counters in range; no ring base or size write to a queue whose
 ``ring_busy`` is high.
 
 Parameters

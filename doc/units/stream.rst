@@ -7,8 +7,9 @@ with the confidentiality offset, the realignment of those strings into 128-bit b
 inline token generator feeding the formatter's token arbiter, the MACsec state of each
 frame (transmit PN check-and-store and threshold event, the packet-number recovery of
 receive frames with extended packet numbers (XPN), receive replay check and update in order
-with forwarding), the egress re-pack with ICV insertion or removal, the status on the
-last beat, the zeroed egress of frames that fail a check, and the inline statistics events.
+with forwarding, and the raise of a receive next PN by software while frames flow), the
+egress re-pack with ICV insertion or removal, the status on the last beat, the zeroed egress
+of frames that fail a check, and the inline statistics events.
 The frame semantics are those of :doc:`../formats` (sections "Inline stream sideband" and
 the egress status) and of the reference model (:doc:`../model`, "Inline frame semantics");
 this section fixes the microarchitecture, the ports and the timing.
@@ -84,6 +85,10 @@ File                        Function
 ``jice_stream_log.sv``      one PN update log (pending writes, coalescing, forwarding lookup);
                             instantiated in ``jice_stream_verdict`` for the TX PN and the RX
                             next PN
+``jice_stream_raise.sv``    receive next-PN raise of the register file (CTX_CMD.RAISE): its
+                            context read, forwarding lookup, max(next PN, written value) and
+                            its push into the RX update path, ordered between two verdicts;
+                            instantiated in ``jice_stream_state``
 ``jice_stream_pnrec.sv``    PN recovery of XPN receive frames (LPN, PN[63:32], PN + 1 and PN
                             + window), the FIFO of recovered PN[63:32], the wait of a frame
                             for the verdicts of earlier frames of its context and its second
@@ -196,7 +201,8 @@ Record           Fields
                  2^64-1: the frame's RX push sets RX_EXH), ``pn_pend`` (XPN receive: the
                  final recovered PN not yet written), ``xpn_rx`` (receive frame of an XPN
                  context), ``ctx_ok``, ``chk_done``, ``pre_status``, ``exhaust``,
-                 ``rx_next`` (copy, 64 bits) and ``rx_exh`` (copy of RX_EXH), ``rep_sum`` =
+                 ``rx_next`` (copy, 64 bits) and ``rx_exh`` (copy of RX_EXH), ``rx_raised`` (a
+                 raise overwrote the copy after the frame's check), ``rep_sum`` =
                  PN + window (65 bits), ``replay_en``, ``len_done``, ``eg_len`` (the
                  frame's egress bytes, ICV or zero ICV included), ``fill`` (zero bytes a
                  frame failing a pre-crypto check appends after its header)
@@ -252,6 +258,13 @@ Unit top
      output logic [6:0]                   il_stat_inc_o,     // pulse per frame, one bit
                                                              // per counter, register order
      output logic                         idle_o,            // nothing in flight or due
+     // register file: receive next-PN raise (CTX_CMD.RAISE)
+     input  logic                         raise_valid_i,
+     output logic                         raise_ready_o,     // a flop: the raise unit is free
+     input  logic [jice_pkg::CTX_W-1:0]   raise_ctx_i,
+     input  logic [jice_pkg::PN_W-1:0]    raise_pn_i,        // the written value W
+     output logic                         raise_done_o,      // pulse: the raise took effect
+     output logic [jice_pkg::PN_W-1:0]    raise_next_o,      // next PN after it, with done
      // context store: interlock flops and drain answer
      input  logic [NUM_CTX-1:0]           ctx_valid_i,
      input  logic [NUM_CTX-1:0]           ctx_hold_i,
@@ -286,8 +299,10 @@ Unit top
 
 Every output is a flop except ``s_axis_tready_o`` (the skid buffer's registered ready ANDed
 with the registered INLINE_EN gate), ``il_out_ready_o`` (the egress queue's room, decoded
-from its fill register) and ``hp_we_o``, ``hp_slot_o`` (``ctx_rsp_valid_i`` and the slot
-register of the read pipeline).
+from its fill register), ``hp_we_o``, ``hp_slot_o`` (``ctx_rsp_valid_i`` outside a raise's
+answer cycle, and the slot register of the read pipeline), and ``ctx_rd_valid_o``,
+``ctx_rd_idx_o`` (the OR of the admission's and the raise unit's request flops, never both
+set, and a 2:1 selection of their index registers by the raise unit's).
 
 Ingress (``jice_stream_in``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,13 +463,28 @@ Frame state (``jice_stream_state``)
      output logic [jice_pkg::CTX_W-1:0]   pn_evt_ctx_o,
      input  logic [jice_pkg::CTX_W-1:0]   drain_ctx_i,
      output logic                         drain_busy_o,
-     output logic                         idle_o
+     output logic                         idle_o,
+     // receive next-PN raise: register file side, context hold flops, the read port
+     input  logic                         raise_valid_i,
+     output logic                         raise_ready_o,
+     input  logic [jice_pkg::CTX_W-1:0]   raise_ctx_i,
+     input  logic [jice_pkg::PN_W-1:0]    raise_pn_i,
+     output logic                         raise_done_o,
+     output logic [jice_pkg::PN_W-1:0]    raise_next_o,
+     input  logic [NUM_CTX-1:0]           ctx_hold_i,
+     output logic                         raise_rd_valid_o,  // a flop
+     output logic [jice_pkg::CTX_W-1:0]   raise_rd_idx_o,
+     output logic                         adm_hold_o         // no new admission this cycle
    );
 
-``jice_stream_state`` connects the three modules below by name and holds only the drain
+``jice_stream_state`` connects the four modules below by name and holds only the drain
 answer and idle registers (the OR of their drain matches and the AND of their idle terms,
-registered) and the cross-module check that an admission has a free record and a check
-credit.
+registered), the multiplexer of the logs' lookup context (the raise unit's in its lookup
+cycle, else the check stage's), the gate of the context answer to the check stage (not in
+the raise's answer cycle), and the cross-module check that an admission has a free record
+and a check credit. ``rd_valid_i`` is the admission's own request; the unit top ORs it with
+``raise_rd_valid_o`` onto ``ctx_rd_valid_o`` and gives the admission no room while
+``adm_hold_o`` is set.
 
 Frame table (``jice_stream_ftab``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,8 +527,12 @@ Frame table (``jice_stream_ftab``)
      input logic [jice_pkg::PN_W-1:0] rec_inc_i,
      input logic [jice_pkg::PN_W:0] rec_sum_i,
      input logic rec_max_i,  // the recovered PN is 2^64-1
-     // RX push of the head frame's next PN, verdict taken (jice_stream_verdict)
+     // RX push (the head frame's next PN or a raise), verdict taken (jice_stream_verdict)
      input logic rx_push_i,
+     input logic [jice_pkg::CTX_W-1:0] rx_push_ctx_i,
+     input logic [jice_pkg::PN_W-1:0] rx_push_val_i,
+     input logic rx_push_exh_i,
+     input logic rx_push_raise_i,  // the push is a raise's
      input logic vd_take_i,
      // the records as the PN recovery sees them, and the head record's index
      output jice_stream_pkg::il_pnview_t [INLINE_FRAMES-1:0] view_o,
@@ -586,11 +620,13 @@ Check stage (``jice_stream_check``)
      input logic rx_look_hit_i,
      input logic [jice_pkg::PN_W-1:0] rx_look_val_i,
      input logic rx_look_exh_i,
-     // this cycle's RX push (jice_stream_verdict): the head frame's context, PN + 1, RX_EXH
+     // this cycle's RX push (jice_stream_verdict): the head frame's context, PN + 1 and
+     // RX_EXH, or a raise's context and value
      input logic rx_push_i,
      input logic [jice_pkg::CTX_W-1:0] rx_push_ctx_i,
      input logic [jice_pkg::PN_W-1:0] rx_push_val_i,
      input logic rx_push_exh_i,
+     input logic rx_push_raise_i,  // the push is a raise's (cover points only)
      // PN threshold event
      output logic pn_evt_valid_o,
      output logic [jice_pkg::CTX_W-1:0] pn_evt_ctx_o,
@@ -661,8 +697,19 @@ Verdict and PN updates (``jice_stream_verdict``)
      output logic [6:0] vd_stat_o,
      output logic vd_take_o,  // the head frame's verdict is taken in this cycle
      input logic release_i,
-     // RX push of the head frame's next PN (to the frame table and the check stage)
+     // receive next-PN raise (jice_stream_raise): verdicts held, its push, RX log room
+     input logic raise_hold_i,
+     input logic raise_push_i,
+     input logic [jice_pkg::CTX_W-1:0] raise_ctx_i,
+     input logic [jice_pkg::PN_W-1:0] raise_val_i,
+     output logic rx_full_o,
+     // RX push of the head frame's next PN or of a raise (to the frame table and the check
+     // stage)
      output logic rx_push_o,
+     output logic [jice_pkg::CTX_W-1:0] rx_push_ctx_o,
+     output logic [jice_pkg::PN_W-1:0] rx_push_val_o,
+     output logic rx_push_exh_o,
+     output logic rx_push_raise_o,
      // TX log push from the check stage, forwarding lookups of the read pipeline
      input logic tx_push_i,
      input logic [jice_pkg::CTX_W-1:0] tx_push_ctx_i,
@@ -720,6 +767,53 @@ PN update log (``jice_stream_log``)
      input  logic [jice_pkg::CTX_W-1:0]   drain_ctx_i,
      output logic                         drain_hit_o,     // an entry of drain_ctx_i
      output logic                         empty_o
+   );
+
+Receive next-PN raise (``jice_stream_raise``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module jice_stream_raise #(
+     parameter int unsigned NUM_CTX = 256
+   ) (
+     input  logic clk_i, input logic rst_ni,
+     // register file (CTX_CMD.RAISE): request, completion with the resulting next PN
+     input  logic                         raise_valid_i,
+     output logic                         raise_ready_o,    // a flop: state RS_IDLE
+     input  logic [jice_pkg::CTX_W-1:0]   raise_ctx_i,
+     input  logic [jice_pkg::PN_W-1:0]    raise_pn_i,       // W
+     output logic                         raise_done_o,     // pulse, a flop
+     output logic [jice_pkg::PN_W-1:0]    raise_next_o,     // max(N, W), or N
+     // interlock: the context's hold flop, the admission's pending read
+     input  logic [NUM_CTX-1:0]           ctx_hold_i,
+     input  logic                         adm_rd_valid_i,   // admission request register
+     output logic                         adm_hold_o,       // no admission this cycle
+     // context read (shares the unit's read port; answer two cycles after acceptance)
+     output logic                         rd_valid_o,       // a flop
+     input  logic                         rd_ready_i,
+     output logic [jice_pkg::CTX_W-1:0]   rd_idx_o,
+     input  logic                         ctx_rsp_valid_i,
+     input  jice_pkg::ctx_rsp_t           ctx_rsp_i,
+     output logic                         rsp_own_o,        // the answer of this cycle is ours
+     // RX log: room, lookup (the lookup context is ours in RS_LOOK)
+     input  logic                         rx_full_i,
+     output logic                         look_own_o,       // state RS_LOOK
+     output logic [jice_pkg::CTX_W-1:0]   look_ctx_o,
+     input  logic                         rx_look_hit_i,
+     input  logic [jice_pkg::PN_W-1:0]    rx_look_val_i,
+     input  logic                         rx_look_exh_i,
+     // the verdicts held, the raise's push; this cycle's RX push (cover points, checks)
+     output logic                         hold_o,           // RS_ARM .. RS_PUSH
+     output logic                         push_o,           // RS_PUSH and W > N
+     output logic [jice_pkg::CTX_W-1:0]   push_ctx_o,
+     output logic [jice_pkg::PN_W-1:0]    push_val_o,       // W
+     input  logic                         rx_push_i,
+     input  logic [jice_pkg::CTX_W-1:0]   rx_push_ctx_i,
+     // drain match and idle
+     input  logic [jice_pkg::CTX_W-1:0]   drain_ctx_i,
+     output logic                         drain_hit_o,      // RS_ARM .. RS_PUSH, same context
+     output logic                         idle_o            // RS_IDLE
    );
 
 Split (``jice_stream_split``)
@@ -1221,8 +1315,8 @@ view current:
 * Lookup: the newest entry of the context (a compare per entry and a priority selection),
   registered.
 * Per-frame copy (receive): ``rx_next`` and ``rx_exh`` of every recorded frame of the
-  context whose check is done are overwritten by each RX push of that context in the cycle
-  of the push. Together
+  context whose check is done are overwritten by each RX push of that context (a frame's
+  or a raise's) in the cycle of the push. Together
   with the lookup at the read and the snoop of the pushes in the two cycles of the read
   pipeline, a frame's copy always equals the value the state word will hold once every
   earlier update has been written.
@@ -1230,8 +1324,8 @@ view current:
   context checks against the forwarded PN, so two frames of one context can never both pass
   with the same or a falling PN.
 * Receive verdict at frame end, in order (the egress asks for the head frame only), one per
-  two cycles at most. In the cycle the request is taken, from the record of the head frame
-  and ``vd_status_i``:
+  two cycles at most, none while a raise holds the verdicts ("Receive next PN raise"). In
+  the cycle the request is taken, from the record of the head frame and ``vd_status_i``:
 
   - bypass: ``ST_OK``, statistics bit IL_BYPASS;
   - a pre-check failure: that status, IL_DROP;
@@ -1273,6 +1367,91 @@ context's pending PN writes as well as its frames, so no PN write lands on a zer
 ``idle_o`` of ``jice_stream_state`` (registered): no recorded frame, no read pending or in
 the pipeline, both logs empty, no update in progress; the unit top adds the ingress not
 inside a frame and the token generator not busy.
+
+Receive next PN raise
+---------------------
+
+Key agreement software raises a receive SA's lowest acceptable PN while its frames flow
+(IEEE Std 802.1AE-2018, the KaY's update of a receive SA's next PN). The register file's
+CTX_CMD RAISE (:doc:`../registers`, "Receive next PN raise") hands the context *c* and the
+64-bit value *W* to ``jice_stream_raise`` (``raise_valid_i``/``raise_ready_o``), which
+makes next PN max(*N*, *W*), *N* being the next PN of *c* with every earlier update applied,
+and puts the result into the RX update path as one more RX push. The push goes where a
+frame's verdict push goes (the RX log with its coalescing, the snoops of the read pipeline,
+the copies of the frame records) and reaches the state word by the RX log's ``IL_PN``
+write, so every forwarding path carries it and no frame update can write a lower value
+over it. RX_EXH is carried as 0 by a raise's push (an ``IL_PN`` never clears it), and a
+raise of a context with RX_EXH set makes no push.
+
+To know *N* exactly the raise reads the context through the unit's own context read port
+and looks up the RX log one cycle later, as a frame does; to make its push the newest
+update of the context it holds the verdicts from before its read until its push, so no
+frame push falls between its lookup and its push. States (``raise_st_e`` of
+``jice_stream_pkg``), one core cycle each unless it waits:
+
+==========  ==================================================================================
+State       Action
+==========  ==================================================================================
+RS_IDLE     ``raise_ready_o`` high; a request is registered (*c*, *W*)
+RS_WAIT     waits while the hold flop of *c* is set (an install or zeroize of *c* in progress;
+            the verdicts are not held); then RS_ARM
+RS_ARM      verdicts held (``hold_o``) and no frame admitted (``adm_hold_o``); back to RS_WAIT
+            if the hold flop of *c* is set; to RS_READ when the admission has no read request
+            pending and the RX log is not full (``rx_full_i``, from a register; it cannot fill
+            while the verdicts are held, so the push finds room)
+RS_READ     ``rd_valid_o`` (a flop) with index *c* on the unit's read port until accepted;
+            no admission in this state unless the read is accepted in this cycle. Cycle
+            *a*: the read is accepted
+RS_LOOK     *a* + 1: the logs' lookup context is *c*; the RX log's hit, value and RX_EXH are
+            registered (no RX push can happen in this cycle: the verdicts are held)
+RS_ANS      *a* + 2: the context answer is the raise's (``rsp_own_o``; the check stage does
+            not see it and writes no H powers); *N* = the registered log value on a hit, else
+            the answer's ``rx_next_pn``, and RX_EXH likewise; registered: ``up`` = RX_EXH
+            clear and *W* > *N* (a 64-bit compare after a 2:1 selection), and the result
+            ``up`` ? *W* : *N*
+RS_PUSH     *a* + 3 = *P*: with ``up``, the RX push (*c*, *W*, RX_EXH 0), ``push_o`` from the
+            state register and ``up``; ``raise_done_o`` and ``raise_next_o`` (the result) in
+            the next cycle, from flops; back to RS_IDLE
+==========  ==================================================================================
+
+Why *N* is exact: a log entry leaves the log two cycles after its write, so the raise's
+lookup in *a* + 1 finds every update not yet in the word the read returned (the same
+guarantee as for a frame's read); the verdicts are held from RS_ARM to *P*, and frame
+updates are made only at verdicts, so nothing is pushed between the lookup and *P*. The
+last frame update before the hold (a verdict push in the cycle the raise enters RS_ARM,
+the raise meeting a frame update) is in the log by RS_ARM and ordered before the raise.
+
+Ordering against frames, for each path that can carry the raise to a frame of *c*:
+
+* a frame whose check (context answer) is in *P*: the s2 snoop takes the raise's push
+  into its copy (its read was accepted in *a* + 1, the cycle after the raise's);
+* a frame whose read was accepted in *a* + 2 (lookup in *P*): the s1 snoop;
+* a frame whose read is accepted later: the RX log lookup finds the raise's entry (or an
+  entry that replaced it, higher), or, once it is written, the state word;
+* a frame already checked and recorded in *P*: its copy is overwritten in *P* (the copies
+  of the frame table), so its verdict, made after *P*, uses the raised value; its
+  ``rx_raised`` flag is set (simulation check of the PN recovery, below).
+
+A frame's verdict is never taken from RS_ARM to *P*, so each verdict is either before *P*
+(without the raise) or after it (with it): this is the order of :doc:`../registers`,
+"Receive next PN raise", "Which frames see a raise". A frame's good verdict after *P*
+pushes only when its PN is at or above its copy of next PN, so a frame checked before *P*
+with a lower PN never lowers the raised value. The PN recovery of an XPN receive frame is
+made with the copy at its check (or at its second recovery, whose entry takes the record's
+copy as it stands at the start of that cycle, so a raise pushed in that same cycle is not
+in it): a raise after that does not change the frame's recovered PN, only its replay check.
+
+Cost: the admission and the verdicts wait about five cycles per raise (RS_ARM to *P*,
+longer while the RX log is full or an admission read waits for the port); the register
+file sees the raise done about seven core cycles after its request with nothing waiting.
+A raise comes once per MKPDU of a peer (about once per second), so no rate target is
+affected. A raise that waits in RS_WAIT for an install or zeroize of *c* holds nothing.
+
+Drain and idle: ``drain_hit_o`` from RS_ARM to *P* for the raise's context (the raise's
+push, like a frame's, then stays in the RX log until written, which the log's drain match
+covers); a raise waiting in RS_WAIT is not in the drain match, so an install or zeroize of
+*c* that waits for its drain never waits for the raise. ``idle_o`` only in RS_IDLE; the
+unit's idle includes it.
 
 Token generation
 ----------------
@@ -1629,10 +1808,11 @@ reset                          frames in flight are lost; ``s_axis_tready_o`` an
                                ``m_axis_tvalid_o`` low until reset is released
 =============================  ==============================================================
 
-Software must change ``CTX_TX_PN`` or ``CTX_RX_PN`` of a context only while none of its frames
-is in flight (for instance with INLINE_EN cleared and STATUS.IDLE set): a frame in flight
-writes its own value later. The SCI of the context must be the SCI the frames' SecTAGs
-carry (or imply); the unit does not parse the SecTAG.
+Software must change ``CTX_TX_PN`` or ``CTX_RX_PN`` of a context by a CTX_CMD WRITE only while
+none of its frames is in flight (for instance with INLINE_EN cleared and STATUS.IDLE set): a
+frame in flight writes its own value later. A raise of the receive next PN (CTX_CMD RAISE,
+"Receive next PN raise") is made with frames in flight. The SCI of the context must be the
+SCI the frames' SecTAGs carry (or imply); the unit does not parse the SecTAG.
 
 Assertions
 ----------
@@ -1676,7 +1856,8 @@ Assertions
   the frame's verdict; at the verdict of a receive frame of an XPN context that passed its
   check, its PN equals the formula applied to *x*, the window and the frame's copy of next
   PN at that time, which is the final next PN of the earlier frames (simulation copies:
-  exactness of the recovery).
+  exactness of the recovery), unless a raise overwrote the frame's copy after its check
+  (``rx_raised``: the recovery then predates the raised value by the rule above).
 * RX_EXH: an RX push carries ``exh`` exactly when the frame's PN is 2^64-1 (then its
   ``pn_inc`` is 2^64-1); a frame whose copy has RX_EXH set never pushes, and with replay
   protection on fails with ``ST_REPLAY``; an RX_EXH bit in the answer is in the frame's
@@ -1684,6 +1865,15 @@ Assertions
   a TX update never carry it; in the context store an IL_PN of ``rx_next_pn`` writes
   ``rx_exh`` = old OR ``il_upd_exh_i``, an attribute write keeps it and an install clears
   it.
+* Raise (``jice_stream_raise``): the request handshake (``JICE_ASSERT_HS``, context and
+  value stable until taken) and the read handshake; its read starts only with the context's
+  hold flop clear and no admission read pending, and never at the same time as one; its
+  answer comes in RS_ANS with its index, and the check stage sees no answer then; the check
+  stage's stage 1 is empty in RS_LOOK (the lookup port is the raise's); no frame push in
+  RS_LOOK, RS_ANS and RS_PUSH; its push has room in the RX log, carries RX_EXH 0, is above
+  the *N* it read (next PN never falls) and is never made with RX_EXH set; a raise's and
+  a frame's push never coincide (``jice_stream_verdict``); no verdict is taken while
+  ``raise_hold_i`` is set.
 * Egress: items belong to the head frame; ``tuser`` zero except on the last beat.
 * Every module carries the assertion macros of ``rtl/common/jice_assert.svh``.
 
@@ -1723,6 +1913,13 @@ vectors, never from the design):
 * ``top_il_xpn_inflight``: XPN receive PN recovery in frame order with the frame that moves
   LPN across a multiple of 2^31 still in flight (back to back, gaps, long and short frames,
   frames of other contexts between, a forged first frame, replay protection on and off).
+* ``top_il_pn_raise``: raises of a receive context's next PN over APB (CTX_CMD RAISE) while
+  its frames flow, for contexts with 32-bit PNs and XPN contexts: raised above, equal to and
+  below the current next PN, with RX_EXH set, back to back with frames of the context and
+  of other contexts, while the RX log is full and while an install of the context is
+  pending; each verdict predicted by the model with the order of :doc:`../registers`,
+  "Which frames see a raise", and CTX_RX_PN after the raise, the statistics and the state
+  word compared with the model.
 * ``top_il_xpn_limit``: RX_EXH (receive PN 2^64-1, then REPLAY whatever the window,
   CTX_STATUS[7], cleared by install and zeroize, kept over an RX_PN write) and transmit at
   2^64-1.
@@ -1750,6 +1947,19 @@ frame that waits for the verdicts of earlier frames of its context
 an RX push that sets RX_EXH (``jice_stream_verdict.rx_exh_set_c``); a receive frame
 refused because RX_EXH is set (``jice_stream_verdict.rx_exh_c``); ``top_il_xpn_inflight``
 reaches the first two and ``top_il_xpn_limit`` the last two (``dv/coverage/cover_points.txt``).
+
+The raise has these cover points: a raise that raises next PN (``jice_stream_raise.c_raise_up``),
+one with *W* at or below next PN (``c_raise_keep``) and one on a context with RX_EXH set
+(``c_raise_exh``); *N* from the RX log (``c_raise_look``) and from the state word
+(``c_raise_store``); a raise that waits for its context's hold (``c_raise_held``) and one
+that waits in RS_ARM for room in the RX log (``c_raise_full``); a raise meeting a frame
+update in the same cycle: a frame's RX push of the raise's context in the cycle the raise
+enters RS_ARM (``c_raise_meet``); a verdict request held back by a raise
+(``jice_stream_verdict.c_raise_hold``). Each forwarding path of a raise to a frame: the
+s2 snoop (``jice_stream_check.c_raise_snoop2``), the s1 snoop (``c_raise_snoop1``), the
+RX log lookup of a frame returning the raise's value (``c_raise_look``), the copy of a
+checked frame overwritten (``jice_stream_ftab.c_raise_copy``); and a frame whose copy was
+raised after its check failing with REPLAY (``jice_stream_verdict.c_raise_replay``).
 
 Limitations
 -----------
@@ -1780,3 +1990,7 @@ Limitations
   2,269 cycles at zonal-gateway, :doc:`ctx`).
 * A failed receive frame's payload leaves before its verdict; the MAC discards it on the
   status of the last beat.
+* A raise holds the verdicts and the admission for about five cycles; a frame checked
+  before a raise keeps its recovered PN (XPN) and is checked for replay against the raised
+  value. Which frames in flight a raise reaches is not visible at the ports beyond the
+  bounds of :doc:`../registers`, "Which frames see a raise".

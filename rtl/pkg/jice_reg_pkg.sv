@@ -49,6 +49,11 @@ package jice_reg_pkg;
   // CFG2 fields
   localparam int unsigned CFG2_FRAMES_LSB = 0;  // [7:0]   INLINE_FRAMES
   localparam int unsigned CFG2_STRM_BYTES_LSB = 8;  // [15:8]  stream data width in bytes
+  localparam int unsigned CFG2_CMAC_EN_BIT = 16;  // AES-CMAC built
+  localparam int unsigned CFG2_XTS_EN_BIT = 17;  // AES-XTS built
+  localparam int unsigned CFG2_KWRAP_EN_BIT = 18;  // key import by AES key wrap built
+  localparam int unsigned CFG2_CHAINS_LSB = 24;  // [28:24] chains of the chain unit
+  localparam int unsigned CFG2_CHAINS_W = 5;
 
   // CTRL fields
   localparam int unsigned CTRL_ENABLE_BIT = 0;  // engine dispatches look-aside jobs
@@ -111,7 +116,7 @@ package jice_reg_pkg;
   // Context attribute window (never key or H bits)
   // ---------------------------------------------------------------------------------------
   localparam logic [APB_ADDR_W-1:0] REG_CTX_SEL = 12'h400;  // RW, [7:0] context
-  localparam logic [APB_ADDR_W-1:0] REG_CTX_CMD = 12'h404;  // WO: 1 read, 2 write
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_CMD = 12'h404;  // WO: 1 read, 2 write, 4 raise
   localparam logic [APB_ADDR_W-1:0] REG_CTX_STATUS = 12'h408;  // RO
   localparam logic [APB_ADDR_W-1:0] REG_CTX_WMASK = 12'h40C;  // RW
   localparam logic [APB_ADDR_W-1:0] REG_CTX_SCI_LO = 12'h410;  // RW
@@ -127,6 +132,7 @@ package jice_reg_pkg;
 
   localparam int unsigned CTXCMD_READ_BIT = 0;
   localparam int unsigned CTXCMD_WRITE_BIT = 1;
+  localparam int unsigned CTXCMD_RAISE_BIT = 2;  // receive next PN := max(current, RX_PN regs)
 
   // CTX_STATUS fields
   localparam int unsigned CTXST_VALID_BIT = 0;  // usable by jobs
