@@ -4,11 +4,11 @@
 //           per-queue registers (jice_reg_queue) and the interrupt unit (jice_irq).
 // Latency:  req_i (cycle 0), decode registered (1), write strobe or read word and side
 //           effect (2), ack_o pulse with the response (3). A CTX_CMD access waits in step 2
-//           for attr_ready_i and attr_rsp_valid_i.
+//           for attr_ready_i and attr_rsp_valid_i, a RAISE for raise_ready_i and raise_done_i.
 // Handshakes: req_i pulses once per access with the request word held until the next
 //           req_i; ack_o pulses once per request with rsp_rdata_o/rsp_err_o valid (held
-//           until the next access). attr_valid_o/attr_ready_i is valid/ready; the response
-//           pulse attr_rsp_valid_i comes after the handshake.
+//           until the next access). attr_valid_o/attr_ready_i and raise_valid_o/raise_ready_i
+//           are valid/ready; the pulses attr_rsp_valid_i and raise_done_i come after them.
 // Errors:   an access with PSLVERR has no effect; a read with PSLVERR returns zero. A ring
 //           base or size write is an error unless the queue is disabled and idle.
 `include "jice_assert.svh"
@@ -54,6 +54,13 @@ module jice_regfile #(
     input  jice_pkg::ctx_state_t                       attr_rsp_i,
     input  logic                                       attr_rsp_ctx_valid_i,
     input  logic                                       attr_rsp_pending_i,
+    // Receive next-PN raise (inline unit)
+    output logic                                       raise_valid_o,
+    input  logic                                       raise_ready_i,
+    output logic                 [jice_pkg::CTX_W-1:0] raise_ctx_o,
+    output logic                 [ jice_pkg::PN_W-1:0] raise_pn_o,
+    input  logic                                       raise_done_i,
+    input  logic                 [ jice_pkg::PN_W-1:0] raise_next_i,
     // Inline unit events
     input  logic                                       pn_evt_valid_i,
     input  logic                 [jice_pkg::CTX_W-1:0] pn_evt_ctx_i,
@@ -85,7 +92,7 @@ module jice_regfile #(
     CS_IDLE = 2'd0,
     CS_DEC  = 2'd1,  // decode registered at the end of this cycle
     CS_EXEC = 2'd2,  // write strobe or read word; side effects
-    CS_CTX  = 2'd3   // context attribute access in progress
+    CS_CTX  = 2'd3   // context attribute access or receive next-PN raise in progress
   } cs_state_e;
 
   typedef enum logic [4:0] {
@@ -140,6 +147,9 @@ module jice_regfile #(
   logic                       wr_ok;
   logic                       rd_ok;
   logic                       ctx_go;
+  logic                       cmd_raise;
+  logic                       cmd_attr;
+  logic                       ctx_done;
   logic      [          31:0] rword;
   logic      [          31:0] rsp_rdata_q;
   logic                       rsp_err_q;
@@ -172,6 +182,9 @@ module jice_regfile #(
   logic                       attr_vld_q;
   logic                       unused_attr;
   logic                       attr_load;
+  logic                       raise_vld_q;
+  logic                       raise_wait_q;
+  logic                       raise_load;
 
   logic                       pn_in_ready;
   logic                       pn_out_valid;
@@ -262,10 +275,15 @@ module jice_regfile #(
     assign ctx_bad = 1'b0;
   end
 
+  // CTX_CMD: READ or WRITE is an attribute access, RAISE alone a raise; RAISE with either
+  // of the others is an error, as is any of them with CTX_SEL out of range.
+  assign cmd_attr = req_wdata_i[CTXCMD_READ_BIT] || req_wdata_i[CTXCMD_WRITE_BIT];
+  assign cmd_raise = req_wdata_i[CTXCMD_RAISE_BIT];
+
   assign err = (sel == SEL_NONE) || q_bad || (req_write_i && sel_ro) ||
                (req_write_i && (req_strb_i != STRB_FULL)) || ring_bad ||
-               (req_write_i && (sel == SEL_CTX_CMD) && ctx_bad &&
-                (req_wdata_i[CTXCMD_READ_BIT] || req_wdata_i[CTXCMD_WRITE_BIT]));
+               (req_write_i && (sel == SEL_CTX_CMD) &&
+                ((ctx_bad && (cmd_attr || cmd_raise)) || (cmd_raise && cmd_attr)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,21 +306,22 @@ module jice_regfile #(
   // ---------------------------------------------------------------------------------------
   assign wr_ok = (state_q == CS_EXEC) && req_write_i && !derr_q;
   assign rd_ok = (state_q == CS_EXEC) && !req_write_i && !derr_q;
-  assign ctx_go    = wr_ok && (dsel_q == SEL_CTX_CMD) &&
-                     (req_wdata_i[CTXCMD_READ_BIT] || req_wdata_i[CTXCMD_WRITE_BIT]);
-  assign attr_load = (state_q == CS_CTX) && attr_rsp_valid_i;
+  assign ctx_go = wr_ok && (dsel_q == SEL_CTX_CMD) && (cmd_attr || cmd_raise);
+  assign attr_load = (state_q == CS_CTX) && !raise_wait_q && attr_rsp_valid_i;
+  assign raise_load = (state_q == CS_CTX) && raise_wait_q && raise_done_i;
+  assign ctx_done = attr_load || raise_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= CS_IDLE;
       ack_q   <= 1'b0;
     end else begin
-      ack_q <= ((state_q == CS_EXEC) && !ctx_go) || attr_load;
+      ack_q <= ((state_q == CS_EXEC) && !ctx_go) || ctx_done;
       case (state_q)
         CS_IDLE: if (req_i) state_q <= CS_DEC;
         CS_DEC:  state_q <= CS_EXEC;
         CS_EXEC: state_q <= ctx_go ? CS_CTX : CS_IDLE;
-        CS_CTX:  if (attr_rsp_valid_i) state_q <= CS_IDLE;
+        CS_CTX:  if (ctx_done) state_q <= CS_IDLE;
         default: state_q <= CS_IDLE;
       endcase
     end
@@ -421,6 +440,9 @@ module jice_regfile #(
       ctx_window_q <= attr_rsp_i.replay_win;
       ctx_replay_q <= attr_rsp_i.replay_en;
       ctx_status_q <= ctx_status_d;
+    end else if (raise_load) begin
+      // The next PN after the raise (the larger of the context's and the written value).
+      ctx_rx_pn_q <= raise_next_i;
     end else if (wr_ok) begin
       case (dsel_q)
         SEL_CTX_SEL:    ctx_sel_q    <= req_wdata_i[CTX_W-1:0];
@@ -442,16 +464,28 @@ module jice_regfile #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_rd_q   <= 1'b0;
-      attr_wr_q  <= 1'b0;
-      attr_vld_q <= 1'b0;
+      cmd_rd_q     <= 1'b0;
+      attr_wr_q    <= 1'b0;
+      attr_vld_q   <= 1'b0;
+      raise_vld_q  <= 1'b0;
+      raise_wait_q <= 1'b0;
     end else begin
       if (ctx_go) begin
-        cmd_rd_q   <= req_wdata_i[CTXCMD_READ_BIT];
-        attr_wr_q  <= req_wdata_i[CTXCMD_WRITE_BIT];
-        attr_vld_q <= 1'b1;
-      end else if (attr_vld_q && attr_ready_i) begin
-        attr_vld_q <= 1'b0;
+        cmd_rd_q     <= req_wdata_i[CTXCMD_READ_BIT];
+        attr_wr_q    <= req_wdata_i[CTXCMD_WRITE_BIT];
+        attr_vld_q   <= !cmd_raise;
+        raise_vld_q  <= cmd_raise;
+        raise_wait_q <= cmd_raise;
+      end else begin
+        if (attr_vld_q && attr_ready_i) begin
+          attr_vld_q <= 1'b0;
+        end
+        if (raise_vld_q && raise_ready_i) begin
+          raise_vld_q <= 1'b0;
+        end
+        if (raise_load) begin
+          raise_wait_q <= 1'b0;
+        end
       end
     end
   end
@@ -472,6 +506,12 @@ module jice_regfile #(
   assign attr_write_o = attr_wr_q;
   assign attr_idx_o = ctx_sel_q;
   assign attr_wmask_o = ctx_wmask_q;
+
+  // The raise sends CTX_SEL and the 64-bit RX next PN register, both held for the whole
+  // access (no other access runs in between).
+  assign raise_valid_o = raise_vld_q;
+  assign raise_ctx_o = ctx_sel_q;
+  assign raise_pn_o = ctx_rx_pn_q;
 
   // ---------------------------------------------------------------------------------------
   // PN threshold event FIFO
@@ -584,7 +624,13 @@ module jice_regfile #(
   `JICE_ASSERT(ack_once_a, ack_o |=> !ack_o)
   `JICE_ASSERT_HS(attr_hs, attr_valid_o, attr_ready_i, {attr_write_o, attr_idx_o, attr_wmask_o,
                                                         attr_wdata_o})
-  `JICE_ASSERT(attr_rsp_expected_a, attr_rsp_valid_i |-> (state_q == CS_CTX) && !attr_vld_q)
+  `JICE_ASSERT(attr_rsp_expected_a,
+               attr_rsp_valid_i |-> (state_q == CS_CTX) && !attr_vld_q && !raise_wait_q)
+  `JICE_ASSERT_HS(raise_hs, raise_valid_o, raise_ready_i, {raise_ctx_o, raise_pn_o})
+  `JICE_ASSERT(raise_done_expected_a,
+               raise_done_i |-> (state_q == CS_CTX) && raise_wait_q && !raise_vld_q)
+  `JICE_ASSERT(raise_ctx_a, raise_valid_o |-> ({1'b0, raise_ctx_o} < (CTX_W + 1)'(NUM_CTX)))
+  `JICE_COVER(raise_c, raise_load)
   `JICE_ASSERT(queue_index_a, (dsel_q == SEL_QUEUE) && !derr_q |-> ({2'b00, dq_q} < 5'(NUM_QUEUES)))
   `JICE_ASSERT(stat_index_a, (dsel_q == SEL_STAT) |-> (dstat_q < 3'(NUM_STATS)))
   `JICE_ASSERT(pn_count_a, pn_count <= PN_CW'(PN_DEPTH))

@@ -5,7 +5,7 @@
 // Latency:  one access takes about 9 APB cycles at 100 MHz APB and 500 MHz core (an estimate
 //           from the RTL, not measured by a make target): capture, request, two
 //           synchronizer stages each way, four core cycles, completion; a CTX_CMD access adds
-//           the context store's attribute access.
+//           the context store's attribute access or the inline unit's raise.
 // Handshakes: APB4 (PREADY low in the access phase until the response). The crossing carries
 //           one request word (address, write data, strobes, write flag) and one response
 //           word (read data, PSLVERR); nothing else crosses.
@@ -60,6 +60,13 @@ module jice_regs #(
     input jice_pkg::ctx_state_t attr_rsp_i,
     input logic attr_rsp_ctx_valid_i,
     input logic attr_rsp_pending_i,
+    // receive next-PN raise (to the inline unit)
+    output logic raise_valid_o,
+    input logic raise_ready_i,
+    output logic [jice_pkg::CTX_W-1:0] raise_ctx_o,
+    output logic [jice_pkg::PN_W-1:0] raise_pn_o,
+    input logic raise_done_i,
+    input logic [jice_pkg::PN_W-1:0] raise_next_i,
     // inline unit events
     input logic pn_evt_valid_i,
     input logic [jice_pkg::CTX_W-1:0] pn_evt_ctx_i,
@@ -192,6 +199,12 @@ module jice_regs #(
       .attr_rsp_i          (attr_rsp_i),
       .attr_rsp_ctx_valid_i(attr_rsp_ctx_valid_i),
       .attr_rsp_pending_i  (attr_rsp_pending_i),
+      .raise_valid_o       (raise_valid_o),
+      .raise_ready_i       (raise_ready_i),
+      .raise_ctx_o         (raise_ctx_o),
+      .raise_pn_o          (raise_pn_o),
+      .raise_done_i        (raise_done_i),
+      .raise_next_i        (raise_next_i),
       .pn_evt_valid_i      (pn_evt_valid_i),
       .pn_evt_ctx_i        (pn_evt_ctx_i),
       .il_stat_inc_i       (il_stat_inc_i),

@@ -1,7 +1,8 @@
 // jice_stream: inline stream unit (MACsec port): AXI4-Stream ingress and egress of frames,
 //           admission with one context read per frame, field split, token generator for the
 //           formatter's inline channel, MACsec state (PN check-and-store, replay verdict, PN
-//           updates to the context store), egress re-pack with ICV and status.
+//           updates to the context store, the raise of a receive next PN by the register
+//           file), egress re-pack with ICV and status.
 // Function: jice_stream_in -> jice_stream_admit (first beat) and jice_stream_split (beats)
 //           -> jice_stream_tok -> il_tok; jice_stream_state keeps the frame table, the check
 //           at the context answer and the logs; jice_stream_eg packs the inline output
@@ -9,8 +10,10 @@
 // Latency:  see the specification, "Inline stream unit", section "Latency budget": first
 //           ingress beat to first egress beat about 69 cycles at zonal-gateway with AES-256.
 // Handshakes: s_axis, m_axis, ctx_rd, upd, il_tok, il_out valid/ready; ctx_rsp_valid_i,
-//           upd_done_i, hp_we_o, pn_evt_valid_o and il_stat_inc_o pulses. Outputs are
-//           flops except s_axis_tready_o, il_out_ready_o and hp_we_o / hp_slot_o.
+//           upd_done_i, hp_we_o, pn_evt_valid_o and il_stat_inc_o pulses; raise valid/ready
+//           with a raise_done_o pulse. Outputs are flops except s_axis_tready_o,
+//           il_out_ready_o, hp_we_o / hp_slot_o and ctx_rd_valid_o / ctx_rd_idx_o (the
+//           admission's or the raise's request register, never both).
 `include "jice_assert.svh"
 
 module jice_stream
@@ -45,6 +48,13 @@ module jice_stream
     output logic      [        CTX_W-1:0] pn_evt_ctx_o,
     output logic      [    IL_STAT_W-1:0] il_stat_inc_o,    // pulse per frame, register order
     output logic                          idle_o,           // nothing in flight or due
+    // register file: receive next-PN raise (CTX_CMD RAISE)
+    input  logic                          raise_valid_i,
+    output logic                          raise_ready_o,
+    input  logic      [        CTX_W-1:0] raise_ctx_i,
+    input  logic      [         PN_W-1:0] raise_pn_i,       // the written value W
+    output logic                          raise_done_o,     // pulse: the raise took effect
+    output logic      [         PN_W-1:0] raise_next_o,     // next PN after it, with done
     // context store: interlock flops and drain answer
     input  logic      [      NUM_CTX-1:0] ctx_valid_i,
     input  logic      [      NUM_CTX-1:0] ctx_hold_i,
@@ -107,6 +117,11 @@ module jice_stream
   il_dec_t                   adm;
   logic      [   SLOT_W-1:0] adm_slot;
   logic                      adm_ctx_ok;
+  logic                      adm_rd_valid;
+  logic      [    CTX_W-1:0] adm_rd_idx;
+  logic                      adm_hold;  // a raise holds the admission this cycle
+  logic                      raise_rd_valid;
+  logic      [    CTX_W-1:0] raise_rd_idx;
 
   // split -> token generator, frame length
   logic                      item_valid;
@@ -175,11 +190,11 @@ module jice_stream
       .first_ok_o   (first_ok),
       .ctx_valid_i  (ctx_valid_i),
       .ctx_hold_i   (ctx_hold_i),
-      .slot_free_i  (slot_free),
+      .slot_free_i  (slot_free && !adm_hold),
       .chk_credit_i (chk_credit),
-      .rd_valid_o   (ctx_rd_valid_o),
+      .rd_valid_o   (adm_rd_valid),
       .rd_ready_i   (ctx_rd_ready_i),
-      .rd_idx_o     (ctx_rd_idx_o),
+      .rd_idx_o     (adm_rd_idx),
       .adm_valid_o  (adm_valid),
       .adm_o        (adm),
       .adm_slot_o   (adm_slot),
@@ -215,48 +230,64 @@ module jice_stream
       .INLINE_FRAMES(INLINE_FRAMES),
       .KS_MASK      (KS_MASK)
   ) u_state (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .adm_valid_i    (adm_valid),
-      .adm_i          (adm),
-      .adm_slot_i     (adm_slot),
-      .adm_ctx_ok_i   (adm_ctx_ok),
-      .slot_free_o    (slot_free),
-      .chk_credit_o   (chk_credit),
-      .rd_valid_i     (ctx_rd_valid_o),
-      .rd_ready_i     (ctx_rd_ready_i),
-      .rd_idx_i       (ctx_rd_idx_o),
-      .ctx_rsp_valid_i(ctx_rsp_valid_i),
-      .ctx_rsp_i      (ctx_rsp_i),
-      .hp_we_o        (hp_we_o),
-      .hp_slot_o      (hp_slot_o),
-      .chk_valid_o    (chk_valid),
-      .chk_ready_i    (chk_ready),
-      .chk_o          (chk),
-      .len_valid_i    (len_valid),
-      .len_slot_i     (len_slot),
-      .len_bytes_i    (len_bytes),
-      .head_valid_o   (head_valid),
-      .head_o         (head),
-      .vd_valid_i     (vd_valid),
-      .vd_status_i    (vd_status),
-      .vd_done_o      (vd_done),
-      .vd_final_o     (vd_final),
-      .vd_stat_o      (vd_stat),
-      .release_i      (release_frame),
-      .upd_valid_o    (upd_valid_o),
-      .upd_ready_i    (upd_ready_i),
-      .upd_idx_o      (upd_idx_o),
-      .upd_rx_o       (upd_rx_o),
-      .upd_pn_o       (upd_pn_o),
-      .upd_exh_o      (upd_exh_o),
-      .upd_done_i     (upd_done_i),
-      .pn_evt_valid_o (pn_evt_valid_o),
-      .pn_evt_ctx_o   (pn_evt_ctx_o),
-      .drain_ctx_i    (drain_ctx_i),
-      .drain_busy_o   (drain_busy_o),
-      .idle_o         (state_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .adm_valid_i     (adm_valid),
+      .adm_i           (adm),
+      .adm_slot_i      (adm_slot),
+      .adm_ctx_ok_i    (adm_ctx_ok),
+      .slot_free_o     (slot_free),
+      .chk_credit_o    (chk_credit),
+      .rd_valid_i      (adm_rd_valid),
+      .rd_ready_i      (ctx_rd_ready_i),
+      .rd_idx_i        (adm_rd_idx),
+      .ctx_rsp_valid_i (ctx_rsp_valid_i),
+      .ctx_rsp_i       (ctx_rsp_i),
+      .hp_we_o         (hp_we_o),
+      .hp_slot_o       (hp_slot_o),
+      .chk_valid_o     (chk_valid),
+      .chk_ready_i     (chk_ready),
+      .chk_o           (chk),
+      .len_valid_i     (len_valid),
+      .len_slot_i      (len_slot),
+      .len_bytes_i     (len_bytes),
+      .head_valid_o    (head_valid),
+      .head_o          (head),
+      .vd_valid_i      (vd_valid),
+      .vd_status_i     (vd_status),
+      .vd_done_o       (vd_done),
+      .vd_final_o      (vd_final),
+      .vd_stat_o       (vd_stat),
+      .release_i       (release_frame),
+      .upd_valid_o     (upd_valid_o),
+      .upd_ready_i     (upd_ready_i),
+      .upd_idx_o       (upd_idx_o),
+      .upd_rx_o        (upd_rx_o),
+      .upd_pn_o        (upd_pn_o),
+      .upd_exh_o       (upd_exh_o),
+      .upd_done_i      (upd_done_i),
+      .pn_evt_valid_o  (pn_evt_valid_o),
+      .pn_evt_ctx_o    (pn_evt_ctx_o),
+      .drain_ctx_i     (drain_ctx_i),
+      .drain_busy_o    (drain_busy_o),
+      .idle_o          (state_idle),
+      .raise_valid_i   (raise_valid_i),
+      .raise_ready_o   (raise_ready_o),
+      .raise_ctx_i     (raise_ctx_i),
+      .raise_pn_i      (raise_pn_i),
+      .raise_done_o    (raise_done_o),
+      .raise_next_o    (raise_next_o),
+      .ctx_hold_i      (ctx_hold_i),
+      .raise_rd_valid_o(raise_rd_valid),
+      .raise_rd_idx_o  (raise_rd_idx),
+      .adm_hold_o      (adm_hold)
   );
+
+  // The context read port: the admission's request or the raise's, never both (the raise
+  // starts its read only with no admission request pending and holds the admission until
+  // its read is accepted).
+  assign ctx_rd_valid_o = adm_rd_valid || raise_rd_valid;
+  assign ctx_rd_idx_o   = raise_rd_valid ? raise_rd_idx : adm_rd_idx;
 
   // ---------------------------------------------------------------------------------------
   // Token generator
@@ -330,6 +361,8 @@ module jice_stream
                                        pn_evt_valid_o, il_stat_inc_o, drain_busy_o, idle_o,
                                        il_out_ready_o})
   `JICE_ASSERT_HS(ctx_rd_hs, ctx_rd_valid_o, ctx_rd_ready_i, ctx_rd_idx_o)
+  `JICE_ASSERT_ONEHOT0(ctx_rd_src_a, {adm_rd_valid, raise_rd_valid})
+  `JICE_ASSERT_KNOWN(raise_known_a, {raise_ready_o, raise_done_o})
   `JICE_ASSERT_HS(upd_hs, upd_valid_o, upd_ready_i, {upd_idx_o, upd_rx_o, upd_pn_o, upd_exh_o})
   `JICE_ASSERT_HS(il_out_hs, il_out_valid_i, il_out_ready_o, il_out_i)
   // A first beat moves into the split exactly in its admission cycle.

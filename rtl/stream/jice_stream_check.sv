@@ -82,11 +82,13 @@ module jice_stream_check #(
     input logic rx_look_hit_i,
     input logic [jice_pkg::PN_W-1:0] rx_look_val_i,
     input logic rx_look_exh_i,
-    // this cycle's RX push (jice_stream_verdict): the head frame's context, PN + 1, RX_EXH
+    // this cycle's RX push (jice_stream_verdict): the head frame's context, PN + 1 and
+    // RX_EXH, or a raise's context and value
     input logic rx_push_i,
     input logic [jice_pkg::CTX_W-1:0] rx_push_ctx_i,
     input logic [jice_pkg::PN_W-1:0] rx_push_val_i,
     input logic rx_push_exh_i,
+    input logic rx_push_raise_i,  // the push is a raise's (cover points only)
     // PN threshold event
     output logic pn_evt_valid_o,
     output logic [jice_pkg::CTX_W-1:0] pn_evt_ctx_o,
@@ -502,7 +504,7 @@ module jice_stream_check #(
   assign unused_chk = ^{chk_fifo_ready, cred_count, adm_i.alen, adm_i.a_all, adm_i.conf_ofs,
                         adm_i.mode, ctx_rsp_i.hpow, ctx_rsp_i.ctx, rst_w.rsvd, rst_w.has_key,
                         rst_w.usage, ctx_rsp_i.ikey,
-                        hi_idx, s2_rx_look_q};
+                        hi_idx, s2_rx_look_q, rx_push_raise_i};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -531,6 +533,27 @@ module jice_stream_check #(
   `JICE_COVER(rx_look_c, s2_valid_q && s2_rx_look_q)
   `JICE_COVER(rx_snoop1_c, s1_valid_q && s1_rx_snoop)
   `JICE_COVER(rx_snoop_c, s2_valid_q && s2_rx_snoop)
+  // The same paths carrying a raise's push: the s2 and s1 snoops, and the RX log lookup
+  // returning the value of the last raise of the frame's context.
+  `JICE_COVER(c_raise_snoop2, s2_valid_q && s2_rx_snoop && rx_push_raise_i)
+  `JICE_COVER(c_raise_snoop1, s1_valid_q && s1_rx_snoop && rx_push_raise_i)
+`ifndef SYNTHESIS
+  logic             rz_seen_q;
+  logic [CTX_W-1:0] rz_ctx_q;
+  logic [ PN_W-1:0] rz_val_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rz_seen_q <= 1'b0;
+    end else if (rx_push_i && rx_push_raise_i) begin
+      rz_seen_q <= 1'b1;
+      rz_ctx_q  <= rx_push_ctx_i;
+      rz_val_q  <= rx_push_val_i;
+    end
+  end
+  logic rz_look;  // the frame's log hit is the value of the last raise of its context
+  assign rz_look = s2_rx_look_q && rz_seen_q && (s2_q.ctx == rz_ctx_q) && (s2_rx_val_q == rz_val_q);
+  `JICE_COVER(c_raise_look, s2_valid_q && rz_look)
+`endif
   // RX_EXH in the state word is never lost on the way to the frame's copy (a log entry or a
   // push of the context is newer and carries it too: no push follows one with RX_EXH).
   `JICE_ASSERT(rx_exh_fwd_a,

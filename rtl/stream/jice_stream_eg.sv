@@ -335,7 +335,8 @@ module jice_stream_eg #(
   assign unused_head = ^{head_i.slot, head_i.aad_len, head_i.pn, head_i.pn_inc, head_i.pn_pend,
                          head_i.ctx_ok, head_i.chk_done, head_i.exhaust, head_i.rx_next,
                          head_i.rep_sum, head_i.replay_en, head_i.pn_max, head_i.xpn_rx,
-                         head_i.rx_exh, il_out_i.phase, il_out_i.slot, il_out_i.det};
+                         head_i.rx_exh, head_i.rx_raised, il_out_i.phase, il_out_i.slot,
+                         il_out_i.det};
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -51,8 +51,12 @@ module jice_stream_ftab #(
     input logic [jice_pkg::PN_W-1:0] rec_inc_i,
     input logic [jice_pkg::PN_W:0] rec_sum_i,
     input logic rec_max_i,  // the recovered PN is 2^64-1
-    // RX push of the head frame's next PN, verdict taken (jice_stream_verdict)
+    // RX push (the head frame's next PN or a raise), verdict taken (jice_stream_verdict)
     input logic rx_push_i,
+    input logic [jice_pkg::CTX_W-1:0] rx_push_ctx_i,
+    input logic [jice_pkg::PN_W-1:0] rx_push_val_i,
+    input logic rx_push_exh_i,
+    input logic rx_push_raise_i,  // the push is a raise's
     input logic vd_take_i,
     // the records as the PN recovery sees them, and the head record's index
     output jice_stream_pkg::il_pnview_t [INLINE_FRAMES-1:0] view_o,
@@ -90,42 +94,43 @@ module jice_stream_ftab #(
   // ---------------------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------------------
-  il_frame_t                     ft_q                                          [INLINE_FRAMES];
-  logic      [INLINE_FRAMES-1:0] ft_vld_q;
-  logic      [         FI_W-1:0] tl_q;
-  logic      [         FI_W-1:0] hd_q;
-  logic      [         FC_W-1:0] cnt_q;
-  il_frame_t                     hd_rec;
-  logic                          hd_vd_q;  // the head frame's verdict is taken
+  il_frame_t ft_q[INLINE_FRAMES];
+  logic [INLINE_FRAMES-1:0] ft_vld_q;
+  logic [FI_W-1:0] tl_q;
+  logic [INLINE_FRAMES-1:0] copy_hit;  // this cycle's RX push overwrites the record's copy
+  logic [FI_W-1:0] hd_q;
+  logic [FC_W-1:0] cnt_q;
+  il_frame_t hd_rec;
+  logic hd_vd_q;  // the head frame's verdict is taken
 
   // Admission: PN + 1 in two halves
-  logic                          a1_valid_q;
-  logic      [         FI_W-1:0] a1_idx_q;
-  logic      [         PN32_W:0] a1_inc_lo_q;
-  logic      [         PH_W-1:0] a1_pn_hi_q;
+  logic a1_valid_q;
+  logic [FI_W-1:0] a1_idx_q;
+  logic [PN32_W:0] a1_inc_lo_q;
+  logic [PH_W-1:0] a1_pn_hi_q;
 
   // Length pipeline
-  logic                          ln1_valid_q;
-  logic      [         FI_W-1:0] ln1_idx_q;
-  logic      [   IL_EGLEN_W-1:0] ln1_len_q;
-  logic      [   IL_EGLEN_W-1:0] ln1_m16_q;  // L - 16
-  logic      [   IL_EGLEN_W-1:0] ln1_p16_q;  // L + 16
-  logic                          ln1_ge16_q;
-  logic      [         FI_W-1:0] len_idx;
-  logic      [INLINE_FRAMES-1:0] len_match;
-  logic                          ln1_rx;  // receive frame, not bypass
-  logic                          ln1_bypass;
-  logic      [              7:0] ln1_aad_len;
-  logic      [   IL_EGLEN_W-1:0] ln_n;
-  logic      [   IL_EGLEN_W-1:0] ln_tot;
-  logic      [   IL_EGLEN_W-1:0] ln_hdr;
-  logic                          ln2_valid_q;
-  logic      [         FI_W-1:0] ln2_idx_q;
-  logic      [   IL_EGLEN_W-1:0] ln2_tot_q;
-  logic      [   IL_EGLEN_W-1:0] ln2_hdr_q;
+  logic ln1_valid_q;
+  logic [FI_W-1:0] ln1_idx_q;
+  logic [IL_EGLEN_W-1:0] ln1_len_q;
+  logic [IL_EGLEN_W-1:0] ln1_m16_q;  // L - 16
+  logic [IL_EGLEN_W-1:0] ln1_p16_q;  // L + 16
+  logic ln1_ge16_q;
+  logic [FI_W-1:0] len_idx;
+  logic [INLINE_FRAMES-1:0] len_match;
+  logic ln1_rx;  // receive frame, not bypass
+  logic ln1_bypass;
+  logic [7:0] ln1_aad_len;
+  logic [IL_EGLEN_W-1:0] ln_n;
+  logic [IL_EGLEN_W-1:0] ln_tot;
+  logic [IL_EGLEN_W-1:0] ln_hdr;
+  logic ln2_valid_q;
+  logic [FI_W-1:0] ln2_idx_q;
+  logic [IL_EGLEN_W-1:0] ln2_tot_q;
+  logic [IL_EGLEN_W-1:0] ln2_hdr_q;
 
   // Drain
-  logic      [INLINE_FRAMES-1:0] ft_drain;
+  logic [INLINE_FRAMES-1:0] ft_drain;
 
   // ---------------------------------------------------------------------------------------
   // Frame table pointers: frames are recorded at admission and released by the egress in
@@ -274,9 +279,10 @@ module jice_stream_ftab #(
     assign wr_rep = c1_valid_i && (c1_idx_i == FI_W'(f));
     assign wr_len = ln2_valid_q && (ln2_idx_q == FI_W'(f));
     assign wr_rec = rec_valid_i && (rec_idx_i == FI_W'(f));
-    // RX pushes overwrite the copies of the context's checked frames (the check itself
-    // takes this cycle's push through rx_copy).
-    assign wr_copy = rx_push_i && ft_vld_q[f] && ft_q[f].chk_done && (ft_q[f].ctx == hd_rec.ctx);
+    // RX pushes (a frame's or a raise's) overwrite the copies of the context's checked
+    // frames (the check itself takes this cycle's push through rx_copy).
+    assign wr_copy = rx_push_i && ft_vld_q[f] && ft_q[f].chk_done && (ft_q[f].ctx == rx_push_ctx_i);
+    assign copy_hit[f] = wr_copy;
 
     // The record as the PN recovery sees it: a frame that may still raise the receive next
     // PN of its context (its verdict not yet taken before this cycle).
@@ -306,8 +312,9 @@ module jice_stream_ftab #(
         nx.pn_inc = {a1_pn_hi_q + PH_W'(a1_inc_lo_q[PN32_W]), a1_inc_lo_q[PN32_W-1:0]};
       end
       if (wr_copy) begin
-        nx.rx_next = hd_rec.pn_inc;
-        nx.rx_exh  = hd_rec.pn_max;
+        nx.rx_next   = rx_push_val_i;
+        nx.rx_exh    = rx_push_exh_i;
+        nx.rx_raised = ft_q[f].rx_raised || rx_push_raise_i;
       end
       if (wr_chk) begin
         nx.chk_done   = 1'b1;
@@ -392,6 +399,10 @@ module jice_stream_ftab #(
   // The head's verdict is taken once per recorded frame; a push sets RX_EXH in the copies
   // only with PN 2^64-1.
   `JICE_ASSERT(vd_once_a, vd_take_i |-> head_valid_o && !hd_vd_q)
-  `JICE_ASSERT(copy_exh_a, rx_push_i && hd_rec.pn_max |-> (hd_rec.pn_inc == '1))
+  `JICE_ASSERT(copy_exh_a, rx_push_i && rx_push_exh_i |-> (rx_push_val_i == '1))
+  // A raise's push overwriting the copy of a checked frame of its context.
+  logic unused_copy;  // read by the cover point only
+  assign unused_copy = ^copy_hit;
+  `JICE_COVER(c_raise_copy, rx_push_i && rx_push_raise_i && (|copy_hit))
 
 endmodule : jice_stream_ftab

@@ -116,6 +116,7 @@ package jice_stream_pkg;
     logic                  exhaust;     // transmit PN at or above the threshold
     logic [PN_W-1:0]       rx_next;     // copy of the context's receive next PN
     logic                  rx_exh;      // copy of the context's RX_EXH (with rx_next)
+    logic                  rx_raised;   // a raise overwrote the copy after the check
     logic [PN_W:0]         rep_sum;     // PN + replay window (a cycle after the check; XPN
                                         // receive: three cycles after it)
     logic                  replay_en;
@@ -135,6 +136,17 @@ package jice_stream_pkg;
     logic [PN_W-1:0]  pn;       // recovered PN once pend is clear
     logic [PN_W-1:0]  rx_next;  // the frame's copy of next PN
   } il_pnview_t;
+
+  // States of the receive next-PN raise (jice_stream_raise), one cycle each unless waiting.
+  typedef enum logic [2:0] {
+    RS_IDLE = 3'd0,  // free: takes a request
+    RS_WAIT = 3'd1,  // the context's hold flop is set (install or zeroize)
+    RS_ARM  = 3'd2,  // verdicts and admission held; waits for the read port and log room
+    RS_READ = 3'd3,  // context read request until accepted
+    RS_LOOK = 3'd4,  // RX log lookup of the context
+    RS_ANS  = 3'd5,  // context answer: N, the compare with W
+    RS_PUSH = 3'd6   // the raise's RX push (when W > N); done in the next cycle
+  } raise_st_e;
 
   // PN update log entry. Owned by jice_stream_log.
   typedef struct packed {

@@ -1,7 +1,8 @@
 // jice_stream_state: MACsec state of the inline frames: connects the frame table
 //           (jice_stream_ftab), the context read pipeline and check stage with the PN
-//           recovery (jice_stream_check), and the receive verdict with the TX and RX logs and
-//           the PN update master (jice_stream_verdict); drain answer and idle registers.
+//           recovery (jice_stream_check), the receive verdict with the TX and RX logs and
+//           the PN update master (jice_stream_verdict) and the receive next-PN raise
+//           (jice_stream_raise); drain answer and idle registers.
 // Latency:  a read accepted in t is answered in t+2: the check, whose result is offered to
 //           the token generator in t+2 (the check FIFO is bypassed when empty); an XPN
 //           receive frame's result waits in the FIFO until its recovered PN, t+5. PN +
@@ -15,7 +16,8 @@
 // Ordering: frames are recorded, checked and released in arrival order. A frame sees every
 //           earlier PN update of its context: through the state word (written before its
 //           read), the log lookup one cycle after the read, the pushes of the two pipeline
-//           cycles and, after its check, the RX pushes applied to its copy.
+//           cycles and, after its check, the RX pushes applied to its copy. A raise is one
+//           more RX push, made with the verdicts held, so it falls between two verdicts.
 `include "jice_assert.svh"
 module jice_stream_state #(
     parameter int unsigned       NUM_CTX       = 256,
@@ -70,7 +72,18 @@ module jice_stream_state #(
     output logic [jice_pkg::CTX_W-1:0] pn_evt_ctx_o,
     input logic [jice_pkg::CTX_W-1:0] drain_ctx_i,
     output logic drain_busy_o,
-    output logic idle_o
+    output logic idle_o,
+    // receive next-PN raise: register file side, context hold flops, the read port
+    input logic raise_valid_i,
+    output logic raise_ready_o,
+    input logic [jice_pkg::CTX_W-1:0] raise_ctx_i,
+    input logic [jice_pkg::PN_W-1:0] raise_pn_i,
+    output logic raise_done_o,
+    output logic [jice_pkg::PN_W-1:0] raise_next_o,
+    input logic [NUM_CTX-1:0] ctx_hold_i,
+    output logic raise_rd_valid_o,
+    output logic [jice_pkg::CTX_W-1:0] raise_rd_idx_o,
+    output logic adm_hold_o  // no new admission this cycle
 );
 
   import jice_pkg::*;
@@ -126,6 +139,11 @@ module jice_stream_state #(
   logic                           rd_idle;
   // verdict, logs, update master
   logic                           rx_push;
+  logic       [        CTX_W-1:0] rx_push_ctx;
+  logic       [         PN_W-1:0] rx_push_val;
+  logic                           rx_push_exh;
+  logic                           rx_push_raise;
+  logic                           rx_full;
   logic       [         LC_W-1:0] tx_count;
   logic                           tx_look_hit;
   logic       [         PN_W-1:0] tx_look_val;
@@ -135,6 +153,18 @@ module jice_stream_state #(
   logic                           vd_take;
   logic                           log_drain_hit;
   logic                           log_idle;
+  // receive next-PN raise
+  logic                           rz_rsp_own;
+  logic                           rz_look_own;
+  logic       [        CTX_W-1:0] rz_look_ctx;
+  logic                           rz_hold;
+  logic                           rz_push;
+  logic       [        CTX_W-1:0] rz_push_ctx;
+  logic       [         PN_W-1:0] rz_push_val;
+  logic                           rz_drain_hit;
+  logic                           rz_idle;
+  logic                           chk_rsp_valid;
+  logic       [        CTX_W-1:0] log_look_ctx;
   // drain and idle
   logic                           drain_d;
   logic                           drain_q;
@@ -149,45 +179,49 @@ module jice_stream_state #(
       .JOB_SLOTS    (JOB_SLOTS),
       .INLINE_FRAMES(INLINE_FRAMES)
   ) u_ftab (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .adm_valid_i  (adm_valid_i),
-      .adm_i        (adm_i),
-      .adm_slot_i   (adm_slot_i),
-      .adm_ctx_ok_i (adm_ctx_ok_i),
-      .slot_free_o  (slot_free_o),
-      .tail_o       (ft_tail),
-      .s2_valid_i   (s2_valid),
-      .s2_idx_i     (s2_idx),
-      .chk_status_i (chk_status),
-      .exhaust_i    (chk_exhaust),
-      .rx_copy_i    (rx_copy),
-      .rx_copy_exh_i(rx_copy_exh),
-      .replay_en_i  (replay_en),
-      .xpn_rx_i     (xpn_rx),
-      .c1_valid_i   (c1_valid),
-      .c1_idx_i     (c1_idx),
-      .c1_sum_lo_i  (c1_sum_lo),
-      .c1_pn_hi_i   (c1_pn_hi),
-      .rec_valid_i  (rec_valid),
-      .rec_idx_i    (rec_idx),
-      .rec_pn_i     (rec_pn),
-      .rec_inc_i    (rec_inc),
-      .rec_sum_i    (rec_sum),
-      .rec_max_i    (rec_max),
-      .rx_push_i    (rx_push),
-      .vd_take_i    (vd_take),
-      .view_o       (pn_view),
-      .hd_idx_o     (hd_idx),
-      .len_valid_i  (len_valid_i),
-      .len_slot_i   (len_slot_i),
-      .len_bytes_i  (len_bytes_i),
-      .head_valid_o (head_valid_o),
-      .head_o       (head_o),
-      .release_i    (release_i),
-      .drain_ctx_i  (drain_ctx_i),
-      .drain_hit_o  (ft_drain_hit),
-      .empty_o      (ft_empty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .adm_valid_i    (adm_valid_i),
+      .adm_i          (adm_i),
+      .adm_slot_i     (adm_slot_i),
+      .adm_ctx_ok_i   (adm_ctx_ok_i),
+      .slot_free_o    (slot_free_o),
+      .tail_o         (ft_tail),
+      .s2_valid_i     (s2_valid),
+      .s2_idx_i       (s2_idx),
+      .chk_status_i   (chk_status),
+      .exhaust_i      (chk_exhaust),
+      .rx_copy_i      (rx_copy),
+      .rx_copy_exh_i  (rx_copy_exh),
+      .replay_en_i    (replay_en),
+      .xpn_rx_i       (xpn_rx),
+      .c1_valid_i     (c1_valid),
+      .c1_idx_i       (c1_idx),
+      .c1_sum_lo_i    (c1_sum_lo),
+      .c1_pn_hi_i     (c1_pn_hi),
+      .rec_valid_i    (rec_valid),
+      .rec_idx_i      (rec_idx),
+      .rec_pn_i       (rec_pn),
+      .rec_inc_i      (rec_inc),
+      .rec_sum_i      (rec_sum),
+      .rec_max_i      (rec_max),
+      .rx_push_i      (rx_push),
+      .rx_push_ctx_i  (rx_push_ctx),
+      .rx_push_val_i  (rx_push_val),
+      .rx_push_exh_i  (rx_push_exh),
+      .rx_push_raise_i(rx_push_raise),
+      .vd_take_i      (vd_take),
+      .view_o         (pn_view),
+      .hd_idx_o       (hd_idx),
+      .len_valid_i    (len_valid_i),
+      .len_slot_i     (len_slot_i),
+      .len_bytes_i    (len_bytes_i),
+      .head_valid_o   (head_valid_o),
+      .head_o         (head_o),
+      .release_i      (release_i),
+      .drain_ctx_i    (drain_ctx_i),
+      .drain_hit_o    (ft_drain_hit),
+      .empty_o        (ft_empty)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -209,7 +243,7 @@ module jice_stream_state #(
       .rd_valid_i     (rd_valid_i),
       .rd_ready_i     (rd_ready_i),
       .rd_idx_i       (rd_idx_i),
-      .ctx_rsp_valid_i(ctx_rsp_valid_i),
+      .ctx_rsp_valid_i(chk_rsp_valid),
       .ctx_rsp_i      (ctx_rsp_i),
       .hp_we_o        (hp_we_o),
       .hp_slot_o      (hp_slot_o),
@@ -248,9 +282,10 @@ module jice_stream_state #(
       .rx_look_val_i  (rx_look_val),
       .rx_look_exh_i  (rx_look_exh),
       .rx_push_i      (rx_push),
-      .rx_push_ctx_i  (head_o.ctx),
-      .rx_push_val_i  (head_o.pn_inc),
-      .rx_push_exh_i  (head_o.pn_max),
+      .rx_push_ctx_i  (rx_push_ctx),
+      .rx_push_val_i  (rx_push_val),
+      .rx_push_exh_i  (rx_push_exh),
+      .rx_push_raise_i(rx_push_raise),
       .pn_evt_valid_o (pn_evt_valid_o),
       .pn_evt_ctx_o   (pn_evt_ctx_o),
       .drain_ctx_i    (drain_ctx_i),
@@ -262,45 +297,98 @@ module jice_stream_state #(
   // Receive verdict, PN update logs and the update master
   // ---------------------------------------------------------------------------------------
   jice_stream_verdict u_verdict (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .head_valid_i (head_valid_o),
-      .head_i       (head_o),
-      .vd_valid_i   (vd_valid_i),
-      .vd_status_i  (vd_status_i),
-      .vd_done_o    (vd_done_o),
-      .vd_final_o   (vd_final_o),
-      .vd_stat_o    (vd_stat_o),
-      .vd_take_o    (vd_take),
-      .release_i    (release_i),
-      .rx_push_o    (rx_push),
-      .tx_push_i    (tx_push),
-      .tx_push_ctx_i(tx_push_ctx),
-      .tx_push_val_i(tx_push_val),
-      .tx_count_o   (tx_count),
-      .look_ctx_i   (look_ctx),
-      .tx_look_hit_o(tx_look_hit),
-      .tx_look_val_o(tx_look_val),
-      .rx_look_hit_o(rx_look_hit),
-      .rx_look_val_o(rx_look_val),
-      .rx_look_exh_o(rx_look_exh),
-      .upd_valid_o  (upd_valid_o),
-      .upd_ready_i  (upd_ready_i),
-      .upd_idx_o    (upd_idx_o),
-      .upd_rx_o     (upd_rx_o),
-      .upd_pn_o     (upd_pn_o),
-      .upd_exh_o    (upd_exh_o),
-      .upd_done_i   (upd_done_i),
-      .drain_ctx_i  (drain_ctx_i),
-      .drain_hit_o  (log_drain_hit),
-      .idle_o       (log_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_valid_i   (head_valid_o),
+      .head_i         (head_o),
+      .vd_valid_i     (vd_valid_i),
+      .vd_status_i    (vd_status_i),
+      .vd_done_o      (vd_done_o),
+      .vd_final_o     (vd_final_o),
+      .vd_stat_o      (vd_stat_o),
+      .vd_take_o      (vd_take),
+      .release_i      (release_i),
+      .raise_hold_i   (rz_hold),
+      .raise_push_i   (rz_push),
+      .raise_ctx_i    (rz_push_ctx),
+      .raise_val_i    (rz_push_val),
+      .rx_full_o      (rx_full),
+      .rx_push_o      (rx_push),
+      .rx_push_ctx_o  (rx_push_ctx),
+      .rx_push_val_o  (rx_push_val),
+      .rx_push_exh_o  (rx_push_exh),
+      .rx_push_raise_o(rx_push_raise),
+      .tx_push_i      (tx_push),
+      .tx_push_ctx_i  (tx_push_ctx),
+      .tx_push_val_i  (tx_push_val),
+      .tx_count_o     (tx_count),
+      .look_ctx_i     (log_look_ctx),
+      .tx_look_hit_o  (tx_look_hit),
+      .tx_look_val_o  (tx_look_val),
+      .rx_look_hit_o  (rx_look_hit),
+      .rx_look_val_o  (rx_look_val),
+      .rx_look_exh_o  (rx_look_exh),
+      .upd_valid_o    (upd_valid_o),
+      .upd_ready_i    (upd_ready_i),
+      .upd_idx_o      (upd_idx_o),
+      .upd_rx_o       (upd_rx_o),
+      .upd_pn_o       (upd_pn_o),
+      .upd_exh_o      (upd_exh_o),
+      .upd_done_i     (upd_done_i),
+      .drain_ctx_i    (drain_ctx_i),
+      .drain_hit_o    (log_drain_hit),
+      .idle_o         (log_idle)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Receive next-PN raise: its read on the unit's port, its answer kept from the check
+  // stage, its lookup on the logs' port (free: no frame read was accepted the cycle before)
+  // ---------------------------------------------------------------------------------------
+  jice_stream_raise #(
+      .NUM_CTX(NUM_CTX)
+  ) u_raise (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .raise_valid_i  (raise_valid_i),
+      .raise_ready_o  (raise_ready_o),
+      .raise_ctx_i    (raise_ctx_i),
+      .raise_pn_i     (raise_pn_i),
+      .raise_done_o   (raise_done_o),
+      .raise_next_o   (raise_next_o),
+      .ctx_hold_i     (ctx_hold_i),
+      .adm_rd_valid_i (rd_valid_i),
+      .adm_hold_o     (adm_hold_o),
+      .rd_valid_o     (raise_rd_valid_o),
+      .rd_ready_i     (rd_ready_i),
+      .rd_idx_o       (raise_rd_idx_o),
+      .ctx_rsp_valid_i(ctx_rsp_valid_i),
+      .ctx_rsp_i      (ctx_rsp_i),
+      .rsp_own_o      (rz_rsp_own),
+      .rx_full_i      (rx_full),
+      .look_own_o     (rz_look_own),
+      .look_ctx_o     (rz_look_ctx),
+      .rx_look_hit_i  (rx_look_hit),
+      .rx_look_val_i  (rx_look_val),
+      .rx_look_exh_i  (rx_look_exh),
+      .hold_o         (rz_hold),
+      .push_o         (rz_push),
+      .push_ctx_o     (rz_push_ctx),
+      .push_val_o     (rz_push_val),
+      .rx_push_i      (rx_push),
+      .rx_push_ctx_i  (rx_push_ctx),
+      .drain_ctx_i    (drain_ctx_i),
+      .drain_hit_o    (rz_drain_hit),
+      .idle_o         (rz_idle)
+  );
+
+  assign chk_rsp_valid = ctx_rsp_valid_i && !rz_rsp_own;
+  assign log_look_ctx = rz_look_own ? rz_look_ctx : look_ctx;
 
   // ---------------------------------------------------------------------------------------
   // Drain answer and idle (registered)
   // ---------------------------------------------------------------------------------------
-  assign drain_d = rd_drain_hit || ft_drain_hit || log_drain_hit;
-  assign idle_d  = ft_empty && rd_idle && log_idle;
+  assign drain_d = rd_drain_hit || ft_drain_hit || log_drain_hit || rz_drain_hit;
+  assign idle_d = ft_empty && rd_idle && log_idle && rz_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,5 +408,19 @@ module jice_stream_state #(
   // ---------------------------------------------------------------------------------------
   // Admission: a free slot and a credit.
   `JICE_ASSERT(adm_room_a, adm_valid_i |-> slot_free_o && chk_credit_o)
+  // The raise's lookup cycle has no frame in stage 1 (its read took the port the cycle
+  // before), and a frame read never shares the port with the raise's.
+`ifndef SYNTHESIS
+  logic rd_acc_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_acc_q <= 1'b0;
+    end else begin
+      rd_acc_q <= rd_valid_i && rd_ready_i;
+    end
+  end
+  `JICE_ASSERT(raise_look_free_a, rz_look_own |-> !rd_acc_q)
+`endif
+  `JICE_ASSERT_ONEHOT0(rd_src_a, {rd_valid_i, raise_rd_valid_o})
 
 endmodule : jice_stream_state

@@ -5,10 +5,12 @@
 //           receive frame's next PN in frame order (with RX_EXH for PN 2^64-1); the TX and RX
 //           PN logs (jice_stream_log: pending writes, coalescing, forwarding lookup) and the
 //           update master, which writes one IL_PN at a time to the context store, TX and RX
-//           alternating.
+//           alternating. A receive next-PN raise (jice_stream_raise) holds the verdicts and
+//           makes its push through the same RX push as the frames.
 // Latency:  vd_done_o the cycle after the request is taken; a log entry is loaded into the
 //           update register in the cycle after it is pending with no write in progress.
-// Handshakes: vd_valid_i is held until vd_done_o; it is taken when the RX log has room.
+// Handshakes: vd_valid_i is held until vd_done_o; it is taken when the RX log has room and
+//           no raise holds the verdicts.
 //           upd_valid_o/upd_ready_i valid/ready (outputs from flops); upd_done_i a pulse.
 //           tx_push_i has room by the check stage's reservations.
 `include "jice_assert.svh"
@@ -28,8 +30,19 @@ module jice_stream_verdict #(
     output logic [6:0] vd_stat_o,
     output logic vd_take_o,  // the head frame's verdict is taken in this cycle
     input logic release_i,
-    // RX push of the head frame's next PN (to the frame table and the check stage)
+    // receive next-PN raise (jice_stream_raise): verdicts held, its push, RX log room
+    input logic raise_hold_i,
+    input logic raise_push_i,
+    input logic [jice_pkg::CTX_W-1:0] raise_ctx_i,
+    input logic [jice_pkg::PN_W-1:0] raise_val_i,
+    output logic rx_full_o,
+    // RX push of the head frame's next PN or of a raise (to the frame table and the check
+    // stage)
     output logic rx_push_o,
+    output logic [jice_pkg::CTX_W-1:0] rx_push_ctx_o,
+    output logic [jice_pkg::PN_W-1:0] rx_push_val_o,
+    output logic rx_push_exh_o,
+    output logic rx_push_raise_o,
     // TX log push from the check stage, forwarding lookups of the read pipeline
     input logic tx_push_i,
     input logic [jice_pkg::CTX_W-1:0] tx_push_ctx_i,
@@ -75,7 +88,11 @@ module jice_stream_verdict #(
   logic                      vd_done_q;
   status_e                   vd_final_q;
   logic      [IL_STAT_W-1:0] vd_stat_q;
-  logic                      rx_push;
+  logic                      rx_push;  // a frame's push
+  logic                      rx_push_any;  // a frame's or a raise's
+  logic      [    CTX_W-1:0] push_ctx;
+  logic      [     PN_W-1:0] push_val;
+  logic                      push_exh;
 
   // Logs and update master
   logic                      tx_full;
@@ -117,7 +134,7 @@ module jice_stream_verdict #(
   // Receive verdict of the head frame (taken when the RX log has room)
   // ---------------------------------------------------------------------------------------
   assign hd_rx_prot = !hd_rec.bypass && (hd_rec.dir == DIR_DEC) && (hd_rec.pre_status == ST_OK);
-  assign vd_take = vd_valid_i && !vd_busy_q && !(hd_rx_prot && rx_full);
+  assign vd_take = vd_valid_i && !vd_busy_q && !raise_hold_i && !(hd_rx_prot && rx_full);
   // Replay check without a subtraction: PN + window >= next PN (65 bits). With RX_EXH in
   // the frame's copy (the receive PN space of its XPN context is used up) no frame passes
   // it, whatever the window; with replay protection off it is not applied. A frame never
@@ -126,6 +143,13 @@ module jice_stream_verdict #(
   assign rep_ok = !hd_rec.replay_en || (!hd_rec.rx_exh && rep_win);
   assign rx_advance = (vd_status_i == ST_OK) && !hd_rec.rx_exh && (hd_rec.pn >= hd_rec.rx_next);
   assign rx_push = vd_take && hd_rx_prot && rep_ok && rx_advance;
+
+  // The RX push: a frame's next PN, or a raise's value in a cycle the verdicts are held (a
+  // raise never carries RX_EXH). Every consumer of the push takes the selected triple.
+  assign rx_push_any = rx_push || raise_push_i;
+  assign push_ctx = raise_push_i ? raise_ctx_i : hd_rec.ctx;
+  assign push_val = raise_push_i ? raise_val_i : hd_rec.pn_inc;
+  assign push_exh = !raise_push_i && hd_rec.pn_max;
 
   always_comb begin
     vd_final_d = vd_status_i;
@@ -204,10 +228,10 @@ module jice_stream_verdict #(
   ) u_rx_log (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (rx_push),
-      .push_ctx_i (hd_rec.ctx),
-      .push_val_i (hd_rec.pn_inc),
-      .push_exh_i (hd_rec.pn_max),
+      .push_i     (rx_push_any),
+      .push_ctx_i (push_ctx),
+      .push_val_i (push_val),
+      .push_exh_i (push_exh),
       .full_o     (rx_full),
       .count_o    (rx_count),
       .look_ctx_i (look_ctx_i),
@@ -262,25 +286,30 @@ module jice_stream_verdict #(
     end
   end
 
-  assign upd_valid_o   = upd_valid_q;
-  assign upd_idx_o     = upd_idx_q;
-  assign upd_rx_o      = upd_rx_q;
-  assign upd_pn_o      = upd_pn_q;
-  assign upd_exh_o     = upd_exh_q;
+  assign upd_valid_o     = upd_valid_q;
+  assign upd_idx_o       = upd_idx_q;
+  assign upd_rx_o        = upd_rx_q;
+  assign upd_pn_o        = upd_pn_q;
+  assign upd_exh_o       = upd_exh_q;
 
   // ---------------------------------------------------------------------------------------
   // Outputs to the frame table and the check stage; drain match and idle
   // ---------------------------------------------------------------------------------------
-  assign rx_push_o     = rx_push;
-  assign tx_count_o    = tx_count;
-  assign tx_look_hit_o = tx_look_hit;
-  assign tx_look_val_o = tx_look_val;
-  assign rx_look_hit_o = rx_look_hit;
-  assign rx_look_val_o = rx_look_val;
-  assign rx_look_exh_o = rx_look_exh;
-  assign vd_take_o     = vd_take;
-  assign drain_hit_o   = tx_drain_hit || rx_drain_hit;
-  assign idle_o        = tx_empty && rx_empty && !upd_valid_q && !upd_out_q;
+  assign rx_push_o       = rx_push_any;
+  assign rx_push_ctx_o   = push_ctx;
+  assign rx_push_val_o   = push_val;
+  assign rx_push_exh_o   = push_exh;
+  assign rx_push_raise_o = raise_push_i;
+  assign rx_full_o       = rx_full;
+  assign tx_count_o      = tx_count;
+  assign tx_look_hit_o   = tx_look_hit;
+  assign tx_look_val_o   = tx_look_val;
+  assign rx_look_hit_o   = rx_look_hit;
+  assign rx_look_val_o   = rx_look_val;
+  assign rx_look_exh_o   = rx_look_exh;
+  assign vd_take_o       = vd_take;
+  assign drain_hit_o     = tx_drain_hit || rx_drain_hit;
+  assign idle_o          = tx_empty && rx_empty && !upd_valid_q && !upd_out_q;
 
   // A receive frame refused because RX_EXH is set (assertions and cover).
   logic exh_refuse;
@@ -299,7 +328,14 @@ module jice_stream_verdict #(
   `JICE_ASSERT_HS(upd_hs, upd_valid_o, upd_ready_i, {upd_idx_o, upd_rx_o, upd_pn_o, upd_exh_o})
   // The TX and RX logs never overflow (reservations of the check stage, verdict wait).
   `JICE_ASSERT(tx_room_a, tx_push_i |-> !tx_full)
-  `JICE_ASSERT(rx_room_a, rx_push |-> !rx_full)
+  `JICE_ASSERT(rx_room_a, rx_push_any |-> !rx_full)
+  // A raise holds the verdicts around its push: no verdict while held, and the pushes of a
+  // frame and of a raise never coincide.
+  `JICE_ASSERT(raise_hold_a, raise_hold_i |-> !vd_take)
+  `JICE_ASSERT_ONEHOT0(push_src_a, {rx_push, raise_push_i})
+  `JICE_ASSERT(raise_push_hold_a, raise_push_i |-> raise_hold_i)
+  `JICE_COVER(c_raise_hold, vd_valid_i && !vd_busy_q && raise_hold_i)
+  `JICE_COVER(c_raise_replay, vd_take && hd_rx_prot && hd_rec.rx_raised && !rep_ok)
   // Verdict and release: only for a recorded, checked head frame.
   `JICE_ASSERT(vd_head_a,
                vd_valid_i |-> head_valid_i && hd_rec.chk_done && hd_rec.len_done && !hd_rec.pn_pend)
@@ -333,8 +369,11 @@ module jice_stream_verdict #(
     xr_lpn = (xr_win >= hd_rec.rx_next) ? '0 : hd_rec.rx_next - xr_win;
     xr_hi  = xr_lpn[PN_W-1:PN32_W] + PN32_W'(xr_lpn[PN32_W-1] && !hd_rec.pn[PN32_W-1]);
   end
-  `JICE_ASSERT(xpn_rec_exact_a,
-               vd_take && hd_rx_prot && hd_rec.xpn_rx |-> (hd_rec.pn[PN_W-1:PN32_W] == xr_hi))
+  // A raise that overwrote the frame's copy after its check is not in its recovery (the
+  // recovery is made with next PN as it stood at the frame's check).
+  logic xr_chk;
+  assign xr_chk = vd_take && hd_rx_prot && hd_rec.xpn_rx && !hd_rec.rx_raised;
+  `JICE_ASSERT(xpn_rec_exact_a, xr_chk |-> (hd_rec.pn[PN_W-1:PN32_W] == xr_hi))
 `endif
 
 endmodule : jice_stream_verdict

@@ -12,6 +12,7 @@ rtl/stream/jice_stream_pnrec.sv
 rtl/stream/jice_stream_ftab.sv
 rtl/stream/jice_stream_check.sv
 rtl/stream/jice_stream_verdict.sv
+rtl/stream/jice_stream_raise.sv
 rtl/stream/jice_stream_state.sv
 rtl/stream/jice_stream_eg.sv
 rtl/stream/jice_stream.sv

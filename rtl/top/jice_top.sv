@@ -180,7 +180,28 @@ module jice_top
     AXI_DATA_W[10:3]
   };
   localparam logic [31:0] CFG1_VALUE = {RD_MAX_OUTSTANDING[7:0], JOB_SLOTS[7:0], NUM_CTX[15:0]};
-  localparam logic [31:0] CFG2_VALUE = {16'd0, STRM_DATA_W[10:3], INLINE_FRAMES[7:0]};
+  // CFG2: AES-CMAC and AES-XTS are not built in any configuration (CMAC_EN, XTS_EN read 0);
+  // CHAINS reads 0 when none of the three chain-unit algorithms is built.
+  localparam logic CFG2_CMAC_EN = 1'b0;
+  localparam logic CFG2_XTS_EN = 1'b0;
+  localparam logic CFG2_KWRAP_EN = (KWRAP_EN != 0);
+  localparam logic [jice_reg_pkg::CFG2_CHAINS_W-1:0] CFG2_CHAINS =
+      (CFG2_KWRAP_EN || CFG2_CMAC_EN || CFG2_XTS_EN) ? jice_reg_pkg::CFG2_CHAINS_W'(CHAINS) : '0;
+  localparam logic [31:0] CFG2_VALUE = {
+    3'd0,
+    CFG2_CHAINS,
+    5'd0,
+    CFG2_KWRAP_EN,
+    CFG2_XTS_EN,
+    CFG2_CMAC_EN,
+    STRM_DATA_W[10:3],
+    INLINE_FRAMES[7:0]
+  };
+  localparam logic CFG2_KW_OK = (CFG2_VALUE[jice_reg_pkg::CFG2_KWRAP_EN_BIT] == CFG2_KWRAP_EN);
+  localparam logic CFG2_CH_OK =
+      (CFG2_VALUE[jice_reg_pkg::CFG2_CHAINS_LSB+:jice_reg_pkg::CFG2_CHAINS_W] == CFG2_CHAINS);
+  `JICE_STATIC_ASSERT(g_chk_cfg2, CFG2_KW_OK && CFG2_CH_OK,
+                      "CFG2_VALUE does not follow the CFG2 field positions")
 
   // ---------------------------------------------------------------------------------------
   // Core reset: asserted asynchronously, released synchronously
@@ -220,6 +241,12 @@ module jice_top
   ctx_state_t                  attr_rsp;
   logic                        attr_rsp_ctx_valid;
   logic                        attr_rsp_pending;
+  logic                        raise_valid;
+  logic                        raise_ready;
+  logic       [     CTX_W-1:0] raise_ctx;
+  logic       [      PN_W-1:0] raise_pn;
+  logic                        raise_done;
+  logic       [      PN_W-1:0] raise_next;
 
   // descriptor prefetch
   logic                        drd_req_valid;
@@ -423,6 +450,12 @@ module jice_top
       .attr_rsp_i          (attr_rsp),
       .attr_rsp_ctx_valid_i(attr_rsp_ctx_valid),
       .attr_rsp_pending_i  (attr_rsp_pending),
+      .raise_valid_o       (raise_valid),
+      .raise_ready_i       (raise_ready),
+      .raise_ctx_o         (raise_ctx),
+      .raise_pn_o          (raise_pn),
+      .raise_done_i        (raise_done),
+      .raise_next_i        (raise_next),
       .pn_evt_valid_i      (pn_evt_valid),
       .pn_evt_ctx_i        (pn_evt_ctx),
       .il_stat_inc_i       (il_stat_inc),
@@ -912,6 +945,12 @@ module jice_top
       .pn_evt_ctx_o   (pn_evt_ctx),
       .il_stat_inc_o  (il_stat_inc),
       .idle_o         (il_idle),
+      .raise_valid_i  (raise_valid),
+      .raise_ready_o  (raise_ready),
+      .raise_ctx_i    (raise_ctx),
+      .raise_pn_i     (raise_pn),
+      .raise_done_o   (raise_done),
+      .raise_next_o   (raise_next),
       .ctx_valid_i    (ctx_valid),
       .ctx_hold_i     (ctx_hold),
       .drain_ctx_i    (drain_ctx),
