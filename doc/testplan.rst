@@ -202,10 +202,15 @@ statistics counters and the PN event FIFO checked. Status as of the runs named i
        behind, A of 1,500 bytes with B short and the reverse, frames of the same and other
        contexts between them, a second such frame, egress backpressure; egress, status,
        statistics and RX_PN, RX_PN_HI read back against the model; fails unless a third of
-       the B frames were read before A's verdict
+       the B frames were read before A's verdict. Bypass cases: a frame B recovered again
+       after its wait for A, and in the next cycle the check of a new frame C of the
+       context, which must wait for B's verdict (B's PN, from the recovery's stage
+       registers, reaches C's limit); A's verdict held by egress backpressure and TREADY
+       raised at each offset from -24 to +40 cycles of C's burst; the bench probe of the
+       recovery's entries and record writes must see that timing at least once
      - ``top_il_xpn_inflight``
      - ``cg_xpn_order.x_a_gap.*``, ``cg_xpn_order.x_a_rep.*``,
-       ``jice_stream_pnrec.rec_wait_c``
+       ``jice_stream_pnrec.rec_wait_c``, ``jice_stream_pnrec.rec_byp_c``
      - tested
    * - XPN contexts at the end of the PN space: receive with PN 2^64-1 (RX_EXH set,
        CTX_STATUS[7]), then PN 2^64-1 again, lower PNs, the window edge and forged frames
@@ -262,6 +267,22 @@ statistics counters and the PN event FIFO checked. Status as of the runs named i
        frames in flight to after the write; probe of the PN update port and the INSTALL
        operation)
      - ``jice_ctx_keyport.drain_wait_c``
+     - tested
+   * - Receive next-PN raise (CTX_CMD RAISE) with frames of the context in flight: next PN
+       becomes max(next PN, value) between two verdicts, for contexts with 32-bit PNs and
+       XPN contexts; a value at or below next PN and any value with RX_EXH set change
+       nothing; CTX_RX_PN after the raise; a frame checked before the raise and verified
+       after it keeps its recovered PN and fails the replay check against the raised value;
+       raises at random times against back-to-back frames, window 0 and large, replay
+       protection on, each frame predicted for every place of the raise among the verdicts
+       and one place required to explain all frames, CTX_RX_PN and the final RX_PN, within
+       the port bounds of "Which frames see a raise"
+     - ``top_il_pn_raise``
+     - ``jice_stream_raise.c_raise_meet``, ``jice_stream_check.c_raise_snoop2``,
+       ``jice_stream_check.c_raise_snoop1``, ``jice_stream_check.c_raise_look``,
+       ``jice_stream_ftab.c_raise_copy``, ``jice_stream_raise.c_raise_up``,
+       ``jice_stream_raise.c_raise_keep``, ``jice_stream_raise.c_raise_exh``,
+       ``jice_stream_verdict.c_raise_hold``, ``jice_stream_verdict.c_raise_replay``
      - tested
    * - Frames leave in arrival order; ingress gaps and egress backpressure
      - every inline test (the scoreboard takes frames in arrival order),

@@ -156,9 +156,9 @@ class jice_il_scoreboard;
                          ));
       return;
     end
-    f         = exp.pop_front();
-    f.egress  = e;
-    first_why = "";
+    f           = exp.pop_front();
+    f.egress    = e;
+    first_why   = "";
     f.match_all = {};
     foreach (f.pred[k]) begin
       why = mismatch(e, f.pred[k].out, f.pred[k].status, int'(f.sb.ctx));

@@ -202,12 +202,23 @@ class jice_il_seq;
   // in the frame order (raise_attr()) once it knows where it fell.
   task raise_rx_pn(int unsigned c, logic [PN_W-1:0] w, output logic [PN_W-1:0] next,
                    output longint unsigned t_cmd, output longint unsigned t_done);
-    logic [31:0] lo;
-    logic [31:0] hi;
+    raise_load(c, w);
+    raise_go(next, t_cmd, t_done);
+  endtask
+
+  // The two halves of raise_rx_pn(), for a test that times the CTX_CMD write alone: the
+  // window is held (win_lock) from raise_load() to the end of raise_go().
+  task raise_load(int unsigned c, logic [PN_W-1:0] w);
     win_lock.get(1);
     regs.wr(REG_CTX_SEL, 32'(c));
     regs.wr(REG_CTX_RX_PN, w[31:0]);
     regs.wr(REG_CTX_RX_PN_HI, w[63:32]);
+  endtask
+
+  task raise_go(output logic [PN_W-1:0] next, output longint unsigned t_cmd,
+                output longint unsigned t_done);
+    logic [31:0] lo;
+    logic [31:0] hi;
     t_cmd = drv.vif.cycle;
     regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_RAISE_BIT);
     t_done = drv.vif.cycle;

@@ -53,43 +53,43 @@ class jice_macsec_ref;
   localparam int unsigned STAT_PN_EXHAUST = 6;
 
   // Inputs of the last process().
-  bytes_t                    frame;
-  il_sideband_t              sb;
-  jice_ctx_info_t            ctx;
-  jice_eng_cfg_t             cfg;
+  bytes_t frame;
+  il_sideband_t sb;
+  jice_ctx_info_t ctx;
+  jice_eng_cfg_t cfg;
 
   // Results.
-  status_e                   status;
-  string                     reason;
-  bytes_t                    a;  // authenticated-only bytes
-  bytes_t                    p;  // plaintext (transmit input, receive output)
-  bytes_t                    c;  // ciphertext (transmit output, receive input)
-  bytes_t                    icv;  // ICV computed over (A, C)
-  bytes_t                    icv_rx;  // ICV received (receive)
-  bytes_t                    out;  // egress frame
-  ctx_state_t                state;  // context state after the frame
-  bit                        state_changed;
-  bit                        pn_event;  // transmit PN at or above the threshold (IL_PN_EXHAUST)
+  status_e status;
+  string reason;
+  bytes_t a;  // authenticated-only bytes
+  bytes_t p;  // plaintext (transmit input, receive output)
+  bytes_t c;  // ciphertext (transmit output, receive input)
+  bytes_t icv;  // ICV computed over (A, C)
+  bytes_t icv_rx;  // ICV received (receive)
+  bytes_t out;  // egress frame
+  ctx_state_t state;  // context state after the frame
+  bit state_changed;
+  bit pn_event;  // transmit PN at or above the threshold (IL_PN_EXHAUST)
   // ... and the previous last transmitted PN was below it: the frame crosses the threshold,
   // the only case that pushes the PN event FIFO.
-  bit                        pn_crossed;
-  logic           [     6:0] stat_inc;
+  bit pn_crossed;
+  logic [6:0] stat_inc;
 
   // The frame's packet number: xpn is the context's XPN flag; pn_full the 64-bit PN of the
   // IV and of the PN state (the sideband PN, or on an XPN receive frame the recovered PN;
   // the sideband PN when a check before the crypto fails or the frame is bypassed);
   // pn_recovered is set when pn_full was recovered, lpn is the lowest acceptable PN the
   // recovery used (0 otherwise); iv_used is the IV of the crypto (empty when none ran).
-  bit                        xpn;
-  logic           [PN_W-1:0] pn_full;
-  bit                        pn_recovered;
-  logic           [PN_W-1:0] lpn;
-  bytes_t                    iv_used;
+  bit xpn;
+  logic [PN_W-1:0] pn_full;
+  bit pn_recovered;
+  logic [PN_W-1:0] lpn;
+  bytes_t iv_used;
 
   // Next PN the PN recovery of an XPN receive frame uses (the frame's copy at its check),
   // when rec_split is set (process_rx_split); else the state's next PN.
-  bit                        rec_split = 1'b0;
-  logic           [PN_W-1:0] rec_next;
+  bit rec_split = 1'b0;
+  logic [PN_W-1:0] rec_next;
 
   // RX_EXH of a state word, and the word with RX_EXH set to v.
   static function bit rx_exh(ctx_state_t st);

@@ -357,7 +357,10 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
     tc     = (((pc_a >> 31) + 64'd1) << 31) + PN_W'(w) - 64'd1;
     if (pc == pc_a || pb < tc) begin
       jice_tb_log::error($sformatf(
-                         "test construction: C (PN[31:0] %h) recovers %h and %h, B's PN %h, T - 1 %h, %s",
+                         {
+                           "test construction: C (PN[31:0] %h) recovers %h and %h, ",
+                           "B's PN %h, T - 1 %h, %s"
+                         },
                          xc,
                          pc_a,
                          pc,
@@ -479,7 +482,10 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
       run_bypass_case(ms[bi%5], w, (bi % 4) == 3, k, names[bi%5]);
     end
     jice_tb_log::info($sformatf(
-                      "il_xpn_inflight: %0d bypass cases, %0d with a second recovery followed by a check of the context (TREADY offsets%s)",
+                      {
+                        "il_xpn_inflight: %0d bypass cases, %0d with a second recovery ",
+                        "followed by a check of the context (TREADY offsets%s)"
+                      },
                       n_byp_cases,
                       n_byp_hit,
                       byp_hit_at
