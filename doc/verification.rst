@@ -617,7 +617,21 @@ model, and every test ends with the final checks above.
   ingress beat more than 8 cycles before A's last egress beat (read before A's verdict)
   and some directly behind A, and OK, REPLAY and AUTH_FAIL all occurred. On the RTL before
   the frame-order recovery it fails (65 of 237 frames differ from the model at
-  body-controller, 70 of 238 at zonal-gateway).
+  body-controller, 70 of 238 at zonal-gateway). Then 65 bypass cases, for the recovery's
+  bypass of the frame one cycle ahead: egress TREADY held low, A (a good frame moving LPN
+  across M, 124 egress bytes, so that its last beat and verdict wait for TREADY) and B
+  directly behind it (short, PN[31:0] in the far half: B waits for A's verdict) are sent and
+  left to settle; then frame C of the context is sent and TREADY raised at an offset k from
+  C's burst, k = -24 .. +40, one case each, so that in one of them A's verdict comes two
+  cycles before C's check and B's second recovery enters the cycle before it. C's PN[31:0]
+  recovers into M's 2^31 block from the state A leaves and into the next 2^32 from the
+  state B leaves, so C must wait for B's verdict (B's PN, taken from the recovery's stage
+  registers, reaches C's T - 1; B's record still holds its sideband PN); C is protected
+  under the PN of frame order (OK) or, one case in four, under the PN of the state A
+  leaves (AUTH_FAIL). Every frame against the model; the bench probe records the
+  recovery's entries and record writes (``jice_stream_pnrec`` ports), and the test fails
+  unless some case had a second recovery followed in the next cycle by a check of the
+  context.
 ``top_il_xpn_limit``
   XPN contexts at the end of the PN space. Receive, for windows 0, 1, 2^32-1 and 2^20 with
   replay protection on and off, one frame at a time and back to back: a fresh install
@@ -683,6 +697,32 @@ model, and every test ends with the final checks above.
   model's result, every class must occur, a read at P <= t before the write must hit the log.
   The same sweep with the first frame on another context (next PN above the second's PN):
   the second frame must pass at every offset. Two frame sizes.
+``top_il_pn_raise``
+  Receive next-PN raises (CTX_CMD RAISE) with frames in flight ("Registers", "Receive next
+  PN raise"). Directed, with the raise's place in the frame order known: with the context
+  idle a raise above next PN, then equal, below and to 0 (CTX_RX_PN after each: the raised
+  value, then unchanged), then a frame one below the raised value (REPLAY with window 0, OK
+  with the large window) and one at it; a good frame of 124 egress bytes checked, its
+  verdict held by egress TREADY low, then a raise above its PN plus the window, then
+  TREADY high: the frame fails with REPLAY (its copy raised after its check); on an XPN
+  context the raise moves LPN into the next 2^31 block and the frame keeps the PN it
+  recovered at its check (the model's recovery from the raised value gives PN + 2^32 and
+  AUTH_FAIL, which the test checks apart); an XPN context driven to RX_EXH (good frame with
+  PN 2^64-1), raised below (CTX_RX_PN 2^64-1), then RX_PN written to 100 and raised to 1,000:
+  unchanged, RX_EXH kept. Each for a context with 32-bit PNs and an XPN context, window 0
+  and 2^16. Then 120 rounds, alternately 32-bit PN and XPN contexts, window 0 and 2^16,
+  replay protection on: 3 to 8 receive frames back to back at one beat per cycle (good at
+  and above next PN, one below, further below, forged, another context's frame) and a raise
+  (value above all their PNs, among them, equal to next PN or below it) whose CTX_CMD write
+  starts a random 0 to S cycles after the burst (S: the previous round's span from burst
+  to last egress beat). Every frame is predicted by the model for every place k = 0 .. n of
+  the raise among the verdicts (the model's raise is next PN = max(next PN, value) between
+  two verdicts); the round fails unless one k explains every frame's egress and status,
+  CTX_RX_PN read after the raise (max of the next PN before frame k and the value), the
+  final RX_PN and the port bounds (a frame whose last egress beat was transferred before the
+  CTX_CMD write is before the raise, one whose first ingress beat came after the write's
+  completion after it). XPN rounds keep LPN inside one 2^31 block (checked for every frame
+  and place). Fails unless a quarter of the rounds had the raise among the frames.
 ``top_il_key_pn``
   Installs of a context accepted while its receive frames' next-PN updates are pending: per
   round a burst (frames of another context, then five good receive frames of the context

@@ -22,8 +22,9 @@
 //           the attributes read back. build() takes a frame made elsewhere; add more
 //           predictions to a frame (jice_il_frame.add_pred) before submit() when its context
 //           may change under it, and then call set_state() with the state the test decides.
-//           raise_rx_pn() makes a receive next-PN raise over APB (CTX_CMD RAISE) and
-//           raise_attr() applies one to attrs[] at the current point of the frame order.
+//           raise_rx_pn() makes a receive next-PN raise over APB (CTX_CMD RAISE; or
+//           raise_load() then raise_go() to time the command write alone) and raise_attr()
+//           applies one to attrs[] at the current point of the frame order.
 class jice_il_seq;
 
   jice_tb_cfg            cfg;
