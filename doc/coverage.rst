@@ -418,11 +418,16 @@ All 30 faults of the table drawn on commit ``a3e71e6``
     again after its wait is followed in the next cycle by a new frame of its context. No
     test makes that timing and no cover point shows it (``jice_stream_pnrec.sv`` has none
     for the bypass). The row is waived with that reason (``dv/mutants/waivers.txt``); it is
-    not proved. Needed to close it: a
-    cover point of the bypass with the frame in the mask of earlier frames in the RTL, and a
-    test that sweeps a third frame's arrival over the cycles in which the
-    second is recovered again; or, if that timing cannot occur, a proof that the bypass is
-    never needed.
+    not proved. Since then ``jice_stream_pnrec.sv`` has the cover point
+    ``rec_byp_c`` (the frame one cycle ahead in the wait mask of the frame at its compare),
+    which the coverage plan requires in both configurations, and ``top_il_xpn_inflight``
+    has bypass cases that make the timing (A's verdict held by egress backpressure, B
+    recovered again, C's check in the next cycle, the TREADY rise swept over 65 offsets;
+    :doc:`verification`, ``top_il_xpn_inflight``). On the body-controller tree before the
+    receive next-PN raise was merged the test passed with one bypass case hitting the
+    timing (TREADY offset -12). ``make mutants MUTANTS="M30"`` on the tree with the test
+    was started and had not finished when this page was written: the row and its waiver
+    stay as they are until that run gives a result.
 
 Formal properties and their concurrent assertions
   Checked again against the cells as they stand with this document (commit ``8f5bfeb``):
