@@ -1009,9 +1009,9 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   On the tree before the receive next-PN raise was merged: passed (58.8 s), 91 cases and 65
   bypass cases, one of which (TREADY raised 12 cycles before C's burst) had a second
   recovery followed in the next cycle by a check of the context. Not run at zonal-gateway.
-  ``top_il_pn_raise`` and the other inline tests with the raise RTL merged were built for
-  body-controller and zonal-gateway but not run when this entry was written (the builds
-  did not finish in time); ``make mutants MUTANTS="M30"`` was started and did not finish.
+  ``top_il_pn_raise`` and the other inline tests with the raise RTL merged were not run:
+  the body-controller build did not finish in time and the zonal-gateway build was stopped;
+  ``make mutants MUTANTS="M30"`` was started and did not finish.
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit
 benches (see :doc:`coverage` and :doc:`build` for their own figures). The requirement's
