@@ -260,7 +260,7 @@ Unit top
      output logic                         idle_o,            // nothing in flight or due
      // register file: receive next-PN raise (CTX_CMD.RAISE)
      input  logic                         raise_valid_i,
-     output logic                         raise_ready_o,     // a flop: the raise unit is free
+     output logic                         raise_ready_o,     // the raise unit is free
      input  logic [jice_pkg::CTX_W-1:0]   raise_ctx_i,
      input  logic [jice_pkg::PN_W-1:0]    raise_pn_i,        // the written value W
      output logic                         raise_done_o,      // pulse: the raise took effect
@@ -300,9 +300,10 @@ Unit top
 Every output is a flop except ``s_axis_tready_o`` (the skid buffer's registered ready ANDed
 with the registered INLINE_EN gate), ``il_out_ready_o`` (the egress queue's room, decoded
 from its fill register), ``hp_we_o``, ``hp_slot_o`` (``ctx_rsp_valid_i`` outside a raise's
-answer cycle, and the slot register of the read pipeline), and ``ctx_rd_valid_o``,
+answer cycle, and the slot register of the read pipeline), ``ctx_rd_valid_o``,
 ``ctx_rd_idx_o`` (the OR of the admission's and the raise unit's request flops, never both
-set, and a 2:1 selection of their index registers by the raise unit's).
+set, and a 2:1 selection of their index registers by the raise unit's), and
+``raise_ready_o`` (a decode of the raise unit's state register).
 
 Ingress (``jice_stream_in``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -780,7 +781,7 @@ Receive next-PN raise (``jice_stream_raise``)
      input  logic clk_i, input logic rst_ni,
      // register file (CTX_CMD.RAISE): request, completion with the resulting next PN
      input  logic                         raise_valid_i,
-     output logic                         raise_ready_o,    // a flop: state RS_IDLE
+     output logic                         raise_ready_o,    // state register is RS_IDLE
      input  logic [jice_pkg::CTX_W-1:0]   raise_ctx_i,
      input  logic [jice_pkg::PN_W-1:0]    raise_pn_i,       // W
      output logic                         raise_done_o,     // pulse, a flop

@@ -80,9 +80,10 @@ index page is "Jerez-ICE specification").
   2^64-1; other contexts keep 32-bit PNs (IV = SCI || PN).
 - Registers: APB4 in the 100 MHz `pclk_i` domain with one request/acknowledge crossing, every
   register in the core domain: ID and configuration readback, per-queue ring registers,
-  interrupt status with per-queue count and timer coalescing, context attribute window, PN
-  event FIFO, inline statistics. `sw/` has the C register header (generated, with its
-  generator) and a small driver.
+  interrupt status with per-queue count and timer coalescing, context attribute window with
+  the receive next-PN raise for key agreement under traffic, PN event FIFO, inline
+  statistics. `sw/` has the C register header (generated, with its generator) and a small
+  driver.
 - Common cells: synchronizers, reset synchronizer, handshake CDC, clock-gate wrapper with
   test enable, RAM wrappers mapping arrays over 4,096 bits to ASAP7 fakeram/fakeregfile
   macros, FIFOs, skid buffer, round-robin and weighted round-robin arbiters, credit counter.
@@ -264,12 +265,16 @@ a reason each.
   pops an event) pops twice. APB4 resets the master with the slave, so a compliant system
   does not do this.
 - **AXI address width 32..40 only** (39 on a 64-bit bus), narrower than a general AXI4 master.
-- **Receive attributes written with frames in flight:** an APB write of a context's RX_PN,
-  WINDOW or REPLAY while receive frames of that context are in the inline unit can be
-  overwritten by the next-PN update of such a frame (the update is formed from the value the
-  frame read at its check); software writes these fields only with the context's receive
-  traffic stopped and STATUS.IDLE set (specification, "Registers", "Context attribute
-  window"). No test writes them under traffic.
+- **Receive attributes written with frames in flight:** a plain attribute WRITE of a
+  context's RX_PN, WINDOW or REPLAY while receive frames of that context are in the inline
+  unit can be overwritten by the next-PN update of such a frame (the update is formed from
+  the value the frame read at its check); software makes such writes only with the context's
+  receive traffic stopped and STATUS.IDLE set (specification, "Registers", "Context
+  attribute window"). Key agreement raises the receive next PN with frames in flight by the
+  RAISE command instead (next PN := max(current, written), through the frames' own update
+  path; specification, "Registers", "Receive next PN raise"; `sw/` function
+  `jice_ctx_rx_pn_raise`). Its test `top_il_pn_raise` is not yet in the suite; the existing
+  inline tests make no raise.
 - **Next-release features specified, not built:** the specification pages of the chain unit
   and return path, the descriptor algorithm field, context usage, key import by AES key
   wrap, AES-CMAC and AES-XTS ("Chain unit and return path", the CMAC and XTS pages, and the
