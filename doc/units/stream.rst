@@ -1442,9 +1442,10 @@ made with the copy at its check (or at its second recovery, whose entry takes th
 copy as it stands at the start of that cycle, so a raise pushed in that same cycle is not
 in it): a raise after that does not change the frame's recovered PN, only its replay check.
 
-Cost: the admission and the verdicts wait about five cycles per raise (RS_ARM to *P*,
-longer while the RX log is full or an admission read waits for the port); the register
-file sees the raise done about seven core cycles after its request with nothing waiting.
+Cost: per raise the verdicts wait five cycles (RS_ARM to *P*) and the admission one
+(RS_ARM), longer while the RX log is full or an admission read waits for the port; the
+register file sees the raise done seven core cycles after its request with nothing
+waiting.
 A raise comes once per MKPDU of a peer (about once per second), so no rate target is
 affected. A raise that waits in RS_WAIT for an install or zeroize of *c* holds nothing.
 
@@ -1991,7 +1992,7 @@ Limitations
   2,269 cycles at zonal-gateway, :doc:`ctx`).
 * A failed receive frame's payload leaves before its verdict; the MAC discards it on the
   status of the last beat.
-* A raise holds the verdicts and the admission for about five cycles; a frame checked
+* A raise holds the verdicts for five cycles and the admission for one; a frame checked
   before a raise keeps its recovered PN (XPN) and is checked for replay against the raised
   value. Which frames in flight a raise reaches is not visible at the ports beyond the
   bounds of :doc:`../registers`, "Which frames see a raise".
