@@ -426,8 +426,8 @@ All 30 faults of the table drawn on commit ``a3e71e6``
     :doc:`verification`, ``top_il_xpn_inflight``). On the body-controller tree before the
     receive next-PN raise was merged the test passed with one bypass case hitting the
     timing (TREADY offset -12). ``make mutants MUTANTS="M30"`` on the tree with the test
-    was started and had not finished when this page was written: the row and its waiver
-    stay as they are until that run gives a result.
+    gave no result (the mutant's build was terminated by a signal, the host out of
+    memory): the row and its waiver stay as they are until a run gives one.
 
 Formal properties and their concurrent assertions
   Checked again against the cells as they stand with this document (commit ``8f5bfeb``):

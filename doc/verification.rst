@@ -1010,8 +1010,10 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   bypass cases, one of which (TREADY raised 12 cycles before C's burst) had a second
   recovery followed in the next cycle by a check of the context. Not run at zonal-gateway.
   ``top_il_pn_raise`` and the other inline tests with the raise RTL merged were not run:
-  the body-controller build did not finish in time and the zonal-gateway build was stopped;
-  ``make mutants MUTANTS="M30"`` was started and did not finish.
+  the body-controller build ended with the C++ compiler terminated by a signal (the host
+  out of memory, not a compile error; ``verilator --lint-only`` of the bench passed) and the
+  zonal-gateway build was stopped; ``make mutants MUTANTS="M30"`` ended the same way (the
+  mutant's build terminated: no result).
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit
 benches (see :doc:`coverage` and :doc:`build` for their own figures). The requirement's
