@@ -283,7 +283,7 @@ statistics counters and the PN event FIFO checked. Status as of the runs named i
        ``jice_stream_ftab.c_raise_copy``, ``jice_stream_raise.c_raise_up``,
        ``jice_stream_raise.c_raise_keep``, ``jice_stream_raise.c_raise_exh``,
        ``jice_stream_verdict.c_raise_hold``, ``jice_stream_verdict.c_raise_replay``
-     - not run: the test is written and in the suite, its first run has not been made
+     - tested (body-controller; zonal-gateway not run yet, cover points not yet measured)
    * - Frames leave in arrival order; ingress gaps and egress backpressure
      - every inline test (the scoreboard takes frames in arrival order),
        ``top_il_random`` (changing TVALID and TREADY rates)

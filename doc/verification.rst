@@ -1009,11 +1009,16 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   On the tree before the receive next-PN raise was merged: passed (58.8 s), 91 cases and 65
   bypass cases, one of which (TREADY raised 12 cycles before C's burst) had a second
   recovery followed in the next cycle by a check of the context. Not run at zonal-gateway.
-  ``top_il_pn_raise`` and the other inline tests with the raise RTL merged were not run:
-  the body-controller build ended with the C++ compiler terminated by a signal (the host
-  out of memory, not a compile error; ``verilator --lint-only`` of the bench passed) and the
-  zonal-gateway build was stopped; ``make mutants MUTANTS="M30"`` ended the same way (the
-  mutant's build terminated: no result).
+  With the raise RTL merged, ``make test BUILD=<folder> JOBS=3 CONFIG=body-controller
+  TESTS='^(top_il_pn_raise|top_il_xpn_inflight)$'``: both passed (63.9 s and 64.9 s);
+  ``top_il_xpn_inflight`` 432 frames, 0 mismatches, the bypass timing at offset -12;
+  ``top_il_pn_raise`` 704 frames, 0 mismatches (OK 538, AUTH_FAIL 51, REPLAY 115), 120
+  rounds, 57 with the raise among the frames, 58 explained by more than one place, raise
+  values above 34, among 29, equal 31, below 26. Not run: zonal-gateway, ``top_il_random``,
+  ``top_il_xpn``, ``top_il_fwd`` and ``model_selftest`` with these changes (an earlier build
+  for them was terminated by a signal, the host out of memory), ``make coverage`` (the
+  new cover points are not yet shown hit); ``make mutants MUTANTS="M30"`` ended the same way
+  (the mutant's build terminated: no result).
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit
 benches (see :doc:`coverage` and :doc:`build` for their own figures). The requirement's
