@@ -30,6 +30,12 @@ class jice_tb_cfg;
   int unsigned           job_slots;
   int unsigned           inline_frames;
   int unsigned           axi_bytes;
+  // Algorithms built (jice_top parameters KWRAP_EN and CHAINS; CMAC and XTS are not
+  // parameters of this release's jice_top: neither is built, so both read 0).
+  bit                    kwrap_en;
+  bit                    cmac_en;
+  bit                    xts_en;
+  int unsigned           chains;
   string                 name;
 
   // run-time knobs
@@ -59,6 +65,10 @@ class jice_tb_cfg;
     max_cycles    = 3_000_000;
     stall_cycles  = 50_000;
     verbose       = 0;
+    kwrap_en      = 1'b0;
+    cmac_en       = 1'b0;
+    xts_en        = 1'b0;
+    chains        = 0;
   endfunction
 
   function void set_params(int unsigned axi_data_w_p, int unsigned axi_addr_w_p,
@@ -83,6 +93,12 @@ class jice_tb_cfg;
     axi_bytes = axi_data_w / 8;
     name          = (axi_data_w == 128 && num_queues == 8) ? "zonal-gateway" :
         (axi_data_w == 64 && num_queues == 2) ? "body-controller" : "custom";
+  endfunction
+
+  // The algorithm parameters of jice_top: KWRAP_EN and CHAINS.
+  function void set_algs(int unsigned kwrap_en_p, int unsigned chains_p);
+    kwrap_en = (kwrap_en_p != 0);
+    chains   = chains_p;
   endfunction
 
   function void read_plusargs();

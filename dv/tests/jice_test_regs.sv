@@ -113,6 +113,12 @@ class jice_test_regs extends jice_test_base;
     v = '0;
     v[CFG2_FRAMES_LSB+:8] = 8'(cfg.inline_frames);
     v[CFG2_STRM_BYTES_LSB+:8] = 8'(cfg.strm_data_w / 8);
+    // Algorithms built ("Registers", "Algorithms and context usage"): CMAC_EN [16], XTS_EN
+    // [17], KWRAP_EN [18], and CHAINS [28:24] when one of them is set.
+    v[16] = cfg.cmac_en;
+    v[17] = cfg.xts_en;
+    v[18] = cfg.kwrap_en;
+    if (cfg.cmac_en || cfg.xts_en || cfg.kwrap_en) v[28:24] = 5'(cfg.chains);
     return v;
   endfunction
 
