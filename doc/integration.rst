@@ -153,7 +153,13 @@ acknowledge.
 Next release: algorithms and key import
 ---------------------------------------
 
-Specified; not yet built in RTL or in ``sw/``.
+Specified; not yet built in RTL or in ``sw/``, except what this paragraph lists.
+Built: the ``jice_top`` parameters ``KWRAP_EN`` and ``CHAINS`` with their elaboration
+checks (``CMAC_EN`` and ``XTS_EN`` are not parameters yet), which both shipped
+configurations set to ``KWRAP_EN`` = 0 until key import is built (CFG2 reads no algorithm
+and CHAINS 0), and the key-load port's wider ports ``key_req_usage_i`` (2 bits),
+``key_req_key2_i`` (256 bits) and ``key_rsp_status_o`` (3 bits); the engine ignores usage
+and Key2 so far and answers with the four first-release codes only.
 
 Parameters of ``jice_top`` added (checked at elaboration):
 

@@ -189,9 +189,19 @@ was made on).
 One list: features not built, missed targets, failing tests and known weaknesses, a line and
 a reason each.
 
-- **Key import by AES key wrap not built (next release):** the KW and KWP model
-  (`jice_keywrap_ref`) and `dv/tests/cases/keywrap_vectors.txt` are checked only by the
-  model self-test; no `jice_top` test unwraps a key.
+- **Key import by AES key wrap not built (next release):** the chain unit and return path,
+  the read DMA's reads tagged by chain, the scheduler's import serialization and
+  completions in ring order per queue, the write DMA's detached results, context usage, the
+  inverse-cipher key array and the import install are specified ("Chain unit and return
+  path" and the "Next release" sections of the unit pages) but are not in this RTL. The
+  shared definitions of `jice_pkg` (algorithm field, usage, AES direction, chain records,
+  import attributes, the key-load port's `usage` and `key2` inputs and 3-bit response) and
+  the `jice_top` parameters `KWRAP_EN` and `CHAINS` are in place; both shipped
+  configurations set `KWRAP_EN` = 0 until the import is built (CFG2 reads KWRAP_EN 0 and
+  CHAINS 0), the key-load port ignores `usage` and `key2`, and every descriptor with a
+  non-zero ALG field ends with DESC_MALFORMED. The KW and KWP model (`jice_keywrap_ref`) and
+  `dv/tests/cases/keywrap_vectors.txt` are checked only by the model self-test; no
+  `jice_top` test unwraps a key.
 
 - **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
   `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb) and for `jice_regs`
@@ -207,8 +217,13 @@ a reason each.
   (12,997 cells, 4,050 pins) stopped at pin placement (PPL-0024: the die edge at 40%
   utilization is too short for its pins; `syn/config.mk` now gives pin-limited units a core
   for 20%); `jice_ghash` (67,455 cells) was stopped after its synthesis to free the memory
-  for other checks; `jice_ctx` did not start. Every unit but `jice_route` has changed since
-  its layout. The release check of the requirement is therefore not met.
+  for other checks; `jice_ctx` did not start. A third run, on a copy of the release commit
+  fcb057d, laid out `jice_route`: passed (2,526 cells, setup +804.1 / +1,139.8 ps, hold
+  +103.2 / +50.8 ps, no DRC violation, every net routed); its next unit, `jice_tag`, was
+  stopped in global routing after an hour, when the machine ran out of memory beside
+  other builds, and `jice_outseq`, `jice_regs`, `jice_fmt` and `jice_wdma` of that run did
+  not start. Only `jice_route` has a layout of the release commit. The release check of the
+  requirement is therefore not met.
 - **AES inverse cipher built in jice_aes but no token source issues inverse tokens yet**
   (chain unit, key import, CMAC, XTS not built): `jice_top` ties the direction to forward and
   leaves the inverse-cipher key output open, so no top-level test runs the inverse cipher; it
@@ -273,14 +288,18 @@ a reason each.
   attribute window"). Key agreement raises the receive next PN with frames in flight by the
   RAISE command instead (next PN := max(current, written), through the frames' own update
   path; specification, "Registers", "Receive next PN raise"; `sw/` function
-  `jice_ctx_rx_pn_raise`). Its test `top_il_pn_raise` is not yet in the suite; the existing
-  inline tests make no raise.
+  `jice_ctx_rx_pn_raise`), tested by `top_il_pn_raise` (both configurations). Not tested:
+  a raise while the RX log is full and a raise while an install of the context is pending;
+  the random rounds of `top_il_pn_raise` never move the lowest acceptable PN across a
+  multiple of 2^31 (only its directed held-verdict case tests a raise's effect on an XPN
+  recovery).
 - **Next-release features specified, not built:** the specification pages of the chain unit
   and return path, the descriptor algorithm field, context usage, key import by AES key
   wrap, AES-CMAC and AES-XTS ("Chain unit and return path", the CMAC and XTS pages, and the
   sections marked "Specified; not yet built in RTL" in the formats, registers and unit
-  pages) describe the next release; none of it but the AES inverse cipher is in the RTL: a descriptor with a non-zero ALG field ends with DESC_MALFORMED, as any descriptor
-  with a reserved bit set does today.
+  pages) describe the next release; none of it but the AES inverse cipher and the shared
+  definitions is in the RTL: a descriptor with a non-zero ALG field ends with
+  DESC_MALFORMED, as any descriptor with a reserved bit set does today.
 - **Extended packet numbers, limits:** a good receive frame with PN 2^64-1 exhausts the
   context's receive PN (RX_EXH, CTX_STATUS[7]): with replay protection on every later
   receive frame of the context is a REPLAY until a new install. XPN receive frames start
