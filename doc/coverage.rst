@@ -426,8 +426,10 @@ All 30 faults of the table drawn on commit ``a3e71e6``
     :doc:`verification`, ``top_il_xpn_inflight``). On the body-controller tree before the
     receive next-PN raise was merged the test passed with one bypass case hitting the
     timing (TREADY offset -12). ``make mutants MUTANTS="M30"`` on the tree with the test
-    gave no result (the mutant's build was terminated by a signal, the host out of
-    memory): the row and its waiver stay as they are until a run gives one.
+    and the raise (body-controller, the smallest configuration with the line): the
+    baseline passed (66.8 s) and ``M30`` is killed by ``top_il_xpn_inflight`` (exit status
+    1, 765 s on 2 jobs). Its waiver is dropped; ``dv/mutants/waivers.txt`` holds no row, and
+    the table gives 27 killed and 3 proved equivalent.
 
 Formal properties and their concurrent assertions
   Checked again against the cells as they stand with this document (commit ``8f5bfeb``):

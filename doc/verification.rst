@@ -1017,8 +1017,12 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   values above 34, among 29, equal 31, below 26. Not run: zonal-gateway, ``top_il_random``,
   ``top_il_xpn``, ``top_il_fwd`` and ``model_selftest`` with these changes (an earlier build
   for them was terminated by a signal, the host out of memory), ``make coverage`` (the
-  new cover points are not yet shown hit); ``make mutants MUTANTS="M30"`` ended the same way
-  (the mutant's build terminated: no result).
+  new cover points are not yet shown hit). Then, on the merged tree, ``make test
+  TESTS='^(top_regs|top_regs_pslverr|top_il_pn_raise|top_il_xpn_inflight|top_il_random|top_il_fwd|top_il_perf|top_gcm_spec|top_malformed|model_selftest|top_il_state|top_il_key_pn)$'``
+  in both configurations: 22 passed, 0 failed (``top_il_pn_raise`` 70.6 s body-controller,
+  113.7 s zonal-gateway; ``top_il_perf`` within its targets); ``make mutants
+  MUTANTS="M30"`` (body-controller): ``M30`` killed by ``top_il_xpn_inflight`` (exit
+  status 1).
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit
 benches (see :doc:`coverage` and :doc:`build` for their own figures). The requirement's

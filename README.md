@@ -232,12 +232,12 @@ a reason each.
   (`make synth-unit UNIT=jice_aes CONFIG=zonal-gateway`: 213,586 cells, +995.8 ps, against
   169,489 cells forward-only) but not laid out (the `jice_aes` layout figures are from
   before it).
-- **Mutant M30 waived:** the PN recovery's bypass of the frame one cycle ahead
-  (`jice_stream_pnrec.sv` 275) is never needed by any test: it matters only when two
-  receive frames of one XPN context enter the recovery in consecutive cycles (a frame
-  recovered again after its wait followed at once by a new frame of the context), a timing
-  no test makes and no cover point shows; neither a test nor a proof yet
-  (`dv/mutants/waivers.txt`).
+- **PN recovery bypass reached at one timing only:** `top_il_xpn_inflight`'s bypass cases
+  (a frame recovered again after its wait, a new frame of its context checked in the next
+  cycle) hit the bypass of `jice_stream_pnrec.sv` at one TREADY offset of the 65 swept per
+  configuration (cover point `rec_byp_c`); mutant M30 of that line is now killed by the
+  test (`make mutants MUTANTS="M30"`), and its waiver dropped. If the RTL latencies change
+  the timing may leave the sweep; the test then fails by its own check.
 - **Redundant checks found by the mutants:** `jice_rdma_desc.sv` 173 (`space_o` is 1 in
   every cycle in `jice_top`, as the scheduler takes a descriptor every cycle; M08, proved),
   `jice_stream_eg.sv` 163 (the egress mask repeats the route stage's byte mask; M25,
