@@ -292,7 +292,11 @@ a reason each.
   a raise while the RX log is full and a raise while an install of the context is pending;
   the random rounds of `top_il_pn_raise` never move the lowest acceptable PN across a
   multiple of 2^31 (only its directed held-verdict case tests a raise's effect on an XPN
-  recovery).
+  recovery). Two forwarding paths of the raise are not reached by `top_il_pn_raise`'s
+  rounds: the s1 snoop of the check stage (cover point `c_raise_snoop1` of
+  `jice_stream_check`, never hit) in either configuration and the s2 snoop
+  (`c_raise_snoop2`) at body-controller; the coverage plan requires only the points that
+  are hit, and no test aims at the raise's timing against a frame's check stages yet.
 - **Next-release features specified, not built:** the specification pages of the chain unit
   and return path, the descriptor algorithm field, context usage, key import by AES key
   wrap, AES-CMAC and AES-XTS ("Chain unit and return path", the CMAC and XTS pages, and the
