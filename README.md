@@ -167,6 +167,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | ICV after the last payload beat | <= 16 cycles | 7 (64-byte frames), 9 (1,518-byte frames) | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | inline 64-byte frames / 1,518-byte frames | one per 13 cycles / >= 0.92 egress beats per cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | inline XPN frames protected by scapy, both directions, AES-128/256 (and 192 at zonal-gateway) | bit-exact egress, ICV and status | 140 vectors at zonal-gateway, 96 at body-controller, 0 mismatches; every passing frame also round-tripped | `make test TESTS='^top_il_xpn$'` |
+| receive next-PN raise against back-to-back receive frames, 32-bit and XPN contexts | every verdict and the final RX_PN as the model predicts | 704 frames at body-controller, 0 mismatches (OK 538, AUTH_FAIL 51, REPLAY 115, 120 random rounds and directed cases); passes at zonal-gateway | `make test TESTS='^top_il_pn_raise$'` |
 | unrolled AES, mixed key sizes and bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles | `make test TESTS='^aes_random$' CONFIG=zonal-gateway` |
 | unrolled AES inverse cipher, random direction, key size and key, bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles; 1,000 inverse per key size in 1,000 cycles | `make test TESTS='^aes_random_inv$' CONFIG=zonal-gateway` |
 | iterative AES inverse cipher (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 inverse blocks in 604 cycles, 4 in <= 40; AES-256 844 cycles, 4 in <= 56 | `make test TESTS='^aes_random_inv$' CONFIG=body-controller` |
@@ -178,7 +179,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | GCM job test on the netlist in Icarus (body-controller) | passes | passed, 7 jobs with unaligned buffers (release commit fcb057d) | `make gls` |
 | formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 (release commit fcb057d, in `make ci`) | `make formal` |
 | line and branch coverage, cover points | 90%, every cover point | 99.8% lines (1,250 of 1,252), 99.4% branches (1,908 of 1,920), every cover point (release commit fcb057d, in `make ci`) | `make coverage` |
-| one-line RTL faults | 30 killed, at most 2 waived | 26 killed, 3 proved equivalent (M01 and M25 by eqy, M08 by sby), 1 waived survivor (M30): passes, 30 of 30 (table drawn on commit a3e71e6; all rows on its RTL, then the five rows with new proofs and checks again) | `make mutants JOBS=3 MUTANTS_UPDATE=1`, then `MUTANTS="M01 M08 M21 M25 M28"` |
+| one-line RTL faults | 30 killed, at most 2 waived | 27 killed, 3 proved equivalent (M01 and M25 by eqy, M08 by sby), none waived: passes, 30 of 30 (table drawn on commit a3e71e6; all rows on its RTL, then the five rows with new proofs and checks again; M30 killed since by the bypass cases of `top_il_xpn_inflight`, on the RTL with the receive next-PN raise) | `make mutants JOBS=3 MUTANTS_UPDATE=1`, then `MUTANTS="M01 M08 M21 M25 M28"`, then `MUTANTS="M30"` |
 
 Acceptance, synthesis, layout and netlist checks are not part of CI (the specification's
 "Coverage and mutation targets", "Verification" and "Synthesis and timing" say what each run
