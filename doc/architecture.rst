@@ -11,9 +11,9 @@ GHASH of its section III and the sub-pipelined key expansion) and "Design of a
 High-Performance AES-GCM Authenticated Encryption Hardware Core in 90 nm CMOS" (Nguyen Anh Thai
 et al.; the composite-field S-box and the Karatsuba multiplier).
 
-Of the section "Next release: return path, algorithms and key import", key import is built
-in RTL in both shipped configurations; AES-CMAC and AES-XTS are specified; not yet built in
-RTL (that section says which parts). The other sections describe the built engine.
+Of the section "Next release: return path, algorithms and key import", key import and AES-CMAC
+are built in RTL in both shipped configurations; AES-XTS is specified; not yet built in RTL
+(that section says which parts). The other sections describe the built engine.
 
 .. contents::
    :local:
@@ -345,12 +345,13 @@ The next release adds AES-CMAC (NIST SP 800-38B), AES-XTS (IEEE Std 1619-2018) a
 import by AES key wrap (NIST SP 800-38F, KW and KWP). Built in RTL, in both shipped
 configurations (``KWRAP_EN`` = 1, ``CHAINS`` 16 and 4): the AES inverse cipher, the
 inverse-cipher key in the context, the algorithm field, context usage GCM and KEK, the
-return path and the chain unit for import chains, the reads tagged by chain, key import
-and the completions in ring order per queue, with the chain-job detach in the output
-sequencer and the write DMA. Specified; not yet built in RTL: AES-CMAC and AES-XTS and
-every part that only they use (``CMAC_EN`` and ``XTS_EN`` are not parameters of
-``jice_top``; ALG 1 and 2 end with ``DESC_MALFORMED``; usages CMAC and XTS are refused),
-the usage check of inline frames and the usage read-back in CTX_STATUS. This
+return path and the chain unit for import and CMAC chains, the reads tagged by chain, key
+import, AES-CMAC (``CMAC_EN`` = 1 in both shipped configurations: usage CMAC, the CMAC
+descriptor, the message reads, the chain MAC compare in the tag unit and the MAC writer of
+the write DMA) and the completions in ring order per queue, with the chain-job detach in
+the output sequencer and the write DMA. Specified; not yet built in RTL: AES-XTS and every
+part that only it uses (``XTS_EN`` is not a parameter of ``jice_top``; ALG 2 ends with
+``DESC_MALFORMED``; usage XTS is refused). This
 section gives the structure of CMAC and XTS and what they build on: the AES
 inverse cipher, the return path and the chain unit, the descriptor's algorithm field and the
 contexts' usage, and key import.

@@ -8,12 +8,13 @@ the lowest address. Inside the engine a 128-bit block holds byte 0 of its string
 ``[127:120]``, the bit order of NIST SP 800-38D; the read DMA and write DMA convert.
 
 Built in RTL, in both shipped configurations: the descriptor's algorithm field (ALG) with
-the key import descriptor (ALG 3 and 4), the data-unit size field ``DU_SIZE`` (checked to be
-zero), context usage (GCM and KEK), the status ``UNWRAP_FAIL``, the error phase ``BLOB``,
-and the key-load port's ``usage`` field and 3-bit response with ``BAD_USAGE``. Specified;
-not yet built in RTL: the CMAC and XTS descriptors (ALG 1 and 2 end with ``DESC_MALFORMED``
-in every configuration), the usages CMAC and XTS (an INSTALL with either is answered
-``BAD_USAGE``, an import with either ends with ``DESC_MALFORMED``), the key-load port's
+the key import descriptor (ALG 3 and 4), the CMAC descriptor (ALG 1, with ``CMAC_EN``), the
+data-unit size field ``DU_SIZE`` (checked to be zero), context usage (GCM, CMAC with
+``CMAC_EN``, and KEK), the status ``UNWRAP_FAIL``, the error phase ``BLOB``, and the
+key-load port's ``usage`` field and 3-bit response with ``BAD_USAGE``. Specified; not yet
+built in RTL: the XTS descriptor (ALG 2 ends with ``DESC_MALFORMED`` in every
+configuration), the usage XTS (an INSTALL with it is answered ``BAD_USAGE``, an import with
+it ends with ``DESC_MALFORMED``), the key-load port's
 ``key2`` field (ignored), the ``BAD_KEY2`` response and the status ``KEY_REFUSED`` (never
 given: their only cause is an XTS key pair). Everything else on this page describes the
 built engine.
@@ -510,8 +511,8 @@ Response code   Meaning
 4 BAD_USAGE     INSTALL with a usage the configuration leaves out (CMAC without
                 CMAC_EN, XTS without XTS_EN, KEK without KWRAP_EN), XTS with an AES-192
                 key, or xpn with a usage other than GCM; nothing changed. This
-                release builds neither CMAC nor XTS: every INSTALL with usage CMAC or
-                XTS is refused with BAD_USAGE
+                release builds no XTS: every INSTALL with usage XTS is refused with
+                BAD_USAGE
 5 BAD_KEY2      INSTALL with usage XTS whose Key2 equals its key (Key1), compared over
                 the key size: IEEE Std 1619-2018 requires the two XTS keys to differ;
                 nothing changed (checked after ``BAD_USAGE``); not given by this

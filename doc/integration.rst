@@ -1,12 +1,12 @@
 Integration guide
 =================
 
-Of the section "Next release: algorithms and key import", key import is built in RTL in
-both shipped configurations, with its driver functions in ``sw/`` (``jice_algs_get``,
-``jice_import_blob_len``, ``jice_import_post``, the ``alg`` field of ``struct jice_job`` and
-the ``usage`` field of ``struct jice_ctx_info``; compiled by ``make lint``, not run by a
-test: the top-level tests build their descriptors in the testbench); AES-CMAC and AES-XTS
-are specified; not yet built in RTL, nor their driver functions. The other sections
+Of the section "Next release: algorithms and key import", key import and AES-CMAC are
+built in RTL in both shipped configurations; AES-XTS is specified; not yet built in RTL.
+``sw/`` has the key import's driver functions (``jice_algs_get``, ``jice_import_blob_len``,
+``jice_import_post``, the ``alg`` field of ``struct jice_job`` and the ``usage`` field of
+``struct jice_ctx_info``; compiled by ``make lint``, not run by a test: the top-level tests
+build their descriptors in the testbench), none for CMAC or XTS. The other sections
 describe the built block.
 
 .. contents::
@@ -166,20 +166,21 @@ Next release: algorithms and key import
 ---------------------------------------
 
 Built in RTL: key import by KW and KWP (descriptor ALG 3 and 4, :doc:`formats`, "Key
-import descriptor") with the ``jice_top`` parameters ``KWRAP_EN`` and ``CHAINS`` and their
-elaboration checks, which both shipped configurations set to ``KWRAP_EN`` = 1 and
-``CHAINS`` 16 (zonal-gateway) and 4 (body-controller), so CFG2 reads KWRAP_EN 1 and CHAINS
-16 or 4; and the key-load port's wider ports ``key_req_usage_i`` (2 bits),
-``key_req_key2_i`` (256 bits) and ``key_rsp_status_o`` (3 bits): an INSTALL with usage GCM
-or KEK is carried out, one with usage CMAC or XTS (and XPN with usage KEK, XTS with
-AES-192) is answered ``BAD_USAGE`` (4); ``key_req_key2_i`` is ignored and ``BAD_KEY2`` (5)
-is never given. Specified; not yet built in RTL: AES-CMAC and AES-XTS (``CMAC_EN`` and
-``XTS_EN`` are not parameters of ``jice_top``; CFG2 reads CMAC_EN 0 and XTS_EN 0; their
-descriptors end with ``DESC_MALFORMED``) and the usage field of CTX_STATUS. Not in
-``sw/``: every driver declaration below; ``sw/jice_regs.h`` has the CFG2 field names
-(``JICE_CFG2_KWRAP_EN_BIT``, ``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS bits), and
-``sw/jice_drv.h``'s ``enum jice_status`` ends at ``JICE_ST_ABORTED``. The driver posts
-GCM descriptors only (``jice_desc_post`` writes ALG 0), so it cannot post an import; its
+import descriptor") and AES-CMAC (descriptor ALG 1, :doc:`formats`, "CMAC descriptor (ALG
+1)"), with the ``jice_top`` parameters ``KWRAP_EN``, ``CMAC_EN`` and ``CHAINS`` and their
+elaboration checks, which both shipped configurations set to ``KWRAP_EN`` = 1, ``CMAC_EN``
+= 1 and ``CHAINS`` 16 (zonal-gateway) and 4 (body-controller), so CFG2 reads KWRAP_EN 1,
+CMAC_EN 1 and CHAINS 16 or 4; and the key-load port's wider ports ``key_req_usage_i`` (2
+bits), ``key_req_key2_i`` (256 bits) and ``key_rsp_status_o`` (3 bits): an INSTALL with
+usage GCM, KEK or (with ``CMAC_EN``) CMAC is carried out, one with usage XTS (and XPN with
+usage other than GCM, XTS with AES-192) is answered ``BAD_USAGE`` (4); ``key_req_key2_i``
+is ignored and ``BAD_KEY2`` (5) is never given. Specified; not yet built in RTL: AES-XTS
+(``XTS_EN`` is not a parameter of ``jice_top``; CFG2 reads XTS_EN 0; its descriptors end
+with ``DESC_MALFORMED``) and the usage field of CTX_STATUS. Not in ``sw/``: every driver
+declaration below; ``sw/jice_regs.h`` has the CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``,
+``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS bits), and ``sw/jice_drv.h``'s ``enum
+jice_status`` ends at ``JICE_ST_ABORTED``. The driver posts GCM descriptors only
+(``jice_desc_post`` writes ALG 0), so it cannot post an import or a CMAC job; its
 completions are read by ``jice_cpl_poll`` like every other.
 
 Parameters of ``jice_top`` added (checked at elaboration):

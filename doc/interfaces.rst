@@ -8,7 +8,7 @@ backpressure: its consumer takes every beat. All units are in the core clock dom
 (``clk_i``, ``rst_ni``) except the APB side of the register file.
 
 The section "Next release: chain unit, key import and algorithms" is built in RTL for key
-import and specified; not yet built in RTL for CMAC and XTS (that section says which
+import and AES-CMAC and specified; not yet built in RTL for XTS (that section says which
 ports). The other sections describe the built ports.
 
 .. contents::
@@ -553,17 +553,19 @@ Register file: ``jice_regs``
 Next release: chain unit, key import and algorithms
 ---------------------------------------------------
 
-Built in RTL for key import, and connected at ``jice_top`` under the names of the table:
-every connection below but those of CMAC (``cmac_set_*``, ``cmac_mac_*``, ``mres_*``), with
-``aes_dir`` on every token, ``out_ikey_o`` and ``h_ikey_o`` for every install, and the
-parameters ``CHAINS`` and ``KWRAP_EN`` (both in ``jice_top`` and ``jice_fmt``; ``CHAINS`` in
-``jice_rdma``; ``KWRAP_EN`` in ``jice_ctx`` and in ``jice_sched``, which also has
-``CMAC_EN`` and ``XTS_EN``, to which ``jice_top`` gives 0). Specified; not yet built in RTL:
-the CMAC connections, the parameters ``CMAC_EN`` and ``XTS_EN`` elsewhere than in
-``jice_sched``, and the XTS ports inside the formatter. ``imp_refused_o`` exists and is tied
-to 0 in ``jice_ctx`` (its only cause is an XTS key pair). New signals between the units, by
-connection; the types are added to ``jice_pkg`` (list below). Every valid/ready pair follows
-the rule at the top of this page; a port without a ready has no backpressure.
+Built in RTL for key import and AES-CMAC, and connected at ``jice_top`` under the names of
+the table: every connection below, the CMAC ones (``cmac_set_*``, ``cmac_mac_*``,
+``mres_*``) included, with ``aes_dir`` on every token, ``out_ikey_o`` and ``h_ikey_o`` for
+every install, and the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (``CHAINS`` in
+``jice_top``, ``jice_fmt`` and ``jice_rdma``; ``KWRAP_EN`` in ``jice_top``, ``jice_fmt``,
+``jice_ctx`` and ``jice_sched``; ``CMAC_EN`` in ``jice_top``, given to ``jice_sched``,
+``jice_fmt``, ``jice_ctx``, ``jice_tag`` and ``jice_wdma``; ``jice_sched`` also has
+``XTS_EN``, to which ``jice_top`` gives 0). Specified; not yet built in RTL: the parameter
+``XTS_EN`` elsewhere than in ``jice_sched`` and the XTS ports inside the formatter.
+``imp_refused_o`` exists and is tied to 0 in ``jice_ctx`` (its only cause is an XTS key
+pair). New signals between the units, by connection; the types are added to ``jice_pkg``
+(list below). Every valid/ready pair follows the rule at the top of this page; a port
+without a ready has no backpressure.
 
 .. code-block:: text
 

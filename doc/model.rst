@@ -8,11 +8,12 @@ written from the standards and from this specification, not from the RTL, and sh
 ``jice_pkg`` with the design. Every unit and top-level testbench takes its expected values
 from it. It is untimed: it predicts what a job, a frame or a block gives, not when.
 
-The CMAC part of the section "CMAC and XTS semantics" is specified; not yet built (neither
-in the RTL nor in the model). Its XTS part is built in the model (``jice_xts_ref`` and the
-XTS jobs of ``jice_job_ref``) and checked by the model self-test; the XTS RTL is not built,
-so no engine test has run against it. The other sections, "Key import semantics" among
-them, describe the model as it is.
+The section "CMAC and XTS semantics" is built in the model: its CMAC part in
+``jice_cmac_ref`` and the CMAC jobs of ``jice_job_ref``, checked by the model self-test and
+run against the RTL by the top-level CMAC tests; its XTS part in ``jice_xts_ref`` and the
+XTS jobs of ``jice_job_ref``, checked by the model self-test (the XTS RTL is not built, so
+no engine test has run against it). The other sections, "Key import semantics" among them,
+describe the model as it is.
 
 .. contents::
    :local:
@@ -132,7 +133,8 @@ Classes and API
    ``pld``, ``etag``) and the outputs it computed (``out``, ``tag``, ``tag_match``).
    ``cpl(phase_bit)`` gives the completion record; ``check_cpl(got, phase_bit, why)`` and
    ``check_dst(mem, msgs)`` compare a record and the memory after the job.
-   ``allow_abort()`` widens the prediction for a job in flight during a flush of its queue.
+   ``allow_abort()`` widens the prediction for a job in flight during a flush of its queue;
+   ``allow_kill()`` that of a CMAC job in flight during a zeroize of its context.
    ``access_phases(ph)`` lists the phases in which the job makes a bus access, for error
    injection. Static checks for other benches: ``malformed_reason``, ``policy_reason``,
    ``src_bytes``, ``dst_bytes``, ``is_import``, ``alg_built``. Key import (ALG 3 and 4):
@@ -155,6 +157,14 @@ Classes and API
    attributes, byte 28 its first byte, and as the salt word holds it), and for benches
    ``attr(...)`` and ``desc(...)``, which build the attributes and the descriptor of an
    import from their fields.
+
+``jice_cmac_ref`` (AES-CMAC, NIST SP 800-38B; static)
+   ``dbl``, ``subkeys(key, ks, k1, k2)``, ``mac_full(key, ks, msg)`` (the 16-byte C_n),
+   ``mac(key, ks, msg, tag_len)``, ``verify(key, ks, msg, t)``; for the job model
+   ``is_cmac``, ``src_total``, ``dst_total``, ``malformed_reason(d, cfg)`` (the CMAC checks
+   at dispatch), ``policy_reason(d, q, ctx, cfg)`` (the context after its read); for benches
+   ``desc(ctx, dir, tag_len, src, len, dst, sg_cnt, cookie, irq)``. "CMAC and XTS
+   semantics" below.
 
 ``jice_macsec_ref`` (inline frames)
    ``process(frame, sideband, ctx, cfg)``; results: ``out`` (egress frame), ``status``,
@@ -373,7 +383,7 @@ Look-aside jobs, added to "Look-aside job semantics" (step numbers there):
 * Step 2, the algorithm first (it decides the descriptor's layout): ALG 5..7
   (``ALG reserved``), or an algorithm whose enable is 0 in the configuration (``ALG not
   built``; ``jice_eng_cfg_t`` gives ``CMAC_EN``, ``XTS_EN``, ``KWRAP_EN``):
-  ``DESC_MALFORMED``, phase ``DISPATCH``. A CMAC or XTS descriptor of a configuration that
+  ``DESC_MALFORMED``, phase ``DISPATCH``. An XTS descriptor of a configuration that
   enables them stops the model with a fatal error (not modelled; no configuration of this
   release builds them). An ALG 0 descriptor then has the first release's checks, with
   ``DU_SIZE not zero`` in place of the reserved CTRL bits it replaces; an import has the
@@ -446,11 +456,10 @@ RX_EXH.
 CMAC and XTS semantics
 ----------------------
 
-The CMAC part is specified; not yet built (neither in the RTL nor in the model): a CMAC
-descriptor of a configuration with ``CMAC_EN`` stops the model with a fatal error. The XTS
-part is built in the model (``jice_xts_ref``, and ``jice_job_ref`` for the job), not in the
-RTL. The semantics the model
-implements for AES-CMAC and AES-XTS jobs, written from :doc:`formats` ("CMAC descriptor
+AES-CMAC: built in the model (``jice_cmac_ref``, ``jice_job_ref``) and in the RTL. AES-XTS:
+built in the model (``jice_xts_ref``, and ``jice_job_ref`` for the job), not in the RTL.
+The semantics the model implements for AES-CMAC and AES-XTS jobs, written from
+:doc:`formats` ("CMAC descriptor
 (ALG 1)", "XTS descriptor (ALG 2)", "Key-load port") and the standards; class and function
 names are the model's to choose, the behaviour is fixed here. The model stays untimed.
 
@@ -476,6 +485,44 @@ AES-CMAC (NIST SP 800-38B):
   ``EXP_EITHER``; the bench accepts either.
 * Access phases for error injection: ``SG`` (with SRC_SG), ``PLD`` (PLDLEN > 0), ``ETAG``
   (verify), ``TAG_WR`` (generate).
+
+What the model does for CMAC (``jice_cmac_ref``, static; ``jice_job_ref`` for the job):
+
+* ``dbl(x)`` (section 6.1, R_128 = 8'h87 in bits [7:0]), ``subkeys(key, ks, k1, k2)`` from
+  L = CIPH_K(0^128) through ``jice_aes_ref``, ``mac_full(key, ks, msg)`` (C_n: n = max(1,
+  ceil(PLDLEN / 16)), the last block XORed with K1 when it is complete, else padded with
+  8'h80 and zeros and XORed with K2, C_i = CIPH_K(C_(i-1) XOR M_i)), ``mac(key, ks, msg,
+  tag_len)`` (its first ``tag_len`` bytes) and ``verify(key, ks, msg, t)`` (a T' of 4 to 16
+  bytes equal to the MAC of its length).
+* ``malformed_reason(d, cfg)``, after the ALG checks of ``jice_job_ref`` (ALG reserved, ALG
+  not built): IV_INLINE, AAD_SG, DST_SG; IV_LEN, AADLEN (all 32 bits), SGCNT[9:0],
+  SGCNT[29:20]; a bit of the IV field, AADPTR; DU_SIZE; TAG_LEN outside 4 .. 16; DSTPTR not
+  zero on verify; then the reserved fields of "Descriptor checks" (CTRL bit 23, SGCNT
+  [31:30], PLDLEN [31:24]) and CTX below NUM_CTX; then SRC_SG with count 0 and a non-zero
+  source total, SRCPTR (source total not zero) and DSTPTR (generate) at or above
+  AXI_ADDR_W. Each check has its own ``reason``. ``policy_reason(d, q, ctx, cfg)``: usage
+  not CMAC (``context usage not CMAC``), ALLOW_LA, the queue's ALLOW_QUEUE bit, ALLOW_ENC
+  (generate), ALLOW_DEC (verify), the key size; ALLOW_IL is not needed. A GCM descriptor on
+  a CMAC context is ``POLICY_DENIED`` (``context usage not GCM``).
+* ``src_total`` = PLDLEN (+ TAG_LEN on verify), ``dst_total`` = TAG_LEN on generate, 0 on
+  verify (``jice_job_ref::dst_bytes``); the destination is one extent at DSTPTR whatever
+  DST_SG says, so the bytes a malformed or failed job must leave unchanged are the TAG_LEN
+  bytes at DSTPTR. ``desc(...)`` builds a CMAC descriptor from its fields for the benches.
+* ``predict``: the source SG list is read (``read_list``, pointer bits [3:0] ignored,
+  entry addresses cut to AXI_ADDR_W); an injected ``SG`` error (with SRC_SG and a non-zero
+  source total), a mismatch, an injected ``PLD`` error (PLDLEN > 0) or ``ETAG`` error
+  (verify) ends the job with nothing written and BYTES 0, in that order; then the message
+  and the expected MAC are gathered along the source segments and the MAC computed
+  (``tag``; ``tag_match`` on verify). ``TAG_WR`` on generate gives the write status, the MAC
+  bytes ``EXP_EITHER``, BYTES 0 .. TAG_LEN - 1 (the MAC is one burst). ``DATA_WR``, ``IV``,
+  ``AAD``, ``TAG_WR`` on verify and ``ETAG`` on generate are not applied.
+  ``access_phases`` gives ``DESC``, ``CPL_WR`` and the phases above.
+* ``allow_kill()``: a job in flight during a zeroize of its context may end
+  ``CTX_INVALID`` with phase ``NONE`` and BYTES 0, or cleanly; its MAC bytes become
+  ``EXP_EITHER``. ``check_cpl`` refuses ``CTX_INVALID`` with another phase or BYTES, and
+  refuses it without ``allow_kill()``. A job dispatched after the zeroize is predicted with
+  the context invalid (``CTX_INVALID``, phase ``DISPATCH``), as the bench's second
+  candidate.
 
 AES-XTS (IEEE Std 1619-2018):
 
@@ -515,11 +562,11 @@ Key-load port and import, added to "Key import semantics":
 * An import whose unwrap passes with usage XTS and Key1 equal to Key2: ``KEY_REFUSED``
   (status 14), phase ``NONE``, the target unchanged.
 
-Checked against (for the model bench, when the features are built): the CMAC examples of
-SP 800-38B (its appendix D, AES-128, -192 and -256, messages of 0, 16, 40 and 64 bytes)
-and the Python cryptography package's ``cmac.CMAC`` with ``algorithms.AES`` for random
-keys, lengths 0 .. 600 bytes and every TAG_LEN (the truncation taken from the full MAC);
-the XTS-AES test vectors of IEEE Std 1619-2018, annex B (vectors with full blocks and with
+Checked against (for the model bench; CMAC built and checked, XTS when it is built): the
+CMAC examples of SP 800-38B (its appendix D, AES-128, -192 and -256, messages of 0, 16, 40
+and 64 bytes) and the Python cryptography package's ``cmac.CMAC`` with ``algorithms.AES``
+for random keys, lengths 0 .. 9 KiB and every TAG_LEN (the truncation taken from the full
+MAC; see "What each part is checked against"); the XTS-AES test vectors of IEEE Std 1619-2018, annex B (vectors with full blocks and with
 a partial last block), and OpenSSL's libcrypto (``EVP_aes_128_xts``, ``EVP_aes_256_xts``,
 which steal ciphertext for a last partial block) for random data units of 16 .. 4,096
 bytes, each unit encrypted separately with its tweak value, in both directions; the
@@ -595,6 +642,30 @@ ran and passed, and has a time watchdog.
   place of AES-192 (67); the length rule of the last data unit left out (3).
 * Key import (``tb_model_import.svh``): the cases listed at the end of "Key import
   semantics", with ``+keywrap_vectors=<path>`` as for the key-wrap test.
+* AES-CMAC (``tb_model_cmac.svh``): ``dbl`` on four values worked out by hand; every
+  example of ``dv/tests/cases/cmac_sp800_38b.txt`` (``+cmac_sp800_38b=<path>``: the twelve
+  examples of "Recommendation for Block Cipher Modes of Operation: The CMAC Mode for
+  Authentication", NIST SP 800-38B, appendix D, typed in: key, K1, K2, message of 0, 16,
+  40 or 64 bytes, MAC), its subkeys, MAC, every truncation 4 .. 16 as the MAC's prefix,
+  verify of each and its refusal with a bit changed in the first, a middle and the last
+  byte, and of a message one byte longer; every case of ``dv/tests/cases/cmac_vectors.txt``
+  (``+cmac_vectors=<path>``, the Python cryptography package, ``dv/tests/gen_cmac.py``): a
+  pass line's MAC and verify, a fail line's refusal; a missing file, an unparsed line, a
+  file without pass and fail lines, without every key size, every MAC length 4 .. 16,
+  every residue of the length modulo 16 or a 9 KiB message fails. Job semantics, directed,
+  with the expected MACs of the SP 800-38B examples (AES-128 examples 1 to 3, AES-192
+  example 7, AES-256 example 11): generate with every TAG_LEN (MAC bytes at DSTPTR,
+  BYTES), the empty message and one complete block, verify pass and fail per TAG_LEN, a
+  source SG list split between the message and the MAC with a zero-length entry, a short
+  list and a trailing non-empty entry (``SG_MISMATCH``), SG, PLD and ETAG read errors and
+  the MAC write error, phases that have no access, a completion write error, ABORTED after
+  ``allow_abort()``, CTX_INVALID in flight after ``allow_kill()`` (and its refusal with
+  another phase, BYTES or without it), every check at dispatch alone with its reason in a
+  256-context 40-bit and a 16-context 32-bit configuration, near misses that pass, ALG 1
+  without CMAC_EN, CTX_INVALID ranked after the checks and before the usage, the usage
+  (GCM, XTS and KEK contexts), each policy bit both ways, the key size, a policy-denied job
+  ignoring a read error, and a GCM job on a CMAC context; ``check_cpl`` and ``check_dst``
+  shown to refuse a wrong BYTES and a memory without the MAC.
 * GCM, GHASH, H: "The Galois/Counter Mode of Operation (GCM)", McGrew and Viega, appendix
   B, test cases 1 to 18 (96-bit, 64-bit and 480-bit IVs; AES-128, -192, -256): H, GHASH(H,
   A, C), ciphertext, tag, every allowed tag length, decryption and a flipped tag bit.
@@ -691,6 +762,21 @@ virtual environment below: ``build/venv/bin/python dv/tests/gen_xts.py`` writes 
 ciphertexts were compared once with the package's XTS (every vector but vector 1, whose
 equal keys the package refuses), which gave the same bytes; that comparison is not a
 committed check.
+
+``dv/tests/gen_cmac.py`` writes ``dv/tests/cases/cmac_vectors.txt``: AES-CMAC MACs of NIST
+SP 800-38B by the Python cryptography package (``cmac.CMAC`` with ``algorithms.AES``, each
+checked by ``CMAC.verify``), fixed by a seed: every residue of the message length modulo 16
+under AES-128, -192 and -256 (zero to four whole blocks before the last), the empty message
+under each key size with MACs of 4, 8 and 16 bytes, 48 random lengths of 1 to 600 bytes,
+and eight long messages of 1,023 to 9,216 bytes; every MAC length 4 .. 16 in turn (the
+first TAG_LEN bytes of the MAC); and verify fail cases made from two pass cases in three:
+the MAC with one bit flipped, or the message with one bit flipped under the MAC of the
+original (the generator checks that each differs from the true MAC). One case a line:
+``name key_bits key msg mac result``; the header says so. ``dv/tests/cases/
+cmac_sp800_38b.txt`` holds the twelve examples of SP 800-38B, appendix D, typed in (not
+generated). Rerun from the repository root with the same virtual environment:
+``build/venv/bin/python dv/tests/gen_cmac.py`` writes the file, ``--check`` compares it.
+The top-level CMAC tests (``top_cmac``) use both files.
 
 ``dv/tests/gen_keywrap.py`` writes ``dv/tests/cases/keywrap_vectors.txt``: key wraps of
 NIST SP 800-38F by the Python cryptography package (``aes_key_wrap``,

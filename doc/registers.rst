@@ -267,7 +267,7 @@ built: read-only, from the ``jice_top`` parameters through ``CFG2_VALUE``:
 =========  ==========  ===========================================================
 Bits       Name        Value
 =========  ==========  ===========================================================
-[16]       CMAC_EN     AES-CMAC built: 0 (no configuration of this release builds it)
+[16]       CMAC_EN     the ``jice_top`` parameter ``CMAC_EN``: AES-CMAC
 [17]       XTS_EN      AES-XTS built: 0 (no configuration of this release builds it)
 [18]       KWRAP_EN    the ``jice_top`` parameter ``KWRAP_EN``: key import by AES key
                        wrap
@@ -275,12 +275,12 @@ Bits       Name        Value
                        unit) when KWRAP_EN, CMAC_EN or XTS_EN is set, else 0
 =========  ==========  ===========================================================
 
-Bits [23:19] and [31:29] read 0. Both shipped configurations build key import
-(``KWRAP_EN`` = 1 in their ``cfg/`` files) and neither CMAC nor XTS, so zonal-gateway reads
-CFG2[18:16] = 3'b100 and CHAINS = 16, body-controller 3'b100 and CHAINS = 4 (``jice_top``
-sets CMAC_EN and XTS_EN to 0 in ``CFG2_VALUE``; ``top_regs`` expects the fields from the
-configuration). Software checks these bits before it posts a CMAC, XTS or import
-descriptor: a
+Bits [23:19] and [31:29] read 0. Both shipped configurations build key import and AES-CMAC
+(``KWRAP_EN`` = 1 and ``CMAC_EN`` = 1 in their ``cfg/`` files) and not XTS, so
+zonal-gateway reads CFG2[18:16] = 3'b101 and CHAINS = 16, body-controller 3'b101 and
+CHAINS = 4 (``jice_top`` sets XTS_EN to 0 in ``CFG2_VALUE``; ``top_regs`` expects the
+fields from the configuration). Software checks these bits before it posts a CMAC, XTS or
+import descriptor: a
 descriptor of an algorithm the configuration leaves out ends with ``DESC_MALFORMED``
 (:doc:`formats`, "Descriptor", the algorithm table).
 

@@ -609,8 +609,8 @@ at the top level by the ``top_import*`` tests against the model (its import sema
        untouched (its old key still used); blob lengths off the table and every import check
        at dispatch: DESC_MALFORMED with no access; a KEK never installed: CTX_INVALID;
        import under a GCM context and GCM jobs on a KEK context, KEK policies: POLICY_DENIED;
-       key-load INSTALL with usage CMAC or XTS (not built), XTS-AES-192, XPN with usage KEK:
-       BAD_USAGE
+       key-load INSTALL with usage CMAC (without CMAC_EN; with it, usage CMAC with XPN) or
+       XTS (not built), XTS-AES-192, XPN with usage KEK: BAD_USAGE
      - ``top_import_fail``
      - ``jice_fmt_chain.c_fail_*``, ``c_blob_*``, ``c_imp_nochain``,
        ``jice_ctx_keyport.imp_flush_c``, ``imp_none_c``, ``kill_c``
@@ -658,9 +658,10 @@ at the top level by the ``top_import*`` tests against the model (its import sema
        anywhere, none of a passed one outside the context store)
      - ``jice_ctx_keyport.imp_install_c``, ``imp_flush_c``
      - tested
-   * - Descriptor ALG field: 1 and 2 (not built) and 5..7 (reserved) DESC_MALFORMED; 3 and 4
-       are imports (a valid one completes OK, a GCM descriptor with ALG 3 or 4 fails an
-       import check); DU_SIZE with ALG 0 malformed
+   * - Descriptor ALG field: 2 (not built), 1 where CMAC_EN is 0, and 5..7 (reserved)
+       DESC_MALFORMED; 3 and 4 are imports (a valid one completes OK, a GCM descriptor with
+       ALG 3 or 4 fails an import check); with CMAC_EN a GCM descriptor with ALG 1 fails a
+       CMAC check; DU_SIZE with ALG 0 malformed
      - ``top_malformed``, ``model_selftest``
      - none
      - tested
@@ -677,15 +678,14 @@ at the top level by the ``top_import*`` tests against the model (its import sema
    * - CTX_STATUS[9:8] reads the context's usage (:doc:`registers`): 3 for a KEK installed
        over the key-load port and for an imported KEK, 0 for GCM installs, a GCM import
        target, a reinstall with usage GCM, a never-installed context and after a zeroize of
-       a KEK; bits [3:2] and [15:10] zero. Usages CMAC (1) and XTS (2) cannot be installed
-       in this release, so only the codes 0 and 3 are read: an exchange of bits 8 and 9 would
-       not be seen
+       a KEK, 1 after a reinstall with usage CMAC (``top_regs``, CMAC_EN); bits [3:2] and
+       [15:10] zero. Usage XTS (2) cannot be installed in this release
      - ``top_il_usage``, ``top_regs``
      - none
      - tested
-   * - AES-CMAC and AES-XTS jobs, usages CMAC and XTS, ``BAD_KEY2`` and ``KEY_REFUSED``
-     - ``top_malformed`` and ``top_import_fail`` check only that ALG 1 and 2 and the
-       usages CMAC and XTS are refused
+   * - AES-XTS jobs, usage XTS, ``BAD_KEY2`` and ``KEY_REFUSED`` (AES-CMAC: next section)
+     - ``top_malformed`` and ``top_import_fail`` check only that ALG 2 and the usage XTS
+       are refused
      - none
      - not built
 
@@ -699,6 +699,95 @@ inverse tokens are the unwrap steps of the key import tests (:doc:`units/chain`)
 import's cover points are those of the chain unit and the key-load sequencer listed in the
 rows above (judged by ``make coverage``; :doc:`verification`, "What was run", says what
 was run).
+
+Next release: AES-CMAC
+----------------------
+
+AES-CMAC (descriptor ALG 1; :doc:`formats`, "CMAC descriptor (ALG 1)"; :doc:`units/cmac`) is
+checked at the model against the examples of NIST SP 800-38B, appendix D, and the Python
+cryptography package (:doc:`model`, "CMAC and XTS semantics"), and at the top level by the
+``top_cmac*`` and ``top_perf_cmac_*`` tests against the model, in the suite's block "CMAC"
+(``top_cmac``, ``top_cmac_err`` and ``top_cmac_mix`` in both configurations, the
+performance tests at zonal-gateway). A CMAC test fails, never skips, in a configuration
+with CMAC_EN = 0. ``top_random`` adds CMAC jobs where CMAC_EN is 1 and fails when none was
+checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - CMAC in the reference model: subkeys, MAC, truncation to 4 .. 16 bytes, verify, the
+       empty message, against the SP 800-38B examples (typed in) and the generated vectors
+       (every residue modulo 16, every MAC length, all key sizes, up to 9 KiB, verify
+       failures); the job semantics (checks, usage, policy, SG lists, errors, abort, zeroize
+       in flight)
+     - ``model_selftest`` (``dv/tests/cases/cmac_sp800_38b.txt``,
+       ``dv/tests/cases/cmac_vectors.txt``, generator ``dv/tests/gen_cmac.py``)
+     - none
+     - tested (model only)
+   * - CMAC generate and verify through ``jice_top``: the SP 800-38B examples and the
+       cryptography vectors of the configuration's key sizes (MAC at DSTPTR compared with the
+       vector, verify OK and AUTH_FAIL as the vector says), random messages of 0 .. 9 KiB
+       with every residue modulo 16 under every key size, every MAC length, both directions,
+       verify failures, source SG lists with zero-length entries, every queue; nothing
+       written on verify
+     - ``top_cmac``
+     - the CMAC cover points below
+     - tested
+   * - Read errors on each beat of the message, of the expected MAC and of the source SG
+       list (RD_*, phase PLD, ETAG or SG, nothing written); every CMAC check at dispatch
+       (DESC_MALFORMED, no access); source lists short and with a trailing non-empty entry
+       (SG_MISMATCH); CMAC jobs on GCM contexts and GCM jobs on CMAC contexts,
+       ALLOW_ENC, ALLOW_DEC and ALLOW_QUEUE (POLICY_DENIED); stop and flush of a queue with
+       CMAC jobs open (ABORTED, phase NONE; the jobs never dispatched untouched); zeroize of
+       a CMAC context with jobs queued (clean, CTX_INVALID in flight with no MAC, or
+       CTX_INVALID at dispatch); background GCM and CMAC jobs of other contexts clean
+       throughout
+     - ``top_cmac_err``
+     - the CMAC cover points below
+     - tested
+   * - CMAC jobs mixed with GCM jobs on every queue and with inline frames; long CMAC
+       messages among them; installs of new CMAC keys on CMAC contexts racing with their
+       jobs (one candidate key per job, never a mixture; the key-load port's ordering)
+     - ``top_cmac_mix``
+     - the CMAC cover points below
+     - tested
+   * - CMAC jobs in the random look-aside mix (about 15 percent, where CMAC_EN is 1)
+     - ``top_random``
+     - none
+     - tested
+   * - Performance at zonal-gateway, 50-cycle read latency: AES-128-CMAC generate of
+       16-byte messages, a new key each job, eight queues, at most 12 cycles per
+       completion; 64-byte messages at most 20; one 4 KiB message alone, doorbell to
+       completion at most 256 x (57 + 4) + 300 = 15,916 cycles; eight 4 KiB messages on
+       eight queues within 1.25 x one alone; 64-byte GCM jobs beside one 4 KiB CMAC job at
+       most 12 cycles apart (:doc:`units/cmac`, "Budget at zonal-gateway")
+     - ``top_perf_cmac_16b``, ``top_perf_cmac_64b``, ``top_perf_cmac_4k``,
+       ``top_perf_cmac_4k8``, ``top_perf_cmac_mix`` (zonal-gateway)
+     - none
+     - tested (8.67, 16.25, 15,765 cycles, 1.02 x, 10.23; :doc:`verification`, "What was
+       run")
+
+CMAC cover points (:doc:`units/cmac`, "Cover points"), to be added to
+``dv/coverage/cover_points.txt`` (the RTL has them as ``JICE_COVER`` properties, named in
+:doc:`units/cmac`, "Cover points"; not yet listed, so ``make coverage`` does not require
+them):
+
+* generate and verify for each key size of the configuration; ``TAG_LEN`` 4, 8 and 16;
+  ``PLDLEN`` 0, 1, 15, 16, 17, 64 and a multiple of 16 above 256; a verify that fails
+  (``top_cmac``);
+* a fold after its return (the read late); the bypass fold; two chains folding in
+  consecutive cycles (``top_cmac``, ``top_cmac_mix``, ``top_perf_cmac_4k8``);
+* source SG with a zero-length entry, an entry split between the message and the expected
+  MAC, ``SG_MISMATCH`` by a short list and by a trailing non-empty entry (``top_cmac``,
+  ``top_cmac_err``);
+* read errors on the message, on an SG entry and on the expected MAC; an abort in ``LOAD``
+  and in ``RUN``; a kill with a token in flight; an early end after ``exp_in``
+  (``top_cmac_err``).
 
 Configurations
 --------------

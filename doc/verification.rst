@@ -264,6 +264,16 @@ fresh run. ``model_selftest`` runs every case through the model's KW-AD and KWP-
 wraps back through KW-AE and KWP-AE); ``top_import`` imports its wrapped blobs through
 ``jice_top`` and ``top_import_fail`` its corrupted blobs of an import blob length.
 
+``dv/tests/gen_cmac.py`` writes ``dv/tests/cases/cmac_vectors.txt``: 185 AES-CMAC cases of
+NIST SP 800-38B fixed by a seed, 113 MACs by the Python cryptography package's
+``cmac.CMAC`` (every residue of the length modulo 16 under every key size, the empty
+message, random lengths up to 600 bytes and eight messages of 1,023 to 9,216 bytes, every
+MAC length 4 .. 16) and 72 verify failures (a MAC bit or a message bit flipped; see
+:doc:`model`, "Independent vectors"); ``--check`` compares the file with a fresh run.
+``dv/tests/cases/cmac_sp800_38b.txt`` holds the twelve examples of SP 800-38B, appendix D,
+typed in. ``model_selftest`` runs both files through ``jice_cmac_ref``; ``top_cmac`` runs
+them through ``jice_top`` (it fails in a configuration with CMAC_EN = 0).
+
 AES unit bench: inverse cipher
 ------------------------------
 
@@ -536,10 +546,11 @@ model, and every test ends with the final checks above.
 ``top_malformed``
   Every descriptor check ends its job ``DESC_MALFORMED`` with no data access (watch rules);
   jobs on an invalid context end ``CTX_INVALID``; policy violations end ``POLICY_DENIED``.
-  The algorithm field: DU_SIZE with ALG 0, ALG 1 and 2 (CMAC and XTS, not built) and 5..7
-  end ``DESC_MALFORMED``; ALG 3 or 4 on a GCM descriptor fails the first import check its
-  fields break; a valid import under a KEK completes ``OK`` and GCM jobs on its target run
-  with the imported key.
+  The algorithm field: DU_SIZE with ALG 0, ALG 2 (XTS, not built), ALG 1 where CMAC_EN is
+  0, and 5..7 end ``DESC_MALFORMED``; ALG 3 or 4 on a GCM descriptor fails the first import
+  check its fields break, and with CMAC_EN ALG 1 on a GCM descriptor the first CMAC check
+  (IV_INLINE, AAD_SG, DST_SG or IV_LEN); a valid import under a KEK completes ``OK`` and
+  GCM jobs on its target run with the imported key.
 ``top_flush``
   Stop and flush of one queue while the other queues run random jobs, twice. The memory
   holds back one payload read of the flushed queue's first job until FLUSH is written, so
@@ -566,8 +577,9 @@ model, and every test ends with the final checks above.
   powers: accepted only after the first response, jobs queued behind both use one of the new
   keys as the ordering rules allow.
 ``top_regs`` (``+REGS=fields``), ``top_regs_pslverr`` (``+REGS=pslverr``)
-  The register map: reset values (CFG2 with KWRAP_EN and CHAINS from the configuration,
-  CMAC_EN and XTS_EN 0), RW fields through their masks, the context attribute window, RW1C
+  The register map: reset values (CFG2 with KWRAP_EN, CMAC_EN and CHAINS from the
+  configuration's parameters, XTS_EN 0; CTX_STATUS USAGE 1 after a CMAC install where
+  CMAC_EN is 1), RW fields through their masks, the context attribute window, RW1C
   interrupt status; and PSLVERR on unmapped, unaligned, read-only and partial-strobe
   accesses.
 ``top_key_readback``, ``top_key_readback_win0``, ``top_key_readback_win1``
@@ -624,9 +636,10 @@ model, and every test ends with the final checks above.
   every import check at dispatch end ``DESC_MALFORMED`` with no access; an import under a
   context never installed ends ``CTX_INVALID``; an import under a GCM context, GCM jobs on
   a KEK context and KEK policies without ALLOW_LA, ALLOW_DEC or the queue's bit end
-  ``POLICY_DENIED``; a key-load INSTALL with usage CMAC or XTS, XTS with AES-192 or XPN
-  with usage KEK is answered ``BAD_USAGE`` and leaves the context as it was. The target's
-  table entry must not change.
+  ``POLICY_DENIED``; a key-load INSTALL with usage CMAC (without CMAC_EN; with it, usage
+  CMAC with XPN) or XTS, XTS with AES-192 or XPN with usage KEK is answered ``BAD_USAGE``
+  and leaves the context as it was. With CMAC_EN the blob lengths of the CMAC usage row are
+  checked too. The target's table entry must not change.
 ``top_import_traffic``
   Rounds of an import into a target under random look-aside jobs on every queue and inline
   frames of both directions, passing and failing imports in turn: jobs of the target
@@ -1089,6 +1102,46 @@ What was run
 
 Figures are from the runs named here; a test or target not named was not run for this
 section.
+
+AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
+  ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
+  ``make test CONFIG=body-controller TESTS='^(model_selftest|chain_.*)$' JOBS=2``: 5 passed,
+  0 failed (``chain_*``); ``make test CONFIG=zonal-gateway TESTS='^(model_selftest|chain_.*)$'
+  JOBS=2``: 7 passed, 0 failed (``model_selftest`` 9,562 checks). ``make test
+  CONFIG=body-controller TESTS='^(top_cmac|top_cmac_err|top_cmac_mix|top_random|top_import|top_import_fail|top_malformed|top_regs)$'
+  JOBS=2``: 8 passed, 0 failed (``top_cmac`` 301 CMAC jobs, 63 of them AUTH_FAIL as
+  predicted; ``top_cmac_err`` 104 CMAC jobs beside 175 background jobs; ``top_cmac_mix`` 320
+  jobs, 10 CMAC key installs under traffic, 9,455 frames); ``top_random`` again after its
+  change, with ``top_import_traffic``, ``top_import_err``, ``top_zeroize_remanence``,
+  ``top_il_usage``, ``top_keys``, ``top_flush`` and ``top_errors``: 8 passed, 0 failed (28
+  CMAC jobs in ``top_random``). ``make test CONFIG=zonal-gateway
+  TESTS='^(top_cmac|top_cmac_err|top_cmac_mix|top_random|top_import|top_import_fail|top_malformed|top_regs|top_perf_cmac_.*|top_perf_la_64b)$'
+  JOBS=2``: 14 passed, 0 failed (``top_cmac`` 454 CMAC jobs; ``top_random`` 27 CMAC jobs of
+  150; ``top_perf_cmac_16b`` 8.67 cycles per completion, ``_64b`` 16.25, ``_4k`` 15,765
+  cycles, ``_4k8`` 1.02 x one alone, ``_mix`` 10.23 cycles between GCM completions;
+  ``top_perf_la_64b`` 9.86 cycles per completion). A planted fault on a copy (CFG2 CMAC_EN
+  tied to 0 in ``jice_top``) fails ``top_regs`` at body-controller ("CFG2 reads 04040804,
+  expected 04050804"); before the bench took CMAC_EN from the configuration's parameter it
+  read it from CFG2, so that check compared the register with itself. Not run for this
+  entry: the rest of the suite, ``make formal``, ``make coverage``, ``make mutants``,
+  synthesis.
+
+AES-CMAC verification side (model, vectors, bench and tests; no CMAC RTL)
+  ``make test CONFIG=zonal-gateway TESTS='^(top_random|top_import|model_selftest)$' JOBS=2``:
+  3 passed, 0 failed (``model_selftest`` 8,758 checks, among them the 12 SP 800-38B
+  examples and the 113 pass and 72 fail cases of ``dv/tests/cases/cmac_vectors.txt``);
+  ``make test CONFIG=body-controller TESTS='^(top_random|top_import)$' JOBS=2``: 2 passed,
+  0 failed. Both top builds hold the CMAC tests (``top_cmac``, ``top_cmac_err``,
+  ``top_cmac_mix``, ``top_perf_cmac``); run by hand on the body-controller build, each
+  fails at its start because CFG2 reports CMAC_EN = 0, as they must (``top_perf_cmac`` on
+  body-controller for the configuration). None of the CMAC tests has run against CMAC RTL,
+  and no CMAC figure has been measured. The construction of ``top_cmac``, ``top_cmac_err``
+  and ``top_cmac_mix`` was also run at body-controller on a scratch copy whose bench takes
+  CMAC_EN as 1 and builds and predicts every CMAC job without submitting it: every CMAC job
+  (301 in ``top_cmac``; the read-error, dispatch-check, SG-mismatch, usage and policy jobs
+  of ``top_cmac_err``) was predicted with the status its test intends, and each test ran to
+  its end; the engine's CMAC behaviour is not checked by that run, and the flush, zeroize
+  and rotation parts had no CMAC job in flight. ``top_perf_cmac`` was not run that way.
 
 ``make test BUILD=<folder> JOBS=2 CONFIG=<config> TESTS='^secded_'``, each configuration
   On the tree of the SECDED code cells and the wrappers' ECC option (the cells' commit

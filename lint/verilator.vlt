@@ -14,3 +14,4 @@ lint_off -rule PINCONNECTEMPTY
 // tb_common_misc places reset and enable changes at random delays inside the clock period;
 // a delay unknown at compile time is the point there.
 lint_off -rule ZERODLY -file "*dv/unit/common/tb_common_misc.sv"
+

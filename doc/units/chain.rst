@@ -1,23 +1,26 @@
 Chain unit and return path: ``jice_fmt_chain``
 ==============================================
 
-Built in RTL for key import (``KWRAP_EN``), in ``rtl/fmt/jice_fmt_chain.sv``: the chain
-table, the ready FIFO and candidate, the return register, the blob read tagged by chain, the
-key unwrap with its verdict, the import port, the ends of a chain (read error, abort, kill,
-unwrap failure) and the results to the write DMA, with the formatter's side (:doc:`fmt`,
-"Next release: algorithms, chain jobs and the return path"). At ``jice_top`` it is
-connected to its partner units (the route stage's return path, the read DMA's chain path,
-the key-load sequencer's import install, the write DMA's detached intake) in both shipped
-configurations. It is verified by its unit bench (:doc:`../verification`, "Chain unit
-bench: key import") and by the top-level import tests (``top_import``,
-``top_import_fail``, ``top_import_traffic``, ``top_import_err``, ``top_perf_import``).
+Built in RTL for key import (``KWRAP_EN``) and for AES-CMAC (``CMAC_EN``, the chain side
+of :doc:`cmac`), in three modules of ``rtl/fmt``: ``jice_fmt_chain.sv`` (the chain table
+with the key, value and tweak arrays, the open, the ready FIFO and candidate, the return
+register, the request port, the ends of a chain and the results to the write DMA),
+``jice_fmt_chain_kw.sv`` (the key unwrap with its verdict and the import port) and
+``jice_fmt_chain_cmac.sv`` (the CMAC message reads, message buffer, folds and the tag
+unit's CMAC port), with the formatter's side (:doc:`fmt`, "Next release: algorithms, chain
+jobs and the return path"). At ``jice_top`` it is connected to its partner units (the route
+stage's return path, the read DMA's chain path, the key-load sequencer's import install,
+the write DMA's detached intake, the tag unit's CMAC port) in both shipped configurations.
+Key import is verified by the unit bench (:doc:`../verification`, "Chain unit bench: key
+import"; imports only) and by the top-level import tests (``top_import``,
+``top_import_fail``, ``top_import_traffic``, ``top_import_err``, ``top_perf_import``);
+CMAC by the top-level CMAC tests (:doc:`cmac`, top of the page).
 
-Specified; not yet built in RTL: everything that only CMAC and XTS use. The parameters
-``CMAC_EN`` and ``XTS_EN`` (the module has ``CHAINS`` and ``KWRAP_EN``), the ports
-``cmac_set_*``, ``xopen_*``, ``xtw_*`` and ``xrel_*``, the chain tweak array ``ctwk``, the
-CMAC message buffer and fields, the XTS tweak buffers, the XTS open, and each row or
-sentence below marked "CMAC" or "XTS". Where the built unit differs in detail from the
-general description, the text says "as built".
+Specified; not yet built in RTL: everything that only XTS uses. The parameter ``XTS_EN``
+(the module has ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN``), the ports ``xopen_*``,
+``xtw_*`` and ``xrel_*``, the XTS tweak buffers, the XTS open, and each row or sentence
+below marked "XTS". Where the built unit differs in detail from the general description,
+the text says "as built".
 
 The chain unit is the part of the job formatter (``rtl/fmt``) that runs the work whose next
 AES input depends on an earlier AES output: the unwrap of a key import (NIST SP 800-38F,
@@ -55,9 +58,10 @@ Parameter      zonal-gateway       body-controller   Meaning and elaboration che
 ``XTS_EN``     1                   0                 AES-XTS built (:doc:`xts`)
 =============  ==================  ================  ====================================
 
-As built, the module has the parameters ``CHAINS`` and ``KWRAP_EN`` only and elaborates
-only with ``KWRAP_EN`` = 1; ``jice_fmt`` leaves it out and ties its outputs off with
-``KWRAP_EN`` = 0.
+As built, the module has the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (default 1,
+as ``jice_fmt_chain_kw`` and ``jice_fmt_chain_cmac`` are built only with their enable) and
+elaborates only with one of the two enables set; ``jice_fmt`` leaves it out and ties its
+outputs off with both 0.
 
 ``CHAINS`` is at most 16 so that every per-chain array of the unit (the widest is the
 chain key array, ``CHAINS`` x 256 bits) stays at or below 4,096 bits and can be read and
@@ -66,8 +70,8 @@ memory rule, :doc:`common`). ``jice_pkg::CHAIN_W`` = 4 is the width of a chain i
 everywhere. With ``KWRAP_EN``, ``CMAC_EN`` and ``XTS_EN`` all 0 the unit is not built, the
 formatter ties its ports off and ``CHAINS`` is not checked. The three enables are
 parameters of ``jice_top``, read back in ``CFG2`` (:doc:`../registers`, "Algorithms and
-context usage"). As built, ``jice_top`` has ``KWRAP_EN`` and ``CHAINS`` only (the shipped
-values of the table above for those two) and CFG2 reads CMAC_EN 0 and XTS_EN 0.
+context usage"). As built, ``jice_top`` has ``KWRAP_EN``, ``CMAC_EN`` and ``CHAINS`` (the
+shipped values of the table above for those three) and CFG2 reads XTS_EN 0.
 
 Place in the formatter
 ----------------------
@@ -102,7 +106,9 @@ current job of ``jice_fmt_la``, the token generator:
 1. waits for a free chain (``copen_ready``: a chain is free and the chain-read request
    register holds no request of an earlier open that the read DMA has not taken, so each
    open's first request has its register; the chain index ``copen_chain`` is the lowest
-   free one, from a registered priority encoder) and for a look-aside credit;
+   free one, from a registered priority encoder) and for a look-aside credit; as built,
+   the request register of that rule is the import blob's (a CMAC chain's requests have
+   their own register in ``jice_fmt_chain_cmac``);
 2. in one cycle, issues the job's chain-end marker, a ``TOK_FILL`` token with ``comp.last``
    = 1, ``comp.cend`` = 1 and ``comp.chain`` = the chain, which takes the credit like every
    job's last token, and opens the chain (``copen_valid``): the chain unit loads the
@@ -180,11 +186,15 @@ Field          Width         Meaning
 ``inq``        1             as built: the chain's index is in the ready FIFO
 =============  ============  =============================================================
 
-As built (imports only): ``cnt``, ``ridx`` and ``nsemi`` are not per-chain fields but the
-registers of the one import in flight (``kw_t``, 6 bits, with its next value ``kw_tn``;
-``kw_ridx``, 3 bits, with its next value ``kw_rn``; ``kw_nm1`` = *n* - 1), since at most
-one import chain is open; ``rd_out`` and ``tok_out`` are 3-bit counters, 0 or 1 for an
-import. The per-chain ``cnt`` comes with CMAC.
+As built: the CMAC fields, with ``cnt`` as ``bleft``, are the per-chain registers of
+``jice_fmt_chain_cmac`` (:doc:`cmac`, "Chain table: CMAC fields"), with one more flag per
+chain, ``fip`` (a fold of the chain is in the fold path), and the request hold counter and
+the registered request size of :doc:`cmac`, "Message reads"; ``rd_out`` counts up to four
+CMAC requests. For imports, ``cnt``, ``ridx`` and ``nsemi`` are not per-chain fields but
+the registers of the one import in flight (in ``jice_fmt_chain_kw``) (``kw_t``, 6 bits,
+with its next value ``kw_tn``; ``kw_ridx``, 3 bits, with its next value ``kw_rn``;
+``kw_nm1`` = *n* - 1), since at most one import chain is open; ``rd_out`` and ``tok_out``
+are 3-bit counters, 0 or 1 for an import. The per-chain ``cnt`` comes with CMAC.
 
 Per-chain arrays, in flops (each at most 4,096 bits by the ``CHAINS`` check):
 
@@ -293,6 +303,13 @@ the FIFO never overflows (asserted). The FIFO's
 head chain is the candidate ``cand_*`` of the token arbiter's third input. When the arbiter
 takes it (``cand_ready``), the FIFO pops, ``tok_out[c]`` rises and ``cval[c]`` is zeroed
 (an XTS chain's ``ctwk[c]`` is incremented instead, :doc:`xts`, "Tweak chains").
+
+As built, the FIFO takes one push per cycle, and the chain that becomes ready by a return
+has it; a chain made ready by a CMAC fold in the same cycle, an import's first step (which
+waits in its phase) and every CMAC chain that is ready but not in the FIFO follow in that
+order, the last from a priority encoder over registered per-chain conditions (:doc:`cmac`,
+"Chain steps"). A CMAC chain's MAC token (the candidate with ``comp.mac``) does not raise
+``tok_out[c]``: it does not return, and the chain is ``FREE`` in the next cycle.
 
 Chains are served in the order they became ready, one token per cycle: no chain waits for
 another chain's progress, only for its turn among the chains ready in the same cycles, and
@@ -656,10 +673,12 @@ Ports
      input  logic                          xrel_buf_i       // its buffer (its chain)
    );
 
-As built (``rtl/fmt/jice_fmt_chain.sv``): the parameters ``CHAINS`` and ``KWRAP_EN`` and
-every port above from ``clk_i`` to ``cres_o``, with the names, widths and meanings listed;
-the CMAC port ``cmac_set_*`` and the XTS ports ``xopen_*``, ``xtw_*`` and ``xrel_*`` are
-not built.
+As built (``rtl/fmt/jice_fmt_chain.sv``): the parameters ``CHAINS``, ``KWRAP_EN`` and
+``CMAC_EN`` and every port above from ``clk_i`` to ``cmac_set_o``, with the names, widths
+and meanings listed; the XTS ports ``xopen_*``, ``xtw_*`` and ``xrel_*`` are not built.
+The chain read port carries two request registers, the import blob's (loaded at the open)
+and the CMAC one of ``jice_fmt_chain_cmac``: the one offered stays offered until taken
+(a registered select), else the blob goes first.
 
 The CMAC ports are specified in :doc:`cmac`, "Ports added by CMAC", the XTS ports in
 :doc:`xts`, "Tweak chains"; with ``CMAC_EN`` = 0 or ``XTS_EN`` = 0 they are tied off and
@@ -787,25 +806,26 @@ Assertions
   ``imp_res`` handshake and whenever no import chain is open; ``imp_res_o`` key fields zero
   when ``install`` = 0.
 
-As built (``jice_fmt_chain``, imports; every assertion above that names only CMAC or XTS is
-not built): the ``crd_req``, ``imp_res`` and ``cres`` handshakes; the candidate held and
-stable until taken unless its chain ends meanwhile (an ended chain's index leaves the FIFO
-without a token, so the plain handshake rule does not apply); an open only with
-``copen_ready_o`` and only of a free chain, the named chain free and below ``CHAINS``; only
-import opens, of a blob length of the table, with ``AES_INV``; one import open at a time;
-one ``imp_res`` source per cycle and none while the previous record waits or its
-``imp_done_i`` is due; ``imp_nochain_i`` with no import open; ``imp_done_i`` only while
-due, ``imp_refused_i`` only with it; returns and items only for a chain with a token or a
-read outstanding, chain indices below ``CHAINS``, dense items, error items empty and last;
-the FIFO push with room and of a chain not in it; *t* in 1 .. 48 and *i* - 1 below *n*
-while running; no zeroize kill of a live import chain; a result only of a drained chain in
-``DONE`` with its slot's ``det_seen_i`` bit, with the chain's slot; ``tok_out`` and
-``rd_out`` at most 1; ``ENDW`` left only drained; an import's ``DONE`` only from ``INST``
-with ``imp_done_i``; the key, value and import registers zero as above (for chains opened
-since reset: the data arrays are not reset), the return register zero in every cycle
-without a return, the record zero after its take, and 6*n* steps issued before the
-verdict. In ``jice_fmt``: only chain tokens with ``AES_INV``, chain tokens of the
-look-aside channel without ``comp.last``.
+As built (``jice_fmt_chain`` and ``jice_fmt_chain_kw``; every assertion above that names
+only XTS is not built; the CMAC ones: :doc:`cmac`, "Assertions"): the ``crd_req``,
+``imp_res`` and ``cres`` handshakes; the candidate held and stable until taken unless its
+chain ends meanwhile (an ended chain's index leaves the FIFO without a token, so the plain
+handshake rule does not apply); an open only with ``copen_ready_o`` and only of a free
+chain, the named chain free and below ``CHAINS``; only import opens, of a blob length of
+the table, with ``AES_INV``; one import open at a time; one ``imp_res`` source per cycle
+and none while the previous record waits or its ``imp_done_i`` is due; ``imp_nochain_i``
+with no import open; ``imp_done_i`` only while due, ``imp_refused_i`` only with it; returns
+and items only for a chain with a token or a read outstanding, chain indices below
+``CHAINS``, dense items, error items empty and last; the FIFO push with room and of a chain
+not in it; *t* in 1 .. 48 and *i* - 1 below *n* while running; no zeroize kill of a live
+import chain; a result only of a drained chain in ``DONE`` with its slot's ``det_seen_i``
+bit, with the chain's slot; ``tok_out`` at most 1, ``rd_out`` at most 1 for an import and 4
+for CMAC; ``ENDW`` left only drained; one return push per cycle; a CMAC chain free in the
+cycle after its MAC token; an import's ``DONE`` only from ``INST`` with ``imp_done_i``; the
+key, value and import registers zero as above (for chains opened since reset: the data
+arrays are not reset), the return register zero in every cycle without a return, the record
+zero after its take, and 6*n* steps issued before the verdict. In ``jice_fmt``: only chain
+tokens with ``AES_INV``, chain tokens of the look-aside channel without ``comp.last``.
 
 Cover points
 ------------
@@ -825,7 +845,8 @@ For ``dv/coverage/cover_points.txt`` (``JICE_COVER`` in the RTL):
   cycles; the CMAC and XTS points of :doc:`cmac`, "Cover points", and :doc:`xts`, "Cover
   points".
 
-As built, ``JICE_COVER`` properties of ``jice_fmt_chain``: ``c_pass_kw``, ``c_pass_kwp``,
+As built, ``JICE_COVER`` properties of ``jice_fmt_chain_kw`` (the unwrap's points; the
+blob, abort, ``ENDW`` and result points are of ``jice_fmt_chain``): ``c_pass_kw``, ``c_pass_kwp``,
 ``c_pass_ks128``, ``c_pass_ks192``, ``c_pass_ks256``, ``c_pass_gcm``, ``c_pass_xpn``,
 ``c_pass_cmac``, ``c_pass_kek`` (a pass per algorithm, key size and usage, not crossed;
 the XTS usage point comes with XTS), ``c_fail_icv``, ``c_fail_len``, ``c_fail_pad``,
@@ -835,16 +856,19 @@ for the sequencer), ``c_refused``, ``c_res_wait_det``; of ``jice_fmt``: ``c_ch_w
 (a chain token waiting for an inline token); of ``jice_fmt_la``: ``c_chain_wait`` (a chain
 job waiting for a free chain) and ``c_imp_nochain``. Two chains ready in the same cycle and
 two results in consecutive cycles need two chain jobs open at once, which imports alone
-never have (one import at a time): those points come with CMAC. The key-load request
+never have (one import at a time): they are the CMAC points ``c_cm_two_ready`` and
+``c_cm_res_two`` of ``jice_fmt_chain`` (:doc:`cmac`, "Cover points"). The key-load request
 waiting for an import is a point of the key-load sequencer. Listed in
 ``dv/coverage/cover_points.txt`` (both configurations, ``c_pass_ks192`` at zonal-gateway
-only): ``c_pass_kw``, ``c_pass_kwp``, ``c_pass_ks128``, ``c_pass_ks192``,
-``c_pass_ks256``, ``c_pass_gcm``, ``c_pass_xpn``, ``c_pass_kek``, ``c_fail_icv``,
-``c_fail_len``, ``c_fail_pad``, ``c_blob_slverr``, ``c_blob_decerr``, ``c_imp_nochain``,
-and of the key-load sequencer ``imp_install_c``, ``imp_flush_c``, ``imp_none_c`` and
-``kill_c``. Not listed: ``c_pass_cmac`` and ``c_refused`` (an import with usage CMAC or XTS
-ends at the scheduler's checks, as neither is built), and the abort, ``ENDW``, wait,
-``c_ch_wait_il`` and ``c_chain_wait`` points, which the coverage plan does not require.
+only; under the module that has them, ``jice_fmt_chain_kw`` or ``jice_fmt_chain``):
+``c_pass_kw``, ``c_pass_kwp``, ``c_pass_ks128``, ``c_pass_ks192``, ``c_pass_ks256``,
+``c_pass_gcm``, ``c_pass_xpn``, ``c_pass_kek``, ``c_fail_icv``, ``c_fail_len``,
+``c_fail_pad``, ``c_blob_slverr``, ``c_blob_decerr``, ``c_imp_nochain``, and of the
+key-load sequencer ``imp_install_c``, ``imp_flush_c``, ``imp_none_c`` and ``kill_c``. Not
+listed: ``c_pass_cmac`` and ``c_refused`` (an import with usage XTS ends at the scheduler's
+checks, as XTS is not built), the CMAC points (not yet listed), and the abort, ``ENDW``,
+wait, ``c_ch_wait_il`` and ``c_chain_wait`` points, which the coverage plan does not
+require.
 
 Known limitations
 -----------------

@@ -1,7 +1,20 @@
 AES-CMAC in the chain unit
 ==========================
 
-Specified; not yet built in RTL.
+Built in RTL (``CMAC_EN``, 1 in both shipped configurations): on the chain side
+``rtl/fmt/jice_fmt_chain_cmac.sv`` (message reads, message buffer, folds, the tag unit's
+CMAC port, the SG field totals), the CMAC rows of the chain table in
+``rtl/fmt/jice_fmt_chain.sv``, the open and the subkey in the formatter (``jice_fmt_ctxq``,
+``jice_fmt_iv``, ``jice_fmt_la``) and the CMAC descriptor checks of the scheduler
+(``jice_sched_chk``); on the other side the read DMA's multi-request chain reads, the route
+stage's ``cmac_mac`` output, the tag unit's "Chain MAC compare", the write DMA's MAC write
+and usage CMAC in the context store; all connected at ``jice_top``. Where the built unit
+differs in detail from the text, the text says "as built". Verified by the top-level CMAC
+tests against the reference model (``top_cmac``, ``top_cmac_err``, ``top_cmac_mix``, CMAC
+jobs in ``top_random``; both configurations) and measured by ``top_perf_cmac_16b``,
+``_64b``, ``_4k``, ``_4k8`` and ``_mix`` at zonal-gateway ("Budget at zonal-gateway",
+measured figures; :doc:`../verification`, "What was run"). The chain unit bench runs
+imports only.
 
 AES-CMAC jobs (descriptor ALG 1, ``ALG_CMAC``) compute the MAC of NIST SP 800-38B,
 "Recommendation for Block Cipher Modes of Operation: The CMAC Mode for Authentication"
@@ -104,7 +117,9 @@ Field            Width       CMAC value
 At the open the chain unit writes ``ckey[c]`` = key, ``ctwk[c]`` = the subkey,
 ``cval[c]`` = 0 (C_0), and the CMAC fields below; with ``PLDLEN`` = 0 it writes ``cval[c]``
 = (8'h80 || 0^120) XOR K2 instead, and the chain is ready at once (one step, no message
-read). It is in ``LOAD`` until its first block has been folded, then in ``RUN``.
+read). It is in ``LOAD`` until its first block has been folded, then in ``RUN``. As built,
+a chain of the empty message enters ``RUN`` at the open and is pushed into the ready FIFO
+in the next cycle (generate; verify: once its expected MAC is in).
 
 Chain table: CMAC fields
 ------------------------
@@ -167,10 +182,18 @@ chain"):
   falls by one at each fold. So the chain takes every item that the read DMA delivers (the
   port has no ready), as the chain page requires.
 * Size. *k* = min(``sleft``, ``rleft``, 16 x (``CMSG_WORDS`` - ``bq``) - ``racc``). A
-  request is made when *k* completes at least two words or covers the rest of the field: a
-  message of up to 64 bytes takes one request at the open, and a longer one takes requests
-  of 32 bytes each time two words are free, one burst each (two when a request crosses a
-  span boundary of the read DMA).
+  request is made when *k* completes at least two words or covers the rest of the field, or
+  the rest of its extent (an SG entry shorter than two words would otherwise never be
+  requested: this rule was missing and is added), and only while fewer than four requests
+  of the chain are outstanding (``rd_out`` is 3 bits): a message of up to 64 bytes takes
+  one request at the open, and a longer one takes requests of 32 bytes each time two words
+  are free, one burst each (two when a request crosses a span boundary of the read DMA).
+  As built, *k* and the compares that choose it are registered a cycle ahead, the request
+  rule (the 8-bit sum ``racc`` + *k*) a cycle after that, and a chain whose request state
+  changed (its request, an SG entry's arrival or its taking as the current extent) makes
+  no request in the next two cycles; so a chain requests at most every fourth cycle, and
+  its first request, whose size the open sets directly, is in the request register three
+  cycles after the open (the budget below counts one).
 * ``cont`` = 1 on every request of a field but its first, ``fend`` = 1 on its last: the
   read DMA's realigner keeps the chain's partial bytes across the requests of one field, so
   the items of a field are dense 16-byte words across segment boundaries and only the
@@ -195,6 +218,16 @@ chain"):
   ``AXI_ADDR_W`` bits.
 * A request never crosses the end of its extent; the read DMA splits it at span
   boundaries, so no burst crosses 4 KB.
+* As built, the request and SG pointers are kept at ``PTR_W`` (64) bits, of which the read
+  DMA drives the low ``AXI_ADDR_W``; each increment is a 32-bit add of the low part with
+  its carry added into the high part in the next cycle (the hold above covers it). The
+  current extent's length is kept at 32 bits (an entry's full length), so the SG checks
+  compare registers of 32 bits. The chain's own request register and the import blob's
+  request register share ``crd_req``: the one offered stays offered until taken. Each
+  chain has its own address adders (no chain select ahead of an add). A CMAC request
+  counts in ``rd_out[c]`` from the cycle it is taken into the request register, so a chain
+  that ends while its request waits for the read DMA still waits for that request's last
+  item in ``ENDW``.
 
 Chain steps
 -----------
@@ -208,13 +241,29 @@ M_(i+1), so a block may be folded before or after the return of the previous ste
   A fold sets ``mfold``. It takes the block at ``brp`` of the chain's buffer through the
   fold path: a ``jice_rr_arb`` (registered grant) over the chains with ``mfold`` = 0,
   ``bleft`` > 0 and a block held; the granted chain's word is read from ``cmsg`` (RAM output
-  registered) and XOR-ed into ``cval`` in the next cycle, three cycles after the grant.
+  registered) and XOR-ed into ``cval`` in the next cycle, three cycles after the grant. As
+  built, the arbiter sees the registered ``mfold`` (the request of the cycle after the
+  issue), its grant is taken in the cycle it is registered with the RAM read, and the RAM
+  output is registered into the fold register: the fold is in *a+4*, as the table below
+  has it.
   Bypass: an item that arrives for a chain that waits for that very block (``mfold`` = 0,
   no block held, ``tok_out`` = 0) is folded from the chain unit's item register in the
   cycle after its arrival and not written into the buffer (its word reservation is
   released).
 * Ready: ``mfold`` = 1 and ``tok_out`` = 0. The chain is pushed into the ready FIFO
   (:doc:`chain`, "Issue path") in the cycle that makes it ready (the fold or the return).
+  The FIFO takes one push per cycle, but a return, a fold and an import's first step can
+  make three chains ready in one cycle (this case was missing). As built, the push goes
+  to the chain made ready by a return, else by a fold, else to an import's first step
+  (which waits in its phase), else to the lowest CMAC chain that is ready and not in the
+  FIFO (a level from registered state, which also serves a fold that met a return, a MAC
+  token whose conditions were met after its fold, and the empty message); so the round
+  trip stays *L* + 4, and a chain made ready by a fold in a cycle with a return is pushed
+  one cycle later.
+* The MAC token also waits until the whole source has been requested and every request
+  has ended (``rd_out`` = 0), every SG entry has been read and checked and no extent bytes
+  are left (as built: the conditions of the SG total check, so no MAC token issues in the
+  cycle an SG mismatch ends the chain), and on verify ``exp_in``.
 * Issue: the token block is ``cval[c]``; ``cval[c]`` is zeroed, ``mfold`` cleared,
   ``bleft`` decremented. While ``bleft`` is above 1 the token is a return token
   (``comp.ret`` = 1); the last step's token (``bleft`` = 1) is the MAC token:
@@ -269,7 +318,13 @@ MAC compare and end
   zero beyond ``TAG_LEN``, ``clr`` = 0}; ``exp_in`` is set. Generate: ``cmac_set_o`` =
   {slot, ``DIR_ENC``, ``tag_len``, 0, ``clr`` = 0} in the cycle the MAC token is issued.
   So the tag unit holds the job's direction, tag length and expected MAC in the slot's
-  registers before C_n reaches it, at least *L* + 1 cycles later.
+  registers before C_n reaches it, at least *L* + 1 cycles later. As built, ``cmac_set_o``
+  is a register loaded with one record per cycle: the expected MAC (its item register
+  cannot wait), else the oldest generate record, which waits in a FIFO of ``CHAINS``
+  records of slot and tag length (a MAC token's record is pushed at its issue; at most one
+  per chain, so it never overflows), else the clear of the lowest chain with one due. So
+  a generate's record leaves one cycle after the issue, later by one cycle for each
+  expected-MAC item of another chain in between, well within *L*.
 * The route stage sends the MAC token's AES output C_n with the job's slot to the tag unit
   (``cmac_mac``), which truncates it, compares it on verify and queues the job's result
   {slot, ``ST_OK`` or ``ST_AUTH_FAIL``, ``PH_NONE``, ``nbytes`` = ``TAG_LEN`` on generate
@@ -313,7 +368,10 @@ jobs"); the normal end's result comes from the tag unit.
 
 An early end zeroes ``ckey[c]``, ``cval[c]`` and ``ctwk[c]`` at once; after ``exp_in`` it
 also sends ``cmac_set_o`` with ``clr`` = 1 for its slot, which clears the slot's tag unit
-registers (no ``cmac_mac`` follows, since the MAC token was not issued). Items that still
+registers (no ``cmac_mac`` follows, since the MAC token was not issued). As built, the clear
+is due from the end (also when the expected MAC is sent in the end's own cycle) until it
+has been sent, and the chain stays in ``ENDW`` while it is due, so its slot field is
+still the job's. Items that still
 arrive for the chain are dropped (a message word's reservation is released as it comes;
 ``bwp``, ``brp`` and ``bq`` are reset at ``FREE``). The chain waits in ``ENDW`` until every
 request it made has ended (``rd_out`` = 0): the rule of "A stop belongs to its job" for
@@ -327,7 +385,8 @@ token generator, in the look-aside order (:doc:`chain`, "Chain jobs").
 Ports added by CMAC
 -------------------
 
-``jice_fmt_chain`` (and ``jice_fmt``, passed through):
+``jice_fmt_chain`` (and ``jice_fmt``, passed through; as built, both, with the parameter
+``CMAC_EN`` on ``jice_fmt_chain``, ``jice_fmt``, ``jice_sched`` and ``jice_top``):
 
 .. code-block:: systemverilog
 
@@ -343,6 +402,12 @@ unit (:doc:`route`, "Next release: return path"). The CMAC result is a ``chain_r
 Parameters: ``CMAC_EN`` (the CMAC fields, the fold path and ``cmsg`` are built only with
 it); ``jice_pkg::CMSG_WORDS`` = 4.
 
+As built, the module ``jice_fmt_chain_cmac`` (one instance in ``jice_fmt_chain`` with
+``CMAC_EN``) holds the CMAC fields of "Chain table: CMAC fields", ``cmsg``, the fold and
+request arbiters, the request register and the ``cmac_set`` register; the chain table
+keeps ``ckey``, ``cval`` and ``ctwk`` and XORs each fold (with ``ctwk[c]`` for M_n) and
+each return into ``cval[c]``. The key unwrap is in ``jice_fmt_chain_kw`` (:doc:`chain`).
+
 Timing
 ------
 
@@ -355,6 +420,14 @@ value, computed a cycle ahead and registered (no add before a compare in one cyc
 word count *w* is a 5-bit add of ``racc`` and the low bits of *k*. SG entries: the compare
 of an entry's length with the bytes left of the total is a 32-bit compare of registers; the
 subtraction that follows is registered. No add wider than 25 bits; no loop over a RAM.
+
+As built: the address adds are 32 bits (the low part, per chain; the high part's increment
+a cycle later), the extent length is a 32-bit subtraction of the registered size, and the
+word count is an 8-bit add of registers (``racc`` and the registered *k*) followed by the
+request rule's compare and registered (an exception to "no add before a compare", at 8
+bits; "Message reads", as built); the fold's pad byte is decoded in the cycle before the fold
+register. These are the design's expectations for 500 MHz; no synthesis of a build with
+``CMAC_EN`` has been run.
 
 Budget at zonal-gateway
 -----------------------
@@ -423,6 +496,13 @@ round trip is not part of the occupancy.
        about 10 cycles per completion. The CMAC job holds no other queue's completion
        (next paragraph).
 
+Measured at zonal-gateway (``make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_.*$'
+JOBS=2``, with the 50-cycle memory model): 16-byte messages 8.67 cycles per completion
+(target 12), 64-byte messages 16.25 (target 20), one 4 KiB message 15,765 cycles from the
+doorbell to the completion (target 15,916), eight 4 KiB messages at once 16,118 cycles,
+1.02 x one alone (15,771 in that run; target 1.25 x), 64-byte GCM jobs beside one 4 KiB
+CMAC job 10.23 cycles apart (target 12).
+
 Output ordering: a CMAC job's chain-end marker leaves the look-aside output sequencer at
 once as a detached end record (:doc:`chain`, "Results of chain jobs"), so the GCM jobs
 behind it in the look-aside channel emit their data and end records without waiting for
@@ -465,6 +545,14 @@ The message buffer ``cmsg`` and the fold register hold message blocks only.
 Assertions
 ----------
 
+As built, all of the list below in the chain unit, except "one ``cmac_set`` with ``clr`` = 0
+per job, before the MAC token's ``cmac_mac``, and a ``clr`` only after one", which the tag
+unit checks (a ``cmac_mac`` only for a slot with a held set, a set only for a slot without
+one, a ``clr`` only for a slot with a held set: :doc:`tag`), and "the buffer ring never
+overwrites a held word" (checked as: held words at most reserved words, reserved at most
+``CMSG_WORDS``); "the last block is folded with the subkey exactly once" is checked as the
+subkey only on the fold of M_n (``last``), one fold per cycle.
+
 * A CMAC chain has at most one token in flight; ``bleft`` never wraps; the MAC token only
   with ``bleft`` = 1 and, on verify, ``exp_in``; one ``cmac_set`` with ``clr`` = 0 per job,
   before the MAC token's ``cmac_mac``, and a ``clr`` only after one.
@@ -479,6 +567,15 @@ Assertions
 
 Cover points
 ------------
+
+As built (``JICE_COVER``; none listed in ``dv/coverage/cover_points.txt`` yet, so ``make
+coverage`` does not require them): ``jice_fmt_chain``: ``c_cm_gen``, ``c_cm_ver``,
+``c_cm_two_ready``, ``c_cm_err_pld``, ``c_cm_err_sg``, ``c_cm_err_tag``,
+``c_cm_abort_load``, ``c_cm_abort_run``, ``c_cm_kill_tok``, ``c_cm_sgm``, ``c_cm_endw_tok``,
+``c_cm_res_two``; ``jice_fmt_chain_cmac``: ``c_byp`` (bypass fold), ``c_fold_late`` (a fold
+after its return), ``c_fold_two`` (two chains folding in consecutive cycles), ``c_sg_zero``,
+``c_sg_split``, ``c_sgm``, ``c_clr`` (an early end after ``exp_in``), ``c_gen_wait``. The
+crosses of key size, ``TAG_LEN`` and ``PLDLEN`` belong to the top-level tests.
 
 * Generate and verify for each key size of the configuration, ``TAG_LEN`` 4, 8 and 16,
   ``PLDLEN`` 0, 1, 15, 16, 17, 64 and a multiple of 16 above 256; a verify that fails.
@@ -505,4 +602,10 @@ Known limitations
 * An SG list of many short entries costs one list read per entry with one entry of
   look-ahead: entries shorter than about 16 bytes per round trip make the chain wait for
   its list reads.
-* The budget's figures are estimates from the specified pipelines, not measurements.
+* The budget's figures are estimates from the specified pipelines; the measured figures
+  follow the budget table. As built, the first request leaves two cycles later than the
+  budget counts (about 74 cycles of occupancy for *n* = 1, one per 4.6 cycles with 16
+  chains; 257 for *n* = 4, one per 16.1 cycles against the limit of 20).
+* As built, the per-chain pointers are 64 bits wide (``AXI_ADDR_W`` is not a parameter of
+  the formatter): 3 x ``CHAINS`` x 64 flops for the request, SG list and next-entry
+  addresses (3,072 at zonal-gateway), where 40-bit fields would take 1,920.

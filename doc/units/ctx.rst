@@ -9,8 +9,9 @@ port, ``ctx_state_t`` and the context salt word (``ctx_salt_t``) in :doc:`../for
 ``jice_pkg``.
 
 The section "Next release: usage, inverse-cipher key and key import" is built in RTL, with
-the limits its introduction states (no CMAC or XTS usage, no Key2, no usage read-back in
-CTX_STATUS). The section "Next release: CMAC and XTS" is specified; not yet built in RTL.
+the limits its introduction states (no XTS usage, no Key2). The section "Next release:
+CMAC and XTS" is built in RTL for CMAC (usage CMAC with ``CMAC_EN``) and specified; not yet
+built in RTL for XTS.
 The other sections describe the built unit.
 
 .. contents::
@@ -464,10 +465,12 @@ This section changes the unit as described in each part below; where it names an
 operation, an array or a register of the sections above, the change applies to it. What
 this release builds, and what it does not:
 
-* AES-CMAC and AES-XTS are not built (section "Next release: CMAC and XTS"): an INSTALL
-  with usage ``USE_CMAC`` or ``USE_XTS`` is a usage the configuration does not build and
-  is refused with ``BAD_USAGE``. ``jice_ctx`` has no ``CMAC_EN`` or ``XTS_EN`` parameter
-  (``KWRAP_EN`` only), Key2 (``kreq_t.key2``, ``imp_res_t.key2``) is not used, and
+* AES-XTS is not built (section "Next release: CMAC and XTS"): an INSTALL with usage
+  ``USE_XTS`` is a usage the configuration does not build and is refused with
+  ``BAD_USAGE``. ``jice_ctx`` has the parameters ``KWRAP_EN`` and ``CMAC_EN`` (no
+  ``XTS_EN``); with ``CMAC_EN`` = 1 (both shipped configurations) an INSTALL with usage
+  ``USE_CMAC`` (without xpn) is accepted like a GCM install, and without it refused with
+  ``BAD_USAGE``. Key2 (``kreq_t.key2``, ``imp_res_t.key2``) is not used, and
   ``imp_refused_o`` is tied to 0 (its only cause is an XTS key pair with Key1 equal to
   Key2), so ``KRSP_BAD_KEY2`` is never given.
 * At ``jice_top`` the import ports are connected to the scheduler (``imp_req``,
@@ -500,10 +503,10 @@ Check of an INSTALL, after ``BAD_KEY_SIZE`` (``krsp_e`` becomes 3 bits; the new 
 ``KRSP_BAD_USAGE`` = 4, nothing changes):
 
 * ``USE_CMAC`` without ``CMAC_EN``, ``USE_XTS`` without ``XTS_EN``, ``USE_KEK`` without
-  ``KWRAP_EN`` (parameters of ``jice_top``, passed to ``jice_ctx``); this release builds
-  neither CMAC nor XTS, so ``USE_CMAC`` and ``USE_XTS`` are always refused, and
-  ``USE_KEK`` is refused when the ``jice_top`` parameter ``KWRAP_EN`` is 0 (both shipped
-  configurations have 1);
+  ``KWRAP_EN`` (parameters of ``jice_top``, passed to ``jice_ctx``); this release does not
+  build XTS, so ``USE_XTS`` is always refused, ``USE_CMAC`` is refused when the
+  ``jice_top`` parameter ``CMAC_EN`` is 0 and ``USE_KEK`` when ``KWRAP_EN`` is 0 (both
+  shipped configurations have 1 for both);
 * ``USE_XTS`` with ``KS_192`` (XTS-AES has 128- and 256-bit keys only; covered by the
   rule above in this release);
 * ``xpn`` = 1 with a usage other than ``USE_GCM``.
@@ -714,7 +717,8 @@ scheduler.
 Next release: CMAC and XTS
 --------------------------
 
-Specified; not yet built in RTL. Changes for AES-CMAC (:doc:`cmac`) and AES-XTS
+Built in RTL for AES-CMAC (``CMAC_EN``: the usage and its H); specified, not yet built in
+RTL, for AES-XTS. Changes for AES-CMAC (:doc:`cmac`) and AES-XTS
 (:doc:`xts`) on top of "Next release: usage, inverse-cipher key and key import".
 
 CMAC use of H. A ``USE_CMAC`` install computes and stores H .. H^q as every usage but XTS;

@@ -346,24 +346,27 @@ Known limitations
 Next release: algorithms, chain jobs and the return path
 --------------------------------------------------------
 
-Built in RTL for key import (``ALG_KW_IMPORT``, ``ALG_KWP_IMPORT``), with the chain unit as
-:doc:`chain` says at its top; not built: the ``CMAC_EN`` and ``XTS_EN`` parameters and the
-``cmac_set_*`` port (CMAC and XTS jobs end ``DESC_MALFORMED`` at the scheduler and never
-reach the formatter). At ``jice_top`` every new port is connected (:doc:`../interfaces`,
-"Next release: chain unit, key import and algorithms"); the chain unit's bench and the
-top-level import tests verify the import path (:doc:`../verification`). The formatter gains
-the chain unit ``jice_fmt_chain`` (:doc:`chain`) and these changes to the modules above.
+Built in RTL for key import (``ALG_KW_IMPORT``, ``ALG_KWP_IMPORT``) and AES-CMAC
+(``ALG_CMAC``, with ``CMAC_EN``; next section), with the chain unit as :doc:`chain` says at
+its top; not built: the ``XTS_EN`` parameter (XTS jobs end ``DESC_MALFORMED`` at the
+scheduler and never reach the formatter). At ``jice_top`` every new port is connected
+(:doc:`../interfaces`, "Next release: chain unit, key import and algorithms"). The formatter
+gains the chain unit ``jice_fmt_chain`` (:doc:`chain`) and these changes to the modules
+above.
 
 Structure: ``jice_fmt_chain`` sits beside ``jice_fmt_la``; the token arbiter has four
 inputs (inline, HKEY, chain candidate, look-aside). New file:
 
-========================  ===============================================================
-File                      Function
-========================  ===============================================================
-``jice_fmt_chain.sv``     chain table, ready FIFO and candidate, return register, reads
-                          tagged by chain, key unwrap steps and verdict, import port,
-                          chain results (:doc:`chain`)
-========================  ===============================================================
+==========================  =============================================================
+File                        Function
+==========================  =============================================================
+``jice_fmt_chain.sv``       chain table, key, value and subkey arrays, ready FIFO and
+                            candidate, return register, reads tagged by chain, chain ends
+                            and results (:doc:`chain`)
+``jice_fmt_chain_kw.sv``    key unwrap steps and verdict, import port (:doc:`chain`)
+``jice_fmt_chain_cmac.sv``  CMAC message reads, message buffer, folds, the tag unit's
+                            CMAC port (:doc:`cmac`)
+==========================  =============================================================
 
 Intake and policy (``jice_fmt_ctxq``):
 
@@ -453,8 +456,17 @@ that is not a return token.
 Next release: CMAC and XTS jobs
 -------------------------------
 
-Specified; not yet built in RTL. Changes to the modules above and to the previous section
-for ``ALG_CMAC`` (:doc:`cmac`) and ``ALG_XTS`` (:doc:`xts`).
+Built in RTL for ``ALG_CMAC`` (with ``CMAC_EN``; verified by the top-level CMAC tests,
+:doc:`cmac`); specified, not yet built, for ``ALG_XTS``. Changes to the modules above and to the
+previous section for ``ALG_CMAC`` (:doc:`cmac`) and ``ALG_XTS`` (:doc:`xts`). As built for
+CMAC: ``fmt_ctx_t.aux`` (256 bits) holds L in ``aux[255:128]`` for a CMAC job and is zero
+for every other job; the prepared record's ``aux`` is 128 bits (the subkey), with ``sg``
+and ``sg_cnt`` (``SRC_SG``, ``SGCNT[19:10]``), and ``fmt_job_t`` keeps ``src_sg`` and
+``src_cnt``; the J0 stage computes the subkey with ``jice_fmt_pkg::cmac_subkey`` and clears
+``aux`` with the key when the record is handed over with no next job; the current-job
+registers clear it with the key; ``alg_chain`` (import or CMAC) makes a job a chain job; the
+open record carries ``aux``, ``tag_len``, ``sg`` and ``sg_cnt`` for CMAC and zeros for an
+import. The XTS items below are not built.
 
 Intake (``jice_fmt_ctxq``):
 
@@ -498,8 +510,12 @@ record and the current-job registers; ``tw_q``, ``tw2_q`` and ``pm_q`` at XEND (
 New ports of ``jice_fmt``: ``cmac_set_valid_o``, ``cmac_set_o`` (to the tag unit),
 ``det_seen_i`` (from the write DMA); ``cres_*`` now connects to the write DMA instead of
 the look-aside output sequencer (:doc:`../interfaces`, "Next release: chain unit, key
-import and algorithms").
+import and algorithms"). As built: ``cmac_set_*`` and the parameter ``CMAC_EN``
+(default 0, passed to ``jice_fmt_chain``).
 
 Added assertions: an XTS TEXT token's ``comp.data`` is the tweak of its block; one T_0 pop
 per unit; no look-aside XTS token of a job before its T_0 was popped; the CMAC subkey
-registered only for ``ALG_CMAC``; ``aux`` zero for every other job.
+registered only for ``ALG_CMAC``; ``aux`` zero for every other job. As built (CMAC): L kept
+only for a CMAC job (``jice_fmt_ctxq``), the prepared subkey zero for every other job
+(``jice_fmt_iv``), an open of another algorithm without subkey and SG flag
+(``jice_fmt_la``).

@@ -424,10 +424,12 @@ Next release: reads tagged by chain
 -----------------------------------
 
 Built (``jice_rdma_creq``, the CHN read engine, ``jice_rdma_cfld``, and the chain-algorithm
-jobs of ``jice_rdma_jobq``), and connected at ``jice_top`` to the formatter's chain unit;
-the key import tests read every blob through it (``top_import_err`` ends blob reads with
-SLVERR and DECERR on each beat). CMAC message reads (SG lists, expected MACs) are
-specified with CMAC and not made by any chain of this release. A fifth consumer, the chain path
+jobs of ``jice_rdma_jobq``), multi-request fields (``cont``, ``fend``, the carry per chain)
+and SG entry requests included, and connected at ``jice_top`` to the formatter's chain
+unit. Key import reads every blob through it (one request per blob, ``cont`` = 0 and
+``fend`` = 1; ``top_import_err`` ends blob reads with SLVERR and DECERR on each beat); the
+CMAC chains read messages of several requests per field, source SG entries and expected
+MACs through it (the top-level CMAC tests). A fifth consumer, the chain path
 (CHN), serves the chain unit of the formatter (:doc:`chain`): the wrapped blob of a key
 import and the messages of AES-CMAC, with their source SG lists and expected MACs
 (:doc:`cmac`, "Message reads"). Reads are requested per chain, one extent at a time, only
@@ -556,6 +558,11 @@ requests taken: every item is of the chain at its head, which ``last`` pops); wi
 every item but the field's last has 16 bytes, and an empty item is a request's last; an
 error item has ``last`` and ``nbytes`` 0; an SG entry request gives one item of 16 bytes;
 no ``cont`` request of a chain whose previous request ended its field, and an ``sgl``
-request only with ``len`` = 16; every CHN element a data beat of a chain below ``CHAINS``;
+request only with ``len`` = 16; a ``cont`` request's first beat starts from the chain's
+carry count, and an error item leaves the chain's and the SG entry carry counts zero;
+every CHN element a data beat of a chain below ``CHAINS``;
 CHN ring room and reservation rules as for the other rings (the read engine's assertions,
-and the read DMA checker of the testbench with the CHN ring).
+and the read DMA checker of the testbench with the CHN ring). Cover points of
+``jice_rdma_cfld``: a ``cont`` request meeting bytes in its chain's carry
+(``c_cont_carry``), a field end giving two items (``c_fend_two``), an empty last item
+(``c_empty_last``), an error item (``c_err_item``).

@@ -7,10 +7,10 @@ blocks, then its end record with the tag unit's result. Ports: :doc:`../interfac
 sections "Route stage" and "Output sequencer".
 
 Of the section "Next release: return path", the route stage's return path, chain-end
-marker and inverse-cipher key register are built in RTL and exercised by the top-level key
-import tests; its CMAC and XTS rows are not built, since this release builds neither CMAC
-nor XTS, and the output sequencer's part is stated in that section. The other sections
-describe the built stage.
+marker, inverse-cipher key register and CMAC MAC output are built in RTL (the key import
+tests exercise the return path and the marker; the top-level CMAC tests the MAC token);
+its XTS rows are not built, since this release does not build XTS, and the output
+sequencer's part is stated in that section. The other sections describe the built stage.
 
 .. contents::
    :local:
@@ -104,14 +104,13 @@ Next release: return path
 The route stage gains the return path of the chain unit (:doc:`chain`), the chain-end
 marker, the inverse-cipher key of an install, the CMAC MAC output (:doc:`cmac`) and the XTS
 output XOR with T_j from the companion word (:doc:`xts`). Built in ``jice_route``: the
-``ret`` row (``ret_valid_o``, ``ret_o``), the chain-end marker row (``obuf.det``) and the
-HKEY row (``h_ikey_o``, with ``aes_ikey_i`` from the AES unit's ``out_ikey_o``), with the
-added assertions below. Not built: the ``mac`` and ``xts`` rows and the CMAC MAC port
-(``cmac_mac_valid_o``, ``cmac_mac_o``), since CMAC and XTS are not built in this release,
-and the ``sres`` row (the XTS end marker, built with XTS); an assertion checks that no
-token carries ``mac``, ``xts`` or ``sres``, and ``obuf.sres`` is 0. At ``jice_top``
-``ret_valid`` and ``ret`` go to the formatter's chain unit, ``h_ikey`` to the context
-store.
+``ret`` row (``ret_valid_o``, ``ret_o``), the chain-end marker row (``obuf.det``), the
+HKEY row (``h_ikey_o``, with ``aes_ikey_i`` from the AES unit's ``out_ikey_o``) and the
+``mac`` row with the CMAC MAC port (``cmac_mac_valid_o``, ``cmac_mac_o``, to the tag unit
+at ``jice_top``), with the added assertions below. Not built: the ``xts`` rows and the
+``sres`` row (the XTS end marker, built with XTS); an assertion checks that no token
+carries ``xts`` or ``sres``, and ``obuf.sres`` is 0. At ``jice_top`` ``ret_valid`` and
+``ret`` go to the formatter's chain unit, ``h_ikey`` to the context store.
 
 Companion fields added to ``comp_t`` (``jice_pkg``; ``COMP_W`` grows from 145 to 154 bits,
 so the AES companion FIFO is 64 x 154, still three ``fakeregfile_64x64`` columns):
@@ -185,10 +184,12 @@ Added assertions: a ``ret`` or ``mac`` token is a cipher token of the look-aside
 and never has ``last``; ``cend`` and ``sres`` only on a FILL with ``last``, never both; an
 ``xts`` token never GHASH-bound; at most one of ``ret_valid_o``,
 ``gh_valid_o``, ``obuf_we_o`` and the tag outputs per token; ``h_ikey_o`` loaded only with
-``h_valid_o`` or a flush token. Built: a ``ret`` token is a TEXT token of the look-aside
-channel without ``last``; ``cend`` only on a look-aside FILL with ``last`` (and ``last``
-on a FILL only with ``cend``); no token carries ``mac``, ``xts`` or ``sres`` (not built);
-``ret_valid_o`` one-hot with ``gh_valid_o``, the tag outputs and ``h_valid_o``, and never
-with an output-buffer write; no ``det`` marker in the inline buffer; ``h_ikey_o`` changes
-only with ``h_valid_o`` or after a flush token, and is known with ``h_valid_o``. Cover
-points: a return output, a chain-end marker written.
+``h_valid_o`` or a flush token. Built: a ``ret`` token is a TEXT token of the look-aside channel without ``last``; a
+``mac`` token is a TEXT token of the look-aside channel without ``last`` and without
+``ret``; ``cend`` only on a look-aside FILL with ``last`` (and ``last`` on a FILL only with
+``cend``); no token carries ``xts`` or ``sres`` (not built); ``ret_valid_o`` and
+``cmac_mac_valid_o`` one-hot with ``gh_valid_o``, the tag outputs and ``h_valid_o``, and
+never with an output-buffer write; ``cmac_mac_o`` known while valid; no ``det`` marker in
+the inline buffer; ``h_ikey_o`` changes only with ``h_valid_o`` or after a flush token, and
+is known with ``h_valid_o``. Cover points: a return output, a MAC output (``mac_c``), a
+chain-end marker written.

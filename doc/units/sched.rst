@@ -10,9 +10,10 @@ Its ports are those of :doc:`../interfaces` (``jice_sched``); the records are th
 :doc:`../formats`; the ring registers are those of :doc:`../registers`.
 
 The sections "Next release: algorithm field and key import" and "Next release: completions
-in ring order per queue" describe built RTL, except the descriptor checks of CMAC and XTS
-jobs, which are specified; not yet built in RTL (the unit refuses ``CMAC_EN`` or ``XTS_EN``
-= 1 at elaboration). The other sections describe the built unit.
+in ring order per queue" describe built RTL, the CMAC descriptor checks included
+(``CMAC_EN``), except the descriptor checks of XTS jobs, which are specified; not yet built
+in RTL (the unit refuses ``XTS_EN`` = 1 at elaboration). The other sections describe the
+built unit.
 
 .. contents::
    :local:
@@ -31,16 +32,16 @@ Parameter         Range           Meaning
 ``KS_MASK``       3 bits, not 0   key sizes built (bit 0 AES-128, 1 AES-192, 2
                                   AES-256), ``AES_KS_MASK`` of ``jice_top`` (7, 5)
 ``KWRAP_EN``      0, 1            key import by AES key wrap built (1, 1)
-``CMAC_EN``       0               AES-CMAC built; ``jice_top`` passes 0 (CMAC is not
-                                  built)
+``CMAC_EN``       0, 1            AES-CMAC built; ``jice_top`` passes its ``CMAC_EN``
+                                  (1, 1)
 ``XTS_EN``        0               AES-XTS built; ``jice_top`` passes 0 (XTS is not
                                   built)
 ================  ==============  ====================================================
 
 Each range is checked at elaboration. ``NUM_QUEUES`` starts at 2 because the arbiter
-cells give a grant index of ``$clog2(N)`` bits. ``CMAC_EN`` and ``XTS_EN`` must be 0: the
-field checks of CMAC and XTS descriptors are not built, and with either enable set their
-jobs would be dispatched unchecked.
+cells give a grant index of ``$clog2(N)`` bits. ``XTS_EN`` must be 0: the
+field checks of XTS descriptors are not built, and with the enable set their jobs would be
+dispatched unchecked.
 
 Structure
 ---------
@@ -472,7 +473,8 @@ the release register); the assertions of the two sections below.
 Next release: algorithm field and key import
 --------------------------------------------
 
-Built, except the CMAC and XTS parts (see the end of this section and the next).
+Built, except the XTS parts (see the end of this section and the next); the CMAC checks
+are built (next section, end).
 
 Parse and checks. ``job_t.alg`` is CTRL[15:13] as it is (``alg_e``, also for a job that
 fails at dispatch, so that the formatter knows an import it must answer); ``job_t.du_size``
@@ -481,8 +483,8 @@ stage (t+2) adds:
 
 * the ALG checks: ALG 5 .. 7, or an ALG whose enable is 0 (``CMAC_EN`` for 1, ``XTS_EN`` for
   2, ``KWRAP_EN`` for 3 and 4), or DU_SIZE not zero with an ALG other than XTS (DU_SIZE 3
-  with XTS): ``DESC_MALFORMED``. With ``jice_top``'s ``CMAC_EN`` = ``XTS_EN`` = 0 every CMAC
-  and XTS job ends so;
+  with XTS): ``DESC_MALFORMED``. With ``jice_top``'s ``XTS_EN`` = 0 every XTS job ends so (and
+  every CMAC job where ``CMAC_EN`` is 0);
 * for ``ALG_KW_IMPORT`` and ``ALG_KWP_IMPORT`` (with ``KWRAP_EN``) the import checks of
   :doc:`../formats`, "Key import descriptor", each a compare with a constant: DIR not 1;
   IV_INLINE, AAD_SG, SRC_SG, DST_SG, TAG_LEN, IV_LEN, SGCNT, AADLEN, AADPTR or DSTPTR not
@@ -554,8 +556,10 @@ equals it; ``is_imp`` and ``is_chain`` of the head equal to the ALG of the descr
 at the take; ``imp_take_o`` only with ``imp_req_o``; an import that passes its checks has
 DIR 1, no tag, IV, AAD or destination, and a target other than its KEK.
 
-Not built: the CMAC and XTS descriptor checks (next section); ``CMAC_EN`` = 1 or
-``XTS_EN`` = 1 fails at elaboration.
+Not built: the XTS descriptor checks (next section); ``XTS_EN`` = 1 fails at elaboration.
+``CMAC_EN`` is a real parameter: with it, ALG 1 passes the ALG check, gets the CMAC checks
+(next section, end) and is a chain job of the prefetch entry's ``is_chain`` flag and the
+chain cap; a CMAC job needs no reservation (only imports do).
 
 Next release: completions in ring order per queue
 -------------------------------------------------
@@ -602,9 +606,17 @@ order of the FIFO; ``chn_cnt`` never wraps and is zero when the queue has no job
 no take of a queue with ``chn_cnt`` > 0 at ``CHAIN_QCAP`` jobs in flight; the pick grant
 one-hot.
 
-Specified; not yet built in RTL: the descriptor checks for CMAC and XTS (the check stage,
-t+2; :doc:`../formats`, "CMAC descriptor (ALG 1)" and "XTS descriptor (ALG 2)"): the field
-rules per ALG are compares of descriptor fields with constants; the XTS last-unit rule is
+Built for CMAC (with ``CMAC_EN``), in the check stage (t+2): the checks of
+:doc:`../formats`, "CMAC descriptor (ALG 1)", compares of descriptor fields with
+constants: IV_INLINE, AAD_SG or DST_SG set, IV_LEN, AADLEN, SGCNT[9:0] or SGCNT[29:20] not
+zero, a byte of the IV field or AADPTR not zero, TAG_LEN outside 4 .. 16, DSTPTR not zero
+on verify; the GCM tag, IV length, inline IV and IV pointer checks do not apply to CMAC;
+DU_SIZE, the SG count rule and the pointer checks of the source and destination are the
+common ones (the GCM totals give a CMAC job's: source PLDLEN plus TAG_LEN on verify,
+destination TAG_LEN on generate). A CMAC job that passes has ``iv`` and ``iv_ptr`` zero
+(asserted with the rest of its shape). Specified; not yet built in RTL: the descriptor
+checks for XTS (:doc:`../formats`, "XTS descriptor (ALG 2)"): the field rules per ALG are
+compares of descriptor fields with constants; the XTS last-unit rule is
 PLDLEN[8:0] or PLDLEN[11:0] in 1 .. 15 (a 4-bit compare of the field's low bits with zero
 above bit 3 and bits [3:0] not zero), and PLDLEN below 16; no add. ``job_t.du_size`` from
 CTRL[7:6] for an XTS job. An XTS job's tweak is the inline IV (``iv``, internal block order,

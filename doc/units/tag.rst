@@ -6,8 +6,10 @@ sections 7.1 and 7.2), truncates it to the job's tag length, checks it against t
 tag of a decryption in constant time, and hands one result per job to each channel's output
 sequencer in job order.
 
-The section "Chain MAC compare" is specified; not yet built in RTL. The other sections
-describe the built unit.
+The section "Chain MAC compare" (AES-CMAC) is built in RTL with the parameter ``CMAC_EN``
+and connected at ``jice_top`` (the set from the formatter's chain unit, the MAC from the
+route stage, the results to the write DMA); the top-level CMAC tests exercise it. The other
+sections describe the built unit.
 
 .. contents::
    :local:
@@ -34,6 +36,9 @@ Parameter      Default  Meaning and elaboration checks
 ``LA_DEPTH``   16       result FIFO depth of the look-aside channel (``JOB_SLOTS``),
                         1 .. 30
 ``IL_DEPTH``   8        result FIFO depth of the inline channel (``INLINE_FRAMES``), 1 .. 30
+``CMAC_EN``    1        the chain MAC compare is built ("Chain MAC compare"); its result
+                        FIFO holds ``NUM_SLOTS`` - ``IL_DEPTH`` words of 150 bits, at most
+                        4,096 bits (checked)
 =============  =======  ==================================================================
 
 The result FIFOs are flops, and each must stay within the specification's limit of 4,096
@@ -48,6 +53,7 @@ E(K,J0) per slot            32 x 128 = 4,096    8 x 128 = 1,024
 expected tag per slot       32 x 128 = 4,096    8 x 128 = 1,024
 look-aside result FIFO      24 x 134 = 3,216    4 x 134 = 536
 inline result FIFO          8 x 134 = 1,072     4 x 134 = 536
+CMAC result FIFO            24 x 150 = 3,600    4 x 150 = 600
 ==========================  ==================  ==================
 
 None is over the limit, so none is behind a RAM wrapper; ``jice_ram_1r1w`` would keep any of
@@ -63,7 +69,8 @@ Interface
    module jice_tag #(
      parameter int unsigned NUM_SLOTS = 24,
      parameter int unsigned LA_DEPTH  = 16,
-     parameter int unsigned IL_DEPTH  = 8
+     parameter int unsigned IL_DEPTH  = 8,
+     parameter bit          CMAC_EN   = 1'b1
    ) (
      input  logic clk_i, input logic rst_ni,
      // route stage: E(K,J0) with direction and tag length, at the job's J0 token
@@ -78,7 +85,15 @@ Interface
      // results per channel (index jice_pkg::CH_LA = 0, CH_IL = 1), job order, valid/ready
      output logic [1:0]            res_valid_o,
      input  logic [1:0]            res_ready_i,
-     output jice_pkg::tag_res_t    res_o [2]
+     output jice_pkg::tag_res_t    res_o [2],
+     // chain unit, route stage, write DMA: "Chain MAC compare"
+     input  logic                    cmac_set_valid_i,
+     input  jice_pkg::tag_cmac_t     cmac_set_i,
+     input  logic                    cmac_mac_valid_i,
+     input  jice_pkg::tag_cmac_mac_t cmac_mac_i,
+     output logic                    mres_valid_o,
+     input  logic                    mres_ready_i,
+     output jice_pkg::chain_res_t    mres_o
    );
 
 Port rules:
@@ -259,7 +274,8 @@ configurations (``dv/coverage/cover_points.txt``); no test aims at them on purpo
 Chain MAC compare
 -----------------
 
-Specified; not yet built in RTL. AES-CMAC (NIST SP 800-38B, sections 6.2 and 6.3;
+Built with ``CMAC_EN`` (``CMAC_EN`` = 0 ties ``mres_valid_o`` to 0 and ignores the
+set and the MAC, asserted never to come). AES-CMAC (NIST SP 800-38B, sections 6.2 and 6.3;
 :doc:`cmac`) truncates the MAC and, on verify, compares it with the expected MAC in
 constant time in this unit. The MAC C_n comes from the route stage (the CMAC job's MAC
 token, ``comp.mac``), not from GHASH; the job's direction, tag length and expected MAC come
@@ -303,9 +319,20 @@ Rules:
   ``mres_*``; the write DMA takes it once the slot's in-order part has passed (its
   ``det_seen``), so the head may wait.
 * Latency: ``cmac_mac_valid_i`` at *t*, ``mres_valid_o`` at *t* + 2 when the FIFO is empty.
+* Result register: the result formed at *t* is registered (valid flag reset) and pushed at
+  *t* + 1; the register loads zeros in the cycle after (no MAC stays in it). The set and the
+  MAC never come for one slot in the same cycle (asserted). The direction and tag length
+  stay in the slot's registers after the release (they are not secret); the expected MAC and
+  its valid flag are zeroed.
 
 Key material: the slot registers are zeroed at the result's push or at a ``clr``; the
 FIFO word at its pop (rows in :doc:`cmac`, "Key material"). Added assertions: a
 ``cmac_mac`` only for a slot that had a set with ``clr`` = 0 and no MAC since; on verify
 only with the slot's expected tag held; no push into a full CMAC FIFO; ``mres_o``
-handshake and known while valid.
+handshake and known while valid. Built, with these: a set with ``clr`` = 0 only for a slot
+without a held set, E(K,J0) or expected tag, and no J0 or TAG token of a slot with a held
+set (one writer of the slot's registers per job); a ``clr`` only for a slot with a held set;
+a set's tag length 4 .. 16 and its expected MAC zero beyond it; a result with a MAC only
+with ``ST_OK`` and 4 .. 16 bytes. Cover points: ``c_cmac_gen``, ``c_cmac_ver_ok``,
+``c_cmac_ver_fail``, ``c_cmac_clr``, ``c_cmac_wait`` (the head waiting for the write DMA);
+not yet in the coverage plan.

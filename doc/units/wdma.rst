@@ -8,11 +8,11 @@ job's B responses, reports the job done to ``sched`` (in-order jobs in dispatch 
 detached chain jobs when their result has come), and writes the completion records that
 ``sched`` requests. Ports are those of :doc:`../interfaces`.
 
-In the section "Next release: detached chain jobs and the MAC write" the parts for key
-import are built (``det_seen``, the detached intake of the chain unit's results, the
-detached-done FIFO, the round-robin done report); the MAC writer, the tag unit's ``mres_*``
-input and the detached record are for CMAC and are specified; not yet built in RTL. The
-other sections describe the built unit.
+The section "Next release: detached chain jobs and the MAC write" is built: ``det_seen``,
+the detached intake of the chain unit's and the tag unit's results, the detached record,
+the MAC writer ``jice_wdma_macw``, the detached-done FIFO and the round-robin done report.
+The key import tests exercise the chain unit's results, the top-level CMAC tests the MAC
+writer and the ``mres_*`` intake. The other sections describe the built unit.
 
 .. contents::
    :local:
@@ -34,8 +34,10 @@ Structure
    jice_wdma_resp (write IDs to jice_wdma_wgen; AW entries, ID records, cpl taken in):
    B --> B register --> ID table (slot, bytes, phase) --> per-slot table
    fin (in-order jobs) --> done-order FIFO ----+
-   fin (detached) --> det_seen   cres_i --> detached-done FIFO --+--> jice_rr_arb --> done
-                    +-> completion ID: cpl_rsp (request order)         (to sched)
+   fin (detached) --> det_seen                 +--> jice_rr_arb --> done (to sched)
+   mres_i, cres_i --> jice_wdma_macw (intake, detached record, MAC bursts: AW source 3)
+                        --> detached-done FIFO --+
+                    +-> completion ID: cpl_rsp (request order)
 
 ===================  ========================================================================
 Module               Function
@@ -54,6 +56,9 @@ Module               Function
 ``jice_wdma_resp``   response side: write IDs (free list, burst records), B register,
                      per-slot table, done-order FIFO, ``det_seen``, detached-done FIFO
                      and the round-robin done report, completion response queue
+``jice_wdma_macw``   detached intake (tag unit's CMAC results first, chain unit's next),
+                     detached record per slot, MAC writer (single-beat bursts of a CMAC
+                     generate's MAC at DSTPTR)
 ===================  ========================================================================
 
 ``BB`` = AXI data bytes (16 or 8); a span is ``16 * BB`` bytes.
@@ -185,10 +190,18 @@ FIFO, which is part of the completion FIFO's eligibility.
      input  logic                                        fin_valid_i,
      output logic                                        fin_ready_o,
      input  jice_wdma_pkg::fin_t                         fin_i,
-     // results of detached chain jobs (chain unit), any order
-     input  logic                                        cres_valid_i,
-     output logic                                        cres_ready_o,
-     input  jice_pkg::chain_res_t                        cres_i,
+     // ID record of a MAC write burst (phase PH_TAG_WR), at its ID take: the slot's
+     // outstanding count rises with it
+     input  logic                                        mrec_we_i,
+     input  logic                [                  3:0] mrec_id_i,
+     input  logic                [ jice_pkg::SLOT_W-1:0] mrec_slot_i,
+     input  logic                [                  8:0] mrec_bytes_i,
+     // results of detached chain jobs, taken by the MAC writer: det_seen cleared, and
+     // the job to the detached-done FIFO (always room: one job per slot)
+     input  logic                                        rtake_i,
+     input  logic                [ jice_pkg::SLOT_W-1:0] rtake_slot_i,
+     input  logic                                        dd_valid_i,
+     input  jice_wdma_pkg::ddone_t                       dd_i,
      output logic              [jice_pkg::MAX_SLOTS-1:0] det_seen_o,
      // job done
      output logic                                        done_valid_o,
@@ -207,8 +220,11 @@ Completion writes
 -----------------
 
 ``cpl_i`` enters a two-entry FIFO. A ``jice_rr_arb`` (registered grant) alternates, at burst
-granularity, between the data AW FIFO and the completion FIFO; eligibility includes room in
-the AW register and in the W-order FIFO. The AW and W registers are ``jice_skid`` buffers
+granularity, between the data AW FIFO, the completion FIFO and the MAC writer's burst offer
+("Next release: detached chain jobs and the MAC write"); eligibility includes room in
+the AW register and in the W-order FIFO (two bits per entry: data, completion or MAC), and
+for a MAC burst room in the two-entry MAC beat FIFO that holds its W beat from its AW take
+until the W order reaches it. The AW and W registers are ``jice_skid`` buffers
 (two entries, registered input ready), so ``m_axi_awready_i`` and ``m_axi_wready_i`` end
 there and never reach the arbiter, the FIFO pops or the W order in the same cycle. A taken completion pushes its record into the
 completion W FIFO and its queue into the response FIFO (4 deep: at most four completion
@@ -241,6 +257,12 @@ issue side, and each taken completion write passes its queue to it.
      input  logic               [       AXI_DATA_W-1:0] w_data_i,
      input  logic               [     AXI_DATA_W/8-1:0] w_strb_i,
      input  logic                                       w_last_i,
+     // MAC writer's burst offer: one single-beat burst with its beat (AW source 3)
+     input  logic                                       mac_valid_i,
+     output logic                                       mac_take_o,
+     input  jice_wdma_pkg::aw_t                         mac_aw_i,
+     input  logic               [       AXI_DATA_W-1:0] mac_data_i,
+     input  logic               [     AXI_DATA_W/8-1:0] mac_strb_i,
      // completion record writes
      input  logic                                       cpl_valid_i,
      output logic                                       cpl_ready_o,
@@ -301,11 +323,9 @@ section.
 Next release: detached chain jobs and the MAC write
 ---------------------------------------------------
 
-The parts for key import are built: ``det_seen``, the detached intake of the chain unit's
-results (``cres_*``), the detached-done FIFO and the round-robin done report with the
-in-order done FIFO, with the status precedence below. Specified; not yet built in RTL: the
-MAC writer ``jice_wdma_macw``, the tag unit's result input ``mres_*`` and the detached
-record, which serve CMAC only (CMAC is not built). Chain jobs (CMAC, key import) are
+Built (``jice_wdma_resp``, ``jice_wdma_macw``, the third AW source of
+``jice_wdma_issue``); the MAC writer and the ``mres_*`` intake are built with the
+parameter ``CMAC_EN`` (``CMAC_EN`` = 0: ``mres_ready_o`` is 0). Chain jobs (CMAC, key import) are
 detached from the look-aside output order (:doc:`chain`, "Results of chain jobs"); the
 write DMA finishes them out of dispatch order. XTS jobs need no change here: they are
 in-order jobs with data and no tag (their end record carries ``nbytes`` = 0).
@@ -320,39 +340,41 @@ FIFO but sets the slot's ``det_seen`` flag (flops, ``JOB_SLOTS`` bits, output
 ``JOB_SLOTS`` on zero; cleared when the slot's result is taken and at the slot's next job
 intake).
 
-Detached record (with the MAC writer, not built): at the job intake the slot's detached
-record would be written from ``job_i``: ``dptr`` (``AXI_ADDR_W`` bits, ``dst_ptr``),
+Detached record (in ``jice_wdma_macw``): at the job intake the slot's detached
+record is written from ``job_i``: ``dptr`` (``AXI_ADDR_W`` bits, ``dst_ptr``),
 ``axprot``, ``axcache`` (flops, ``JOB_SLOTS`` x (``AXI_ADDR_W`` + 7) bits: 24 x 47 = 1,128 at
 zonal-gateway). Only the MAC write reads it.
 
-Detached intake. Built: the chain unit's input; specified: the tag unit's, with a fixed
-priority over it (the tag unit's CMAC results first):
+Detached intake (``jice_wdma_macw``): the chain unit's input and the tag unit's, with a
+fixed priority (the tag unit's CMAC results first):
 
 .. code-block:: systemverilog
 
-   // CMAC results of the tag unit (normal end of a CMAC job): specified, not built
+   // CMAC results of the tag unit (normal end of a CMAC job)
    input  logic                          mres_valid_i,
    output logic                          mres_ready_o,
    input  jice_pkg::chain_res_t          mres_i,
-   // results of the chain unit (imports, early ends of CMAC jobs): built
+   // results of the chain unit (imports, early ends of CMAC jobs)
    input  logic                          cres_valid_i,
    output logic                          cres_ready_o,
    input  jice_pkg::chain_res_t          cres_i,
    output logic [jice_pkg::MAX_SLOTS-1:0] det_seen_o,
 
-Built: ``cres_ready_o`` is high while the detached-done FIFO has room (its count register),
-which is always (one entry per slot at most, ``JOB_SLOTS`` deep); the chain unit offers
-only results whose slot has ``det_seen`` (asserted). A taken result clears ``det_seen`` and
-its job (slot, status, phase) enters the detached-done FIFO (``JOB_SLOTS`` deep, flops). A
-chain unit result carries no MAC (``nbytes`` 0, asserted): an import writes nothing.
-``jice_top`` connects ``cres_*`` and ``det_seen_o`` to the formatter's chain unit.
-
-Specified, with the MAC writer: ``mres_ready_o`` is high when the MAC writer is free and
-``det_seen`` of ``mres_i.slot`` is set (the tag unit's FIFO head waits otherwise);
-``cres_ready_o`` also waits for a free MAC writer. A taken result goes to the MAC writer
+The detached-done FIFO (``JOB_SLOTS`` deep, flops) always has room (one entry per slot at
+most); the chain unit offers only results whose slot has ``det_seen`` (asserted). A taken
+result clears ``det_seen``. A chain unit result carries no MAC (``nbytes`` 0, asserted):
+an import writes nothing. ``jice_top`` connects ``cres_*`` and ``det_seen_o`` to the
+formatter's chain unit and ``mres_*`` to the tag unit. ``mres_ready_o`` is high when the
+MAC writer is free and ``det_seen`` of ``mres_i.slot`` is set (the tag unit's FIFO head
+waits otherwise; a result of the chain unit may be taken meanwhile); ``cres_ready_o`` is
+high when the MAC writer is free and no tag unit result is taken in the cycle. A taken
+result goes to the MAC writer
 ``jice_wdma_macw``:
 
-* ``status`` = ``ST_OK`` and ``nbytes`` > 0 (a CMAC generate): the MAC write. The
+* ``status`` = ``ST_OK`` and ``nbytes`` > 0 (a CMAC generate): the MAC write. The cycle
+  after the take (the writer's LOAD state) forms from registers the 32-byte window of the
+  bus lanes (the MAC bytes rotated by ``dptr[3:0]``, or ``[2:0]``), their strobes, the beat
+  count and the page number plus one; then one burst per free write ID. The
   ``nbytes`` bytes of ``data`` (string order, byte 0 in bits [127:120]) go to ``dptr`` ..
   ``dptr`` + ``nbytes`` - 1 of the slot, in single-beat bursts (AWLEN 0), one per bus
   word the bytes touch (at most two at 128 bits, three at 64 bits), with WSTRB on the
@@ -360,8 +382,18 @@ Specified, with the MAC writer: ``mres_ready_o`` is high when the MAC writer is 
   free list and counts in the slot's outstanding count; its ID record is {slot, bytes,
   ``PH_TAG_WR``}. The writer is a third source of the AW arbiter of ``jice_wdma_issue``
   (data bursts, completion writes, MAC writes; ``jice_rr_arb`` over three, registered
-  grant) with its W beat in the W order.
-* Any other result: no write; the job enters the detached-done FIFO.
+  grant) with its W beat in the W order. Write IDs: the MAC writer and the beat engine share
+  the free list's registered next ID; while the MAC writer asks for one (a state flop: in
+  its burst state with its offer register empty) the beat engine sees no free ID, so one
+  of them takes it per cycle and the beat engine waits at most one cycle per MAC burst. The
+  ID record is written, and the slot's outstanding count raised, at the ID take (a second
+  record port of ``jice_wdma_resp``; the two writers never write one ID). The burst is
+  offered from a register {AW entry, W beat} until the AW arbiter takes it; a burst's
+  address is the page number, or the page number plus one once a beat index has wrapped,
+  and the beat index (at most a 9-bit increment per burst). The job enters the
+  detached-done FIFO with its last burst's ID take, so its done request sees the count of
+  every burst. The window and offer registers load zeros when the write has issued.
+* Any other result: no write; the job enters the detached-done FIFO when taken.
 
 Done report (built). The detached-done FIFO's head requests its done when the slot's
 outstanding count is zero, with the status precedence: the result's status when neither
@@ -371,20 +403,25 @@ reporting takes from the in-order done-order FIFO and the detached-done FIFO by 
 (``jice_rr_arb``, registered grant), one done per cycle. ``sched`` accepts done in any order
 (:doc:`sched`, "Next release: completions in ring order per queue").
 
-Timing (with the MAC writer): its lane rotation is that of the beat engine (a 16-way byte
+Timing: the MAC writer's lane rotation is that of the beat engine (a 16-way byte
 rotate by the registered ``dptr`` bits); the beat count is decoded from ``dptr[3:0]`` (or
 ``[2:0]``) and ``nbytes`` with a 5-bit add; no add wider than 26 bits. The ``det_seen``
 lookup of ``mres_i.slot`` is a ``JOB_SLOTS``:1 select of flops, registered with the FIFO
 head. The built part adds one ``JOB_SLOTS``:1 select of the outstanding counts (for the
 detached head, as for the in-order head) in front of the registered grant.
 
-Assertions (built): ``det_seen`` set only at a detached job's end entry and only for a
+Assertions: ``det_seen`` set only at a detached job's end entry and only for a
 slot without it and with its job due; a detached result only for a slot with ``det_seen``
-and without a MAC; the detached-done FIFO and the done-order FIFO never overflow; a done for
-each job exactly once (a per-slot due flag from the job intake to its done: done only when
-due, no job intake while due or with ``det_seen``), from one of the two FIFOs; one-hot
-done-report grant. With the MAC writer (specified): at most one MAC write in progress; a MAC
-write only with ``nbytes`` in 4 .. 16.
+(a chain unit result also without a MAC); the detached-done FIFO and the done-order FIFO
+never overflow; a done for each job exactly once (a per-slot due flag from the job intake
+to its done: done only when due, no job intake while due or with ``det_seen``), from one of
+the two FIFOs; one-hot done-report grant; at most one MAC write in progress (a take only
+while free, never two in a cycle); a MAC write only with ``nbytes`` in 4 .. 16; each MAC
+burst 1 .. ``BB`` bytes in one beat (AWLEN 0); the burst offer held until taken; one taker
+of a write ID per cycle; the two ID record writers never on one ID; a MAC burst's ID record
+only for a job due. Cover points (``jice_wdma_macw``): a MAC write, a MAC write of two
+beats, a CMAC result waiting for its ``det_seen``, a MAC write across a 4 KB page; of
+``jice_wdma_issue``: a MAC burst's AW.
 
 Known limitations
 -----------------

@@ -164,6 +164,18 @@ class jice_env;
     ctl.rst_n = 1'b1;
     repeat (10) @(posedge ctl.clk);
     regs.wait_key_idle(200_000);
+    // CFG2 as the engine reports it, for the log; the bench's algorithm flags are the
+    // configuration's parameters (top_regs compares CFG2 with them).
+    begin
+      logic [31:0] v;
+      regs.rd(REG_CFG2, v);
+      jice_tb_log::info($sformatf(
+                        "CFG2 %h: CMAC_EN %0d (configuration %0d)",
+                        v,
+                        v[jice_reg_pkg::CFG2_CMAC_EN_BIT],
+                        cfg.cmac_en
+                        ));
+    end
   endtask
 
   // Core reset in the middle of whatever runs. Every job of the bench is dropped; contexts
@@ -394,7 +406,7 @@ class jice_env;
         j.rule = axi.add_rule($sformatf("job %0d expected tag", j.id), 1'b0, a, a, resp, 1);
       end
       PH_DATA_WR: begin
-        if (j.desc.pld_len[23:0] == 0) return 1'b0;
+        if (j.desc.pld_len[23:0] == 0 || j.spec.is_cmac()) return 1'b0;
         a = seg_addr(j.dst_segs, 0);
         j.rule = axi.add_rule($sformatf("job %0d data write", j.id), 1'b1, a, a, resp, 1);
       end
@@ -409,7 +421,8 @@ class jice_env;
       end
       PH_TAG_WR: begin
         if (j.spec.dir != DIR_ENC || jice_job_ref::is_xts_desc(j.desc)) return 1'b0;
-        a = seg_addr(j.dst_segs, int'(j.desc.pld_len[23:0]));
+        // A CMAC job's destination holds the MAC only.
+        a = seg_addr(j.dst_segs, j.spec.is_cmac() ? 0 : int'(j.desc.pld_len[23:0]));
         j.rule = axi.add_rule($sformatf("job %0d tag write", j.id), 1'b1, a, a, resp, 1);
       end
       default: return 1'b0;

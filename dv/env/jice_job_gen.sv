@@ -20,6 +20,15 @@
 //           16, DU_SIZE, TAG_LEN 0; random lengths of 16 bytes to the knob's maximum that
 //           keep every data unit at least 16 bytes, weighted to unit boundaries, stealing
 //           and tweak values whose increments carry.
+//           An AES-CMAC spec (cmac_spec())
+//           carries a random message and, on verify, the expected MAC that the model computes
+//           under the context's key as the table knows it (or a corrupted one, or the MAC and
+//           message of a vector); build() lays the message (and the expected MAC after it) out
+//           as the source, one buffer or an SG list as for a GCM payload, the MAC destination
+//           (generate: TAG_LEN bytes at any alignment, random old bytes; verify: none, DSTPTR
+//           zero) and writes the CMAC descriptor. rand_spec() draws a CMAC job in cmac_pct
+//           percent of the jobs (0 by default) when CMAC contexts are valid, and then takes
+//           the GCM jobs on GCM contexts only.
 class jice_job_gen;
 
   jice_tb_cfg cfg;
@@ -41,6 +50,8 @@ class jice_job_gen;
   int unsigned gmac_pct;  // percent of GMAC-only jobs (no payload)
   int unsigned iv96_pct;  // percent of 96-bit IVs
   int unsigned junk_pct;  // percent of SG jobs with junk entry address bits
+  int unsigned cmac_pct;  // percent of CMAC jobs (needs valid CMAC contexts)
+  int unsigned cmac_max;  // largest CMAC message of rand_spec()
   int unsigned queues[$];  // queues to use (all when empty)
   int unsigned ctx_pool[$];  // contexts to use (every valid one when empty)
   int unsigned xts_pool[$];  // XTS contexts of rand_xts_spec() (every valid one when empty)
@@ -71,6 +82,8 @@ class jice_job_gen;
     gmac_pct   = 8;
     iv96_pct   = 50;
     junk_pct   = 10;
+    cmac_pct   = 0;
+    cmac_max   = 1024;
   endfunction
 
   static function bytes_t rand_bytes(int unsigned n);
@@ -392,6 +405,113 @@ class jice_job_gen;
     return s;
   endfunction
 
+  // The CMAC job of a spec: the source (message, then the expected MAC on verify) as one
+  // buffer or an SG list, the MAC destination on generate, the descriptor.
+  function void build_cmac(jice_job j, jice_job_spec s);
+    bytes_t          src;
+    bit              src_sg;
+    longint unsigned p;
+    longint unsigned dst;
+    sg_t             e;
+    src = s.pld;
+    if (s.dir == DIR_DEC) foreach (s.etag[k]) src.push_back(s.etag[k]);
+    src_sg = (s.src_sg_n > 0) || (s.src_seg_lens.size() > 0);
+    p = layout(j, src, src.size(), src_sg, s.src_seg_lens, s.src_sg_n, 1'b0, j.src_segs,
+               j.src_list);
+    j.dst_segs = {};
+    dst = 0;
+    if (s.dir == DIR_ENC) begin
+      dst = alloc.get_buf(s.tag_len, s.align);
+      mem.write_bytes(dst, rand_bytes(s.tag_len));
+      j.add_alloc(dst, s.tag_len);
+      e.addr = dst;
+      e.len  = s.tag_len;
+      e.rsvd = '0;
+      j.dst_segs.push_back(e);
+    end
+    j.desc = jice_cmac_ref::desc(
+        s.ctx,
+        s.dir,
+        s.tag_len,
+        p,
+        s.pld.size(),
+        dst,
+        src_sg ? j.src_segs.size() : 0,
+        {
+          32'(j.id), 32'($urandom)
+        },
+        s.irq
+    );
+  endfunction
+
+  // A CMAC job on context c: generate (DIR_ENC) or verify (DIR_DEC) of a random message of n
+  // bytes with a MAC of tag_len bytes. corrupt (verify): 0 the model's MAC, 1 a MAC bit
+  // flipped, 2 a message bit flipped after the MAC was computed (falls back to 1 for the
+  // empty message).
+  function jice_job_spec cmac_spec(int unsigned qid, int unsigned c, dir_e dir, int unsigned n,
+                                   int unsigned tag_len, int unsigned corrupt = 0);
+    jice_job_spec   s;
+    jice_ctx_info_t x;
+    int unsigned    k;
+    s         = new();
+    s.alg     = ALG_CMAC;
+    s.qid     = qid;
+    s.ctx     = c;
+    s.dir     = dir;
+    s.tag_len = tag_len;
+    s.iv      = {};
+    s.pld     = rand_bytes(n);
+    s.label   = "cmac";
+    if (dir == DIR_DEC) begin
+      x      = ctxs.get(c);
+      s.etag = jice_cmac_ref::mac(x.key, x.state.key_size, s.pld, tag_len);
+      if (corrupt == 2 && n == 0) corrupt = 1;
+      if (corrupt == 1) begin
+        k = $urandom_range(tag_len - 1, 0);
+        s.etag[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+      if (corrupt == 2) begin
+        k = $urandom_range(n - 1, 0);
+        s.pld[k] ^= 8'(1 << $urandom_range(7, 0));
+      end
+    end
+    return s;
+  endfunction
+
+  // A random CMAC job on a random CMAC context: either direction (a tenth of the verifies
+  // with a wrong MAC), any MAC length 4..16, message length 0..cmac_max around block
+  // boundaries, source SG lists in sg_pct percent.
+  function jice_job_spec rand_cmac_spec(int qid, int unsigned cl[$]);
+    jice_job_spec s;
+    dir_e         d;
+    int unsigned  q;
+    if (qid >= 0) q = qid;
+    else if (queues.size() > 0) q = pick(queues);
+    else q = $urandom_range(cfg.num_queues - 1, 0);
+    d = ($urandom_range(99, 0) < dec_pct) ? DIR_DEC : DIR_ENC;
+    s = cmac_spec(
+        q,
+        pick(
+            cl
+        ),
+        d,
+        rand_len(
+            cmac_max
+        ),
+        $urandom_range(
+            16, 4
+        ),
+        (d == DIR_DEC && $urandom_range(
+            9, 0
+        ) == 0) ? $urandom_range(
+            2, 1) : 0
+    );
+    if ($urandom_range(99, 0) < sg_pct) s.src_sg_n = $urandom_range(6, 1);
+    s.irq   = ($urandom_range(99, 0) < irq_pct);
+    s.label = "random cmac";
+    return s;
+  endfunction
+
   // Builds the job of a spec: memory layout, descriptor, predictions.
   function jice_job build(jice_job_spec s);
     jice_job         j;
@@ -412,6 +532,12 @@ class jice_job_gen;
     end
     if (s.is_xts()) begin
       build_xts(j, s);
+      add_cands(j, s);
+      predict(j);
+      return j;
+    end
+    if (s.is_cmac()) begin
+      build_cmac(j, s);
       add_cands(j, s);
       predict(j);
       return j;
@@ -551,7 +677,14 @@ class jice_job_gen;
     if (qid >= 0) s.qid = qid;
     else if (queues.size() > 0) s.qid = pick(queues);
     else s.qid = $urandom_range(cfg.num_queues - 1, 0);
-    if (ctx_pool.size() > 0) vl = ctx_pool;
+    // CMAC jobs, when asked for and a CMAC context is valid; the GCM jobs then on GCM
+    // contexts only.
+    if (cmac_pct > 0 && ctx_pool.size() == 0) begin
+      int unsigned cl[$];
+      ctxs.usage_list(USE_CMAC, cl);
+      if (cl.size() > 0 && $urandom_range(99, 0) < cmac_pct) return rand_cmac_spec(qid, cl);
+      ctxs.usage_list(USE_GCM, vl);
+    end else if (ctx_pool.size() > 0) vl = ctx_pool;
     else ctxs.valid_list(vl);
     s.ctx = (vl.size() > 0) ? pick(vl) : 0;
     s.tag_len = rand_tag_len();

@@ -12,7 +12,12 @@
 //           ctx an XTS context, the payload (plaintext or ciphertext), the tweak value of its
 //           first data unit (the descriptor's inline IV field, byte 24 its least significant
 //           byte) and the data-unit size; no IV, AAD or tag (iv, aad, etag empty, tag_len 0).
-//           jice_job_gen turns a spec into a job.
+//           An AES-CMAC job (alg ALG_CMAC):
+//           dir DIR_ENC generates, DIR_DEC verifies; pld is the message, etag the expected MAC
+//           that a verify reads after it (tag_len bytes), src_sg_n or src_seg_lens its source
+//           SG list; exp_tag the MAC an independent vector gives (generate) and exp_status the
+//           status it gives (verify: OK or AUTH_FAIL), with has_exp. jice_job_gen turns a spec
+//           into a job.
 class jice_job_spec;
 
   int unsigned qid;
@@ -52,6 +57,8 @@ class jice_job_spec;
   // AES-XTS
   logic [127:0] tweak;
   du_size_e du_size;
+  // AES-CMAC: the status an independent vector gives a verify.
+  status_e exp_status;
   string label;
 
   function new();
@@ -76,6 +83,7 @@ class jice_job_spec;
     exp_salt   = '0;
     tweak      = '0;
     du_size    = DU_WHOLE;
+    exp_status = ST_OK;
     label      = "";
   endfunction
 
@@ -87,7 +95,23 @@ class jice_job_spec;
     return alg == ALG_KW_IMPORT || alg == ALG_KWP_IMPORT;
   endfunction
 
+  function bit is_cmac();
+    return alg == ALG_CMAC;
+  endfunction
+
   function string describe();
+    if (is_cmac()) begin
+      return $sformatf(
+          "%s q%0d ctx %0d CMAC %s msg %0d mac %0d sg %0d",
+          label,
+          qid,
+          ctx,
+          (dir == DIR_ENC) ? "generate" : "verify",
+          pld.size(),
+          tag_len,
+          src_sg_n + src_seg_lens.size()
+      );
+    end
     if (is_import()) begin
       return $sformatf(
           "%s q%0d %s import under KEK ctx %0d into ctx %0d: size %0d usage %0d xpn %0d blob %0d",

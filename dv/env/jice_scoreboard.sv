@@ -10,6 +10,11 @@
 //           updates the context table with the target as the model gives it, when its
 //           completion is checked (the engine writes the completion after the install), so
 //           jobs built later are predicted with the imported key; imported counts them.
+//           An AES-CMAC job is checked the same way against its predictions (the MAC bytes at
+//           DSTPTR on generate; on verify no byte may be written, so any write is stray); a
+//           CMAC job of an independent vector is also compared with the vector (the MAC on
+//           generate, the status on verify) and counted in n_cmac; CMAC jobs are not sampled
+//           into the GCM job covergroup.
 //           Completions are taken per queue in ring order by the queue sequences; queues
 //           complete in any order relative to each other. For the performance tests
 //           (count_beats set) it records the cycle of every W beat of payload in a registered
@@ -22,6 +27,7 @@ class jice_scoreboard extends jice_axi_write_obs;
   jice_coverage    cov;
   jice_ctx_table   ctxs;
   longint unsigned n_imported;
+  longint unsigned n_cmac;
   int unsigned     allowed[longint unsigned];  // destination bytes of jobs not yet checked
   longint unsigned ring_lo                                                                 [$];
   longint unsigned ring_hi                                                                 [$];
@@ -47,6 +53,7 @@ class jice_scoreboard extends jice_axi_write_obs;
     n_bad       = 0;
     n_stray     = 0;
     n_imported  = 0;
+    n_cmac      = 0;
     count_beats = 1'b0;
     ctxs        = null;
   endfunction
@@ -217,6 +224,21 @@ class jice_scoreboard extends jice_axi_write_obs;
       if (n_cand_match.exists(j.matched)) n_cand_match[j.matched]++;
       else n_cand_match[j.matched] = 1;
     end
+    if (j.matched >= 0 && j.spec.is_cmac()) begin
+      n_cmac++;
+      // A verify of a vector: the status the vector gives (no error injected).
+      if (j.spec.has_exp && j.spec.dir == DIR_DEC && !j.refs[j.matched].err_applied &&
+          !(j.refs[j.matched].abort_ok && got.status == ST_ABORTED) &&
+          got.status != j.spec.exp_status) begin
+        n_bad++;
+        jice_tb_log::error($sformatf(
+                           "%s: verify status %s, the vector gives %s",
+                           j.describe(),
+                           got.status.name(),
+                           j.spec.exp_status.name()
+                           ));
+      end
+    end
     if (n_status.exists(int'(got.status))) n_status[int'(got.status)]++;
     else n_status[int'(got.status)] = 1;
     if (j.matched >= 0 && j.refs[j.matched].is_imp) begin
@@ -245,8 +267,8 @@ class jice_scoreboard extends jice_axi_write_obs;
             j.desc
         ) && !jice_job_ref::is_xts_desc(
             j.desc
-        )) begin
-      // The GCM job covergroup; XTS jobs have none of its fields (AAD, IV, tag).
+        ) && !j.spec.is_cmac()) begin
+      // The GCM job covergroup; XTS and CMAC jobs have none of its fields (AAD, IV, tag).
       cov.sample_job(
           j.desc, (j.matched >= 0) ? j.cands[j.matched].state.key_size : j.cands[0].state.key_size,
           j.spec.qid, got.status, got.err_phase);

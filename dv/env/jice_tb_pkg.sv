@@ -25,6 +25,7 @@ package jice_tb_pkg;
   `include "jice_gcm_vectors.sv"
   `include "jice_kw_vectors.sv"
   `include "jice_xts_vectors.sv"
+  `include "jice_cmac_vectors.sv"
   `include "jice_job_spec.sv"
   `include "jice_job.sv"
   `include "jice_job_gen.sv"

@@ -26,6 +26,11 @@
 //           destination lists, the payload read and the data write; the output is the XTS
 //           encryption or decryption of the payload, unit by unit, under Key1 and Key2 of
 //           the context.
+//           AES-CMAC (ALG 1, jice_cmac_ref): the CMAC checks at dispatch, the context's
+//           usage (CMAC) and policy, the source SG list (SG), the message (PLD) and on verify
+//           the expected MAC (ETAG) reads, the MAC (tag) over the message gathered along the
+//           source; generate writes it at DSTPTR (TAG_WR), verify compares it with the
+//           expected MAC (AUTH_FAIL) and writes nothing.
 class jice_job_ref;
 
   // Inputs of the last predict().
@@ -79,6 +84,7 @@ class jice_job_ref;
   int unsigned bw_min;
   int unsigned bw_max;
   bit abort_ok;
+  bit kill_ok;
   bit lists_done;
   bit aad_bad;
   bit src_bad;
@@ -86,6 +92,10 @@ class jice_job_ref;
 
   // Expected destination bytes by address.
   jice_exp_byte_t dst[longint unsigned];
+
+  // AES-CMAC (is_cmac: ALG 1): the message is pld, the expected MAC etag, the computed MAC
+  // (TAG_LEN bytes) tag, tag_match the verify result.
+  bit is_cmac;
 
   // Key import (is_imp: ALG 3 or 4): the attributes, the blob read, the plaintext length the
   // attributes need; imp_install: the unwrap passed and the target is installed with
@@ -137,8 +147,10 @@ class jice_job_ref;
     bw_min      = 0;
     bw_max      = 0;
     abort_ok    = 1'b0;
+    kill_ok     = 1'b0;
     lists_done  = 1'b0;
     dst.delete();
+    is_cmac     = 1'b0;
     is_imp      = 1'b0;
     imp_attr    = '0;
     blob        = {};
@@ -195,6 +207,7 @@ class jice_job_ref;
   static function int unsigned dst_bytes(desc_t dsc);
     if (is_import(dsc)) return 0;
     if (is_xts_desc(dsc)) return int'(dsc.pld_len[23:0]);
+    if (jice_cmac_ref::is_cmac(dsc)) return jice_cmac_ref::dst_total(dsc);
     return int'(dsc.pld_len[23:0]) + ((dsc.ctrl.dir == DIR_ENC) ? int'(dsc.ctrl.tag_len) : 0);
   endfunction
 
@@ -216,7 +229,7 @@ class jice_job_ref;
     if (!alg_built(c.alg, ecfg)) return "ALG not built";
     if (is_import(dsc)) return jice_import_ref::malformed_reason(dsc, ecfg);
     if (is_xts_desc(dsc)) return jice_xts_ref::malformed_reason(dsc, ecfg);
-    if (c.alg != 3'(ALG_GCM)) return "CMAC descriptors not modelled";
+    if (c.alg == 3'(ALG_CMAC)) return jice_cmac_ref::malformed_reason(dsc, ecfg);
     if (c.rsvd23) return "CTRL reserved bit set";
     if (c.du_size != '0) return "DU_SIZE not zero";
     if (dsc.sgcnt.rsvd != '0) return "SGCNT reserved bit set";
@@ -253,6 +266,7 @@ class jice_job_ref;
     policy_t p;
     if (is_import(dsc)) return jice_import_ref::policy_reason(q, cx, ecfg);
     if (is_xts_desc(dsc)) return jice_xts_ref::policy_reason(dsc, q, cx, ecfg);
+    if (jice_cmac_ref::is_cmac(dsc)) return jice_cmac_ref::policy_reason(dsc, q, cx, ecfg);
     p = cx.state.policy;
     if (cx.state.usage != USE_GCM) return "context usage not GCM";
     if (!p.allow_la) return "look-aside path not allowed";
@@ -316,10 +330,7 @@ class jice_job_ref;
       imp_attr = imp_attr_t'(desc.iv_field);
       imp_plen = jice_import_ref::plain_len(imp_attr);
     end
-    // CMAC is not modelled; a model asked for it must not pass anything.
-    if (desc.ctrl.alg == 3'(ALG_CMAC) && alg_built(desc.ctrl.alg, cfg)) begin
-      $fatal(1, "jice_job_ref: CMAC jobs are not modelled");
-    end
+    is_cmac = jice_cmac_ref::is_cmac(desc);
     xts = is_xts_desc(desc);
     why = malformed_reason(desc, cfg);
     if (why != "") begin
@@ -337,6 +348,10 @@ class jice_job_ref;
     end
     if (is_imp) begin
       predict_import(mem);
+      return;
+    end
+    if (is_cmac) begin
+      predict_cmac(mem);
       return;
     end
     // SG lists: AAD, source, destination, each only with its flag set and a total above 0.
@@ -461,6 +476,94 @@ class jice_job_ref;
     reason      = "";
   endfunction
 
+  // A CMAC job that passed every check at dispatch: the source SG list, the message, the
+  // expected MAC on verify, then the MAC. A read error or a list mismatch ends the job with
+  // nothing written and BYTES 0 (the MAC is written only at the job's end).
+  function void predict_cmac(jice_mem_model mem);
+    string  why;
+    bytes_t src;
+    // The destination: the MAC at DSTPTR, one extent (none on verify).
+    dst_segs = {};
+    if (dst_total > 0) dst_segs.push_back('{rsvd: '0, len: dst_total, addr: d.dst_ptr});
+    src_segs = {};
+    why      = "";
+    if (d.ctrl.src_sg && src_total > 0) begin
+      why = read_list(mem, d.src_ptr, int'(d.sgcnt.src_cnt), src_total, "source", cfg.axi_addr_w,
+                      src_segs);
+      src_bad = (why != "");
+    end else begin
+      src_segs.push_back('{rsvd: '0, len: src_total, addr: d.src_ptr});
+    end
+    lists_done = 1'b1;
+    if (d.ctrl.src_sg && src_total > 0 && inj.phase == PH_SG) begin
+      err_applied = 1'b1;
+      end_job(rd_status(inj.resp), PH_SG, "source SG list read error", mem);
+      return;
+    end
+    if (why != "") begin
+      end_job(ST_SG_MISMATCH, PH_SG, why, mem);
+      return;
+    end
+    if (d.pld_len[23:0] != '0 && inj.phase == PH_PLD) begin
+      err_applied = 1'b1;
+      end_job(rd_status(inj.resp), PH_PLD, "message read error", mem);
+      return;
+    end
+    if (!enc && inj.phase == PH_ETAG) begin
+      err_applied = 1'b1;
+      end_job(rd_status(inj.resp), PH_ETAG, "expected-MAC read error", mem);
+      return;
+    end
+    src  = gather(mem, src_segs, src_total);
+    pld  = jice_bytes::head(src, int'(d.pld_len[23:0]));
+    etag = {};
+    for (int unsigned k = pld.size(); k < src.size(); k++) etag.push_back(src[k]);
+    tag         = jice_cmac_ref::mac(ctx.key, ctx.state.key_size, pld, tag_len);
+    out         = {};
+    crypto_done = 1'b1;
+    if (!enc) begin
+      tag_match = jice_bytes::equal(etag, tag);
+      status    = tag_match ? ST_OK : ST_AUTH_FAIL;
+      phase     = PH_NONE;
+      reason    = tag_match ? "" : "MAC mismatch";
+      dst.delete();
+      bw_min = 0;
+      bw_max = 0;
+      return;
+    end
+    status = ST_OK;
+    phase  = PH_NONE;
+    reason = "";
+    cmac_expect_dst(mem, EXP_EXACT);
+    bw_min = tag_len;
+    bw_max = tag_len;
+    if (inj.phase == PH_TAG_WR) begin
+      // The MAC is one write burst (TAG_LEN bytes, one extent): any of it may be written.
+      err_applied = 1'b1;
+      status      = wr_status(inj.resp);
+      phase       = PH_TAG_WR;
+      reason      = "MAC write error";
+      cmac_expect_dst(mem, EXP_EITHER);
+      bw_min = 0;
+      bw_max = tag_len - 1;
+    end
+  endfunction
+
+  // The MAC bytes at DSTPTR with expectation k (all of them MAC bytes, is_tag set).
+  function void cmac_expect_dst(jice_mem_model mem, jice_exp_kind_e k);
+    jice_exp_byte_t  x;
+    longint unsigned a;
+    dst.delete();
+    for (int unsigned o = 0; o < dst_total; o++) begin
+      a        = d.dst_ptr + 64'(o);
+      x.old    = mem.read_byte(a);
+      x.value  = (o < tag.size()) ? tag[o] : x.old;
+      x.is_tag = 1'b1;
+      x.kind   = k;
+      dst[a]   = x;
+    end
+  endfunction
+
   // Payload bytes that may share a write burst with a tag byte become EXP_EITHER; returns
   // their number.
   function int unsigned relax_tag_bursts();
@@ -499,7 +602,8 @@ class jice_job_ref;
     if (dst_total > UNCHANGED_MAX) return;
     if (!lists_done) begin
       dst_segs = {};
-      if (d.ctrl.dst_sg && dst_total > 0) begin
+      // A CMAC job's destination is one extent, whatever DST_SG says.
+      if (d.ctrl.dst_sg && dst_total > 0 && !jice_cmac_ref::is_cmac(d)) begin
         why = read_list(mem, d.dst_ptr, int'(d.sgcnt.dst_cnt), dst_total, "destination",
                         cfg.axi_addr_w, segs);
         if (why != "") return;
@@ -756,6 +860,16 @@ class jice_job_ref;
     end
   endfunction
 
+  // A CMAC job in flight during a zeroize of its context may end CTX_INVALID, phase NONE,
+  // with no MAC written (BYTES 0), or run to its clean end ("CMAC descriptor (ALG 1)",
+  // during the job): the MAC bytes may or may not be written.
+  function void allow_kill();
+    kill_ok = 1'b1;
+    foreach (dst[a]) begin
+      if (dst[a].kind == EXP_EXACT && dst[a].value != dst[a].old) dst[a].kind = EXP_EITHER;
+    end
+  endfunction
+
   // Phases at which this job makes a bus access (from a prediction without error).
   function void access_phases(ref phase_e ph[$]);
     ph = {};
@@ -764,6 +878,14 @@ class jice_job_ref;
     if (malformed(d, cfg) || !ctx.valid || policy_reason(d, qid, ctx, cfg) != "") return;
     if (is_imp) begin
       ph.push_back(PH_BLOB);
+      return;
+    end
+    if (is_cmac) begin
+      if (d.ctrl.src_sg && src_total > 0) ph.push_back(PH_SG);
+      if (status == ST_SG_MISMATCH) return;
+      if (d.pld_len[23:0] != '0) ph.push_back(PH_PLD);
+      if (!enc) ph.push_back(PH_ETAG);
+      else ph.push_back(PH_TAG_WR);
       return;
     end
     if (lists_read()) ph.push_back(PH_SG);
@@ -799,14 +921,20 @@ class jice_job_ref;
     bit aborted;
     why     = "";
     aborted = abort_ok && got.status == ST_ABORTED;
-    lo      = aborted ? 0 : bw_min;
-    hi      = aborted ? dst_total : bw_max;
+    if (kill_ok && got.status == ST_CTX_INVALID && got.err_phase == PH_NONE) begin
+      // Killed by a zeroize in flight: checked as an end with phase NONE and BYTES 0.
+      aborted = 1'b1;
+    end
+    lo = aborted ? 0 : bw_min;
+    hi = aborted ? ((got.status == ST_CTX_INVALID) ? 0 : dst_total) : bw_max;
     if (got.cookie != d.cookie) why = {why, $sformatf(" cookie %h", got.cookie)};
     if (got.status != status && !aborted) begin
       why = {why, $sformatf(" status %s, expected %s", got.status.name(), status.name())};
     end
     if (aborted && got.err_phase != PH_NONE) begin
-      why = {why, $sformatf(" phase %s of ABORTED, expected PH_NONE", got.err_phase.name())};
+      why = {
+        why, $sformatf(" phase %s of %s, expected PH_NONE", got.err_phase.name(), got.status.name())
+      };
     end
     if (got.err_phase != phase && !aborted) begin
       why = {why, $sformatf(" phase %s, expected %s", got.err_phase.name(), phase.name())};

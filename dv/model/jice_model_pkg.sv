@@ -1,9 +1,10 @@
 // jice_model_pkg: transaction-level reference model of Jerez-ICE.
 // Function: AES cipher and inverse cipher (FIPS-197), AES key wrap KW and KWP (NIST SP
-//           800-38F), GF(2^128) multiplication, GHASH and GCM (NIST SP 800-38D), AES-XTS
-//           (IEEE Std 1619-2018), look-aside job semantics (descriptor checks, status and
-//           error phase, output bytes, completion record) with key import (unwrap, install
-//           of the target) and XTS jobs,
+//           800-38F), GF(2^128) multiplication, GHASH and GCM (NIST SP 800-38D), AES-CMAC
+//           (NIST SP 800-38B), AES-XTS (IEEE Std 1619-2018), look-aside job semantics
+//           (descriptor checks, status and error phase, output bytes, completion record)
+//           with key import (unwrap, install of the target), CMAC jobs (generate, verify)
+//           and XTS jobs,
 //           MACsec framing of the inline port (IEEE 802.1AE), and a sparse byte memory.
 //           Written from the standards and the specification; shares only jice_pkg with
 //           the design. One class per file, included here.
@@ -87,6 +88,7 @@ package jice_model_pkg;
   `include "jice_mem_model.sv"
   `include "jice_import_ref.sv"
   `include "jice_xts_ref.sv"
+  `include "jice_cmac_ref.sv"
   `include "jice_job_ref.sv"
   `include "jice_macsec_ref.sv"
 endpackage : jice_model_pkg

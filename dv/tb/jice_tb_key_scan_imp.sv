@@ -42,12 +42,13 @@ module jice_tb_key_scan_imp (
         `JICE_SCAN($sformatf("chain.ckey_q[%0d]", c), tb_top.u_dut.u_fmt.g_chain.u_chain.ckey_q[c]);
         `JICE_SCAN($sformatf("chain.cval_q[%0d]", c), tb_top.u_dut.u_fmt.g_chain.u_chain.cval_q[c]);
       end
-      for (int i = 0; i < $size(tb_top.u_dut.u_fmt.g_chain.u_chain.kw_r_q); i++) begin
-        `JICE_SCAN($sformatf("chain.kw_r_q[%0d]", i), tb_top.u_dut.u_fmt.g_chain.u_chain.kw_r_q[i]);
+      for (int i = 0; i < $size(tb_top.u_dut.u_fmt.g_chain.u_chain.g_kw.u_kw.kw_r_q); i++) begin
+        `JICE_SCAN($sformatf("chain.kw_r_q[%0d]", i),
+                   tb_top.u_dut.u_fmt.g_chain.u_chain.g_kw.u_kw.kw_r_q[i]);
       end
       `JICE_SCAN("chain.rret_q", tb_top.u_dut.u_fmt.g_chain.u_chain.rret_q);
-      `JICE_SCAN("chain.kw_attr_q", tb_top.u_dut.u_fmt.g_chain.u_chain.kw_attr_q);
-      `JICE_SCAN("chain.kw_a_q", tb_top.u_dut.u_fmt.g_chain.u_chain.kw_a_q);
+      `JICE_SCAN("chain.kw_attr_q", tb_top.u_dut.u_fmt.g_chain.u_chain.g_kw.u_kw.kw_attr_q);
+      `JICE_SCAN("chain.kw_a_q", tb_top.u_dut.u_fmt.g_chain.u_chain.g_kw.u_kw.kw_a_q);
     end
   end
 

@@ -68,10 +68,35 @@ package jice_test_pkg;
   `include "jice_test_perf_import.sv"
   `include "jice_test_xts.sv"
   `include "jice_test_xts_err.sv"
+  `include "jice_test_cmac_base.sv"
+  `include "jice_test_cmac.sv"
+  `include "jice_test_cmac_err.sv"
+  `include "jice_test_cmac_mix.sv"
+  `include "jice_test_perf_cmac.sv"
 
   // The test of a name, or null.
   function automatic jice_test_base create(string name, jice_env env);
     case (name)
+      "cmac": begin
+        jice_test_cmac t;
+        t = new(name, env);
+        return t;
+      end
+      "cmac_err": begin
+        jice_test_cmac_err t;
+        t = new(name, env);
+        return t;
+      end
+      "cmac_mix": begin
+        jice_test_cmac_mix t;
+        t = new(name, env);
+        return t;
+      end
+      "perf_cmac": begin
+        jice_test_perf_cmac t;
+        t = new(name, env);
+        return t;
+      end
       "gcm_spec": begin
         jice_test_gcm_spec t;
         t = new(name, env);

@@ -15,6 +15,7 @@ module tb_top #(
     parameter int unsigned AES_KS_MASK        = 7,
     parameter int unsigned AES_INV_EN         = 1,
     parameter int unsigned KWRAP_EN           = 1,
+    parameter int unsigned CMAC_EN            = 1,
     parameter int unsigned CHAINS             = 16,
     parameter int unsigned GHASH_LANES        = 4,
     parameter int unsigned GF_MUL_STAGES      = 2,
@@ -119,6 +120,7 @@ module tb_top #(
       .AES_KS_MASK       (AES_KS_MASK),
       .AES_INV_EN        (AES_INV_EN),
       .KWRAP_EN          (KWRAP_EN),
+      .CMAC_EN           (CMAC_EN),
       .CHAINS            (CHAINS),
       .GHASH_LANES       (GHASH_LANES),
       .GF_MUL_STAGES     (GF_MUL_STAGES),
@@ -247,6 +249,7 @@ module tb_top #(
                    GHASH_LANES, GF_MUL_STAGES, NUM_CTX, NUM_QUEUES, RD_MAX_OUTSTANDING, JOB_SLOTS,
                    INLINE_FRAMES);
     cfg.set_algs(KWRAP_EN, CHAINS);
+    cfg.cmac_en = (CMAC_EN != 0);
     cfg.read_plusargs();
     env = new(cfg, ctl, axi, apb, key, axis_in, axis_out);
     if (!$value$plusargs("TEST=%s", name)) name = "";

@@ -18,17 +18,18 @@
 //                blob lengths 8 and 1 byte off every table length of each usage row, and
 //                zero; every import check of the specification, one at a time (DIR 0, each
 //                flag, TAG_LEN, IV_LEN, SGCNT, AADLEN, AADPTR, DSTPTR, each reserved field,
-//                TGT_CTX equal to CTX and out of range, KEY_SIZE unsupported, USAGE CMAC and
-//                XTS (not built), XTS with AES-192, XPN with usage KEK, SSCI without XPN,
-//                XPN with KW, BLOB_PTR above AXI_ADDR_W);
+//                TGT_CTX equal to CTX and out of range, KEY_SIZE unsupported, USAGE CMAC
+//                (without CMAC_EN; with it, usage CMAC with XPN) and XTS (not built), XTS
+//                with AES-192, XPN with usage KEK, SSCI without XPN, XPN with KW, BLOB_PTR
+//                above AXI_ADDR_W); with CMAC_EN the blob lengths also of the CMAC row;
 //             3. CTX_INVALID: an import under a context never installed, no blob read;
 //             4. usage both ways, POLICY_DENIED: an import under a GCM context (no blob
 //                read), GCM jobs on a KEK context; a KEK whose policy lacks ALLOW_LA,
 //                ALLOW_DEC or the queue's bit;
-//             5. the key-load port: INSTALL with usage CMAC or XTS (built by no
-//                configuration of this release), XTS with AES-192, or XPN with usage KEK is
-//                answered BAD_USAGE and leaves the context as it was (its GCM jobs still
-//                run with its key).
+//             5. the key-load port: INSTALL with usage CMAC (without CMAC_EN; with it,
+//                usage CMAC with XPN) or XTS (built by no configuration of this release),
+//                XTS with AES-192, or XPN with usage KEK is answered BAD_USAGE and leaves
+//                the context as it was (its GCM jobs still run with its key).
 //           Every import's completion is checked by the scoreboard (status, phase, BYTES 0,
 //           no write); the target's table entry must not change.
 class jice_test_import_fail extends jice_test_import_base;
@@ -225,6 +226,7 @@ class jice_test_import_fail extends jice_test_import_base;
       attr_rows.push_back(attr(tgt, ks_l[i], USE_GCM));
       attr_rows.push_back(attr(tgt, ks_l[i], USE_KEK));
       attr_rows.push_back(attr(tgt, ks_l[i], USE_GCM, 1'b1, $urandom));
+      if (cfg.cmac_en) attr_rows.push_back(attr(tgt, ks_l[i], USE_CMAC));
     end
   endfunction
 
@@ -314,7 +316,10 @@ class jice_test_import_fail extends jice_test_import_base;
         a.key_size = KS_192;  // the blob is 24 bytes: AES-192 alone is the fault here
         j.desc.pld_len = 32'd32;
       end
-      20: a.usage = USE_CMAC;
+      20: begin  // usage CMAC: not built, or (CMAC_EN) with XPN, which only GCM takes
+        a.usage = USE_CMAC;
+        if (cfg.cmac_en) a.xpn = 1'b1;
+      end
       21: a.usage = USE_XTS;
       22: begin  // XTS with AES-192 (the blob length of an XTS-AES-192 pair has no row)
         if (!cfg.ks_mask[KS_MASK_192]) return 1'b0;
@@ -422,9 +427,13 @@ class jice_test_import_fail extends jice_test_import_base;
     logic            [255:0] k2;
     new_gcm(cfg.rand_ks(), c);
     k2 = jice_ctx_table::rand_key();
-    env.key.run_cmd(KCMD_INSTALL, c, KS_128, k2, jice_ctx_table::allow_all(), st, t, 1'b0, '0,
-                    USE_CMAC);
-    if (st != KRSP_BAD_USAGE) jice_tb_log::error($sformatf("CMAC install answered %s", st.name()));
+    // Usage CMAC: refused without CMAC_EN; with it only together with XPN (GCM only).
+    env.key.run_cmd(KCMD_INSTALL, c, KS_128, k2, jice_ctx_table::allow_all(), st, t, cfg.cmac_en,
+                    cfg.cmac_en ? jice_ctx_table::rand_salt() : '0, USE_CMAC);
+    if (st != KRSP_BAD_USAGE) begin
+      jice_tb_log::error($sformatf(
+                         "CMAC install%s answered %s", cfg.cmac_en ? " with XPN" : "", st.name()));
+    end
     env.key.run_cmd(KCMD_INSTALL, c, KS_256, k2, jice_ctx_table::allow_all(), st, t, 1'b0, '0,
                     USE_XTS);
     if (st != KRSP_BAD_USAGE) jice_tb_log::error($sformatf("XTS install answered %s", st.name()));

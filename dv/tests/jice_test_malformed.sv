@@ -2,10 +2,12 @@
 //                      formats", descriptor checks) ends its job with DESC_MALFORMED (phase
 //                      DISPATCH) and no data access.
 // Function: good jobs are built and one descriptor field is then broken per job: DU_SIZE
-//           with ALG 0, ALG 1 and 2 (CMAC and XTS, built by no configuration of this release)
-//           and 5..7 (reserved), ALG 3 or 4 on a GCM descriptor (then it is an import
-//           descriptor and fails the first import check its GCM fields break: DIR 0, an SG
-//           flag or the IV_INLINE flag, or TAG_LEN), each
+//           with ALG 0, ALG 2 (XTS, built by no configuration of this release), ALG 1 (CMAC)
+//           where CMAC_EN is 0, and 5..7 (reserved), ALG 3 or 4 on a GCM descriptor (then it
+//           is an import descriptor and fails the first import check its GCM fields break:
+//           DIR 0, an SG flag or the IV_INLINE flag, or TAG_LEN), ALG 1 on a GCM descriptor
+//           where CMAC_EN is 1 (then it is a CMAC descriptor and fails the first CMAC check
+//           its GCM fields break: IV_INLINE, AAD_SG, DST_SG or IV_LEN), each
 //           reserved bit of CTRL, SGCNT, AADLEN, PLDLEN and of the IV bytes 32..39 when the
 //           IV is not inline, tag lengths not allowed, IV length 0 and above 64, an inline IV
 //           above 16 bytes, a context at or above NUM_CTX (only where NUM_CTX < 256), an SG
@@ -66,7 +68,16 @@ class jice_test_malformed extends jice_test_base;
     j = env.gen.build(s);
     case (m)
       0: j.desc.ctrl.du_size = 2'($urandom_range(3, 1));
-      1: j.desc.ctrl.alg = 3'($urandom_range(2, 1));
+      1: begin  // an algorithm the configuration does not build: CMAC without CMAC_EN, XTS
+        j.desc.ctrl.alg = cfg.cmac_en ? 3'(ALG_XTS) : 3'($urandom_range(2, 1));
+      end
+      14: begin  // CMAC_EN: a GCM descriptor with ALG 1 fails the first CMAC check it breaks
+        j.desc.ctrl.alg = 3'(ALG_CMAC);
+        if (j.desc.ctrl.iv_inline) reason = "CMAC: IV_INLINE set";
+        else if (j.desc.ctrl.aad_sg) reason = "CMAC: AAD_SG set";
+        else if (j.desc.ctrl.dst_sg) reason = "CMAC: DST_SG set";
+        else reason = "CMAC: IV_LEN not zero";
+      end
       12: j.desc.ctrl.alg = 3'($urandom_range(7, 5));
       13: begin  // a GCM descriptor with an import ALG: the first import check it breaks
         j.desc.ctrl.alg = 3'($urandom_range(4, 3));
@@ -282,6 +293,7 @@ class jice_test_malformed extends jice_test_base;
     for (int unsigned r = 0; r < 2; r++) begin
       bad(0, "DU_SIZE not zero");
       bad(1, "ALG not built");
+      if (cfg.cmac_en) bad(14, "");
       bad(12, "ALG reserved");
       bad(13, "");
       bad(2, "CTRL reserved bit set");

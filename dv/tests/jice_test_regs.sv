@@ -13,7 +13,8 @@
 //           IRQ_STATUS AND IRQ_ENABLE; a FLUSH write while STOP is 0 is ignored; STATUS.KEY_BUSY
 //           during a zeroize-all. Context attribute window: CTX_STATUS after READ (valid,
 //           pending, key size, policy, usage: 0 for GCM installs, never-installed and
-//           zeroized contexts, 3 after a re-install with usage KEK; bits [3:2] and [15:10]
+//           zeroized contexts, 1 after a re-install with usage CMAC (CMAC_EN), 3 after a
+//           re-install with usage KEK; bits [3:2] and [15:10]
 //           zero) for installed and never-installed contexts; all six
 //           attributes (ten registers: each of the three PNs is a 64-bit pair, a low and a
 //           _HI register) written and read back, partial CTX_WMASK writes (a PN bit writes
@@ -531,6 +532,18 @@ class jice_test_regs extends jice_test_base;
     attr_read(c, got, st);
     attr_compare(c, got, a0, "after a re-install");
     status_compare(c, st, 1'b1, ks, p, "after a re-install");
+    // A re-install with usage CMAC (AES-CMAC built): USAGE 1, the attributes kept.
+    if (cfg.cmac_en) begin
+      env.install_pol(c, ks, jice_ctx_table::rand_key(), p, 1'b0, '0, USE_CMAC);
+      if (env.ctxs.get(c).state.usage != USE_CMAC) begin
+        jice_tb_log::error($sformatf("context %0d: install with usage CMAC refused", c));
+      end
+      attr_read(c, got, st);
+      attr_compare(c, got, a0, "after a re-install with usage CMAC");
+      status_compare(c, st, 1'b1, ks, p, "after a re-install with usage CMAC", USE_CMAC);
+    end else begin
+      jice_tb_log::info("CMAC_EN 0: no CMAC install, CTX_STATUS USAGE 1 not checked");
+    end
     // A re-install with usage KEK (key import built): USAGE 3, the attributes kept; then the
     // zeroize below clears the usage too.
     if (cfg.kwrap_en) begin

@@ -21,7 +21,8 @@ module jice_ctx #(
     parameter int unsigned NUM_CTX = 256,
     parameter int unsigned LANES = 4,
     parameter logic [2:0] KS_MASK = 3'b111,
-    parameter int unsigned KWRAP_EN = 1  // 1: key import built (usage KEK installable)
+    parameter int unsigned KWRAP_EN = 1,  // 1: key import built (usage KEK installable)
+    parameter int unsigned CMAC_EN = 0  // 1: AES-CMAC built (usage CMAC installable)
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -112,6 +113,7 @@ module jice_ctx #(
                       "jice_ctx: LANES must be 1..4")
   `JICE_STATIC_ASSERT(g_ks_chk, (KS_MASK != 3'b000), "jice_ctx: KS_MASK is empty")
   `JICE_STATIC_ASSERT(g_kwrap_chk, KWRAP_EN < 2, "jice_ctx: KWRAP_EN must be 0 or 1")
+  `JICE_STATIC_ASSERT(g_cmac_chk, CMAC_EN < 2, "jice_ctx: CMAC_EN must be 0 or 1")
 
   // Key operations between the sequencer and the store
   logic                      kop_ins;
@@ -142,7 +144,8 @@ module jice_ctx #(
   jice_ctx_keyport #(
       .NUM_CTX (NUM_CTX),
       .KS_MASK (KS_MASK),
-      .KWRAP_EN(KWRAP_EN)
+      .KWRAP_EN(KWRAP_EN),
+      .CMAC_EN (CMAC_EN)
   ) u_keyport (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

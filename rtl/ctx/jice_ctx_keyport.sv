@@ -23,7 +23,8 @@
 module jice_ctx_keyport #(
     parameter int unsigned NUM_CTX = 256,
     parameter logic [2:0] KS_MASK = 3'b111,
-    parameter int unsigned KWRAP_EN = 1  // 1: key import built (usage KEK installable)
+    parameter int unsigned KWRAP_EN = 1,  // 1: key import built (usage KEK installable)
+    parameter int unsigned CMAC_EN = 0  // 1: AES-CMAC built (usage CMAC installable)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -94,6 +95,7 @@ module jice_ctx_keyport #(
                       "jice_ctx_keyport: NUM_CTX must be 2..256")
   `JICE_STATIC_ASSERT(g_ks_chk, KS_MASK != 3'b000, "jice_ctx_keyport: KS_MASK is empty")
   `JICE_STATIC_ASSERT(g_kwrap_chk, KWRAP_EN < 2, "jice_ctx_keyport: KWRAP_EN must be 0 or 1")
+  `JICE_STATIC_ASSERT(g_cmac_chk, CMAC_EN < 2, "jice_ctx_keyport: CMAC_EN must be 0 or 1")
 
   typedef enum logic [3:0] {
     KS_IDLE  = 4'd0,   // ready for a command
@@ -289,14 +291,15 @@ module jice_ctx_keyport #(
     endcase
   end
 
-  // Usage: GCM always; KEK with the key import built; CMAC and XTS are not built in this
-  // release, so an install of either is a usage the configuration lacks. Extended packet
-  // numbers only with usage GCM.
+  // Usage: GCM always; KEK with the key import built; CMAC with AES-CMAC built; XTS is not
+  // built in this release, so an install of it is a usage the configuration lacks. Extended
+  // packet numbers only with usage GCM.
   always_comb begin
     case (usage_q)
-      USE_GCM: usage_bad = 1'b0;
-      USE_KEK: usage_bad = (KWRAP_EN == 0) || xpn_q;
-      default: usage_bad = 1'b1;
+      USE_GCM:  usage_bad = 1'b0;
+      USE_KEK:  usage_bad = (KWRAP_EN == 0) || xpn_q;
+      USE_CMAC: usage_bad = (CMAC_EN == 0) || xpn_q;
+      default:  usage_bad = 1'b1;
     endcase
   end
 

@@ -5,5 +5,7 @@ rtl/fmt/jice_fmt_gap.sv
 rtl/fmt/jice_fmt_ctxq.sv
 rtl/fmt/jice_fmt_iv.sv
 rtl/fmt/jice_fmt_la.sv
+rtl/fmt/jice_fmt_chain_kw.sv
+rtl/fmt/jice_fmt_chain_cmac.sv
 rtl/fmt/jice_fmt_chain.sv
 rtl/fmt/jice_fmt.sv

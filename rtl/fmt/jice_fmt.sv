@@ -1,7 +1,8 @@
 // jice_fmt: job formatter and token arbiter.
 // Function: look-aside jobs and their field items become the token stream (jice_fmt_ctxq:
 //           context read, usage and policy, H powers; jice_fmt_iv: J0; jice_fmt_la: tokens
-//           of the current job, chain opens; jice_fmt_chain: chain jobs, key import). The
+//           of the current job, chain opens; jice_fmt_chain: chain jobs, key import and
+//           AES-CMAC). The
 //           arbiter loads the output register, per cycle, with the inline token, else an
 //           HKEY request, else the chain unit's candidate, else the look-aside candidate.
 //           A token that writes an output-buffer entry (look-aside TEXT and last; inline
@@ -10,7 +11,7 @@
 // Latency:  one token per cycle; output register 1 cycle; field items through a skid (1).
 // Handshakes: tok_o valid/ready from flops; job_i, fld_i, ctx_req, ivh, hkey, il_tok,
 //           crd_req, imp_res and cres valid/ready; ctx_rsp, hp_*, credits, ret, crd items,
-//           imp_done, kill, det_seen and abort_slot_i without ready. il_tok_ready_o and
+//           imp_done, kill, det_seen, cmac_set and abort_slot_i without ready. il_tok_ready_o and
 //           hkey_ready_o depend on tok_ready_i; job_ready_o on ctx_req_ready_i and
 //           job_i.status; abort_slot_i is registered before use.
 `include "jice_assert.svh"
@@ -27,7 +28,8 @@ module jice_fmt
     parameter int unsigned       LA_OBUF_DEPTH = 64,
     parameter int unsigned       IL_OBUF_DEPTH = 64,
     parameter int unsigned       CHAINS        = 16,
-    parameter bit                KWRAP_EN      = 1'b1
+    parameter bit                KWRAP_EN      = 1'b1,
+    parameter bit                CMAC_EN       = 1'b0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -97,7 +99,10 @@ module jice_fmt
     input  logic       [MAX_SLOTS-1:0] det_seen_i,
     output logic                       cres_valid_o,
     input  logic                       cres_ready_i,
-    output chain_res_t                 cres_o
+    output chain_res_t                 cres_o,
+    // CMAC: direction, tag length and expected MAC to the tag unit (no backpressure)
+    output logic                       cmac_set_valid_o,
+    output tag_cmac_t                  cmac_set_o
 );
 
   `JICE_STATIC_ASSERT(g_lanes_chk, (LANES >= 1) && (LANES <= MAX_LANES),
@@ -253,56 +258,62 @@ module jice_fmt
   );
 
   // ---------------------------------------------------------------------------------------
-  // Chain unit: key import (with KWRAP_EN); without it no chain job reaches the formatter
-  // (the scheduler ends imports as malformed) and the ports are tied off.
+  // Chain unit: key import (with KWRAP_EN) and AES-CMAC (with CMAC_EN); without both no
+  // chain job reaches the formatter open (the scheduler ends them as malformed) and the
+  // ports are tied off.
   // ---------------------------------------------------------------------------------------
-  if (KWRAP_EN) begin : g_chain
+  if (KWRAP_EN || CMAC_EN) begin : g_chain
     jice_fmt_chain #(
         .CHAINS  (CHAINS),
-        .KWRAP_EN(KWRAP_EN)
+        .KWRAP_EN(KWRAP_EN),
+        .CMAC_EN (CMAC_EN)
     ) u_chain (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .copen_ready_o  (copen_ready),
-        .copen_chain_o  (copen_chain),
-        .copen_valid_i  (copen_valid),
-        .copen_i        (copen),
-        .imp_nochain_i  (imp_nochain),
-        .abort_slot_i   (abort_q),
-        .cand_valid_o   (ch_cand_valid),
-        .cand_ready_i   (ch_cand_ready),
-        .cand_o         (ch_cand),
-        .ret_valid_i    (ret_valid_i),
-        .ret_i          (ret_i),
-        .crd_req_valid_o(crd_req_valid_o),
-        .crd_req_ready_i(crd_req_ready_i),
-        .crd_req_o      (crd_req_o),
-        .crd_valid_i    (crd_valid_i),
-        .crd_i          (crd_i),
-        .imp_res_valid_o(imp_res_valid_o),
-        .imp_res_ready_i(imp_res_ready_i),
-        .imp_res_o      (imp_res_o),
-        .imp_done_i     (imp_done_i),
-        .imp_refused_i  (imp_refused_i),
-        .kill_valid_i   (kill_valid_i),
-        .kill_all_i     (kill_all_i),
-        .kill_ctx_i     (kill_ctx_i),
-        .det_seen_i     (det_seen_i),
-        .cres_valid_o   (cres_valid_o),
-        .cres_ready_i   (cres_ready_i),
-        .cres_o         (cres_o)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .copen_ready_o   (copen_ready),
+        .copen_chain_o   (copen_chain),
+        .copen_valid_i   (copen_valid),
+        .copen_i         (copen),
+        .imp_nochain_i   (imp_nochain),
+        .abort_slot_i    (abort_q),
+        .cand_valid_o    (ch_cand_valid),
+        .cand_ready_i    (ch_cand_ready),
+        .cand_o          (ch_cand),
+        .ret_valid_i     (ret_valid_i),
+        .ret_i           (ret_i),
+        .crd_req_valid_o (crd_req_valid_o),
+        .crd_req_ready_i (crd_req_ready_i),
+        .crd_req_o       (crd_req_o),
+        .crd_valid_i     (crd_valid_i),
+        .crd_i           (crd_i),
+        .imp_res_valid_o (imp_res_valid_o),
+        .imp_res_ready_i (imp_res_ready_i),
+        .imp_res_o       (imp_res_o),
+        .imp_done_i      (imp_done_i),
+        .imp_refused_i   (imp_refused_i),
+        .kill_valid_i    (kill_valid_i),
+        .kill_all_i      (kill_all_i),
+        .kill_ctx_i      (kill_ctx_i),
+        .det_seen_i      (det_seen_i),
+        .cres_valid_o    (cres_valid_o),
+        .cres_ready_i    (cres_ready_i),
+        .cres_o          (cres_o),
+        .cmac_set_valid_o(cmac_set_valid_o),
+        .cmac_set_o      (cmac_set_o)
     );
   end else begin : g_no_chain
-    assign copen_ready     = 1'b0;
-    assign copen_chain     = '0;
-    assign ch_cand_valid   = 1'b0;
-    assign ch_cand         = '0;
-    assign crd_req_valid_o = 1'b0;
-    assign crd_req_o       = '0;
-    assign imp_res_valid_o = 1'b0;
-    assign imp_res_o       = '0;
-    assign cres_valid_o    = 1'b0;
-    assign cres_o          = '0;
+    assign copen_ready      = 1'b0;
+    assign copen_chain      = '0;
+    assign ch_cand_valid    = 1'b0;
+    assign ch_cand          = '0;
+    assign crd_req_valid_o  = 1'b0;
+    assign crd_req_o        = '0;
+    assign imp_res_valid_o  = 1'b0;
+    assign imp_res_o        = '0;
+    assign cres_valid_o     = 1'b0;
+    assign cres_o           = '0;
+    assign cmac_set_valid_o = 1'b0;
+    assign cmac_set_o       = '0;
 
     logic unused_chain;
     assign unused_chain = ^{copen_valid, copen, imp_nochain, ch_cand_ready, ret_valid_i, ret_i,

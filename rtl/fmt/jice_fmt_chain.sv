@@ -1,22 +1,23 @@
 // jice_fmt_chain: chain unit of the formatter: chain table, ready FIFO, return path, reads
-//           tagged by chain, key unwrap (NIST SP 800-38F KW-AD, KWP-AD), import hand-off.
-// Function: a chain job opened by the token generator (copen) takes the lowest free chain
-//           and reads its blob through the read DMA's chain path (crd_*). The blob's last
-//           item makes the first unwrap step ready; each ready chain enters the ready FIFO,
-//           whose head is the candidate of the token arbiter (an inverse-cipher return token
-//           under the KEK). Each returned block (ret_*) forms the next step's input; the
-//           last return gives the verdict (all checks, one cycle) and imp_res to the
-//           key-load sequencer. An early end (read error, abort, kill) waits for the chain's
-//           token and read, then gives imp_res without install. After imp_done_i the result
-//           goes to the write DMA's detached intake (cres_*) once its slot's det_seen_i bit
-//           is set; the chain is free when it is taken. Key material is cleared at each
-//           last use. CMAC and XTS chains are not built.
+//           tagged by chain, chain ends and results.
+// Function: a chain job opened by the token generator (copen) takes the lowest free chain.
+//           A key import (jice_fmt_chain_kw, with KWRAP_EN) reads its blob in one request
+//           and runs its unwrap steps; a CMAC job (jice_fmt_chain_cmac, with CMAC_EN) reads
+//           its message and folds it into the chain value. The table holds each chain's
+//           state, key, value and subkey, counts its tokens and reads in flight, and pushes
+//           each chain that becomes ready into the ready FIFO (a return first, then a fold,
+//           then an import's first step, then any other ready chain); the FIFO head is the
+//           candidate of the token arbiter. A CMAC chain's last token is its MAC token
+//           (comp.mac, no return): the chain is free in the next cycle. An early end (read
+//           error, SG total mismatch, abort, kill) waits for the chain's token and reads,
+//           then gives its result (an import first gives its imp_res) to the write DMA's
+//           detached intake (cres_*) once its slot's det_seen_i bit is set.
 // Latency:  round trip AES latency + 4 cycles (return register, FIFO, arbiter); open to the
-//           blob request 1 cycle; last item to the first step 1 cycle; verdict 1 cycle
-//           after the last return, imp_res the cycle after it.
+//           blob request 1 cycle, to a CMAC chain's first request 3 cycles.
 // Handshakes: cand_*, crd_req_*, imp_res_*, cres_* valid/ready (outputs from flops;
-//           cand_o and cres_o are selects of flops by registers); copen_valid_i only with
-//           copen_ready_o; ret_*, crd items, imp_done_i, kill_* and det_seen_i no ready.
+//           cand_o, crd_req_o and cres_o are selects of flops by registers); copen_valid_i
+//           only with copen_ready_o; ret_*, crd items, imp_done_i, kill_*, det_seen_i and
+//           cmac_set_* without ready.
 `include "jice_assert.svh"
 
 module jice_fmt_chain
@@ -24,19 +25,20 @@ module jice_fmt_chain
   import jice_fmt_pkg::*;
 #(
     parameter int unsigned CHAINS   = 16,
-    parameter bit          KWRAP_EN = 1'b1
+    parameter bit          KWRAP_EN = 1'b1,
+    parameter bit          CMAC_EN  = 1'b1
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     // chain open from the look-aside token generator (jice_fmt_la)
-    output logic                       copen_ready_o,    // a chain and the request
-                                                         // register are free
-    output logic       [  CHAIN_W-1:0] copen_chain_o,    // lowest free chain (flops)
+    output logic                       copen_ready_o,     // a chain and the blob request
+                                                          // register are free
+    output logic       [  CHAIN_W-1:0] copen_chain_o,     // lowest free chain (flops)
     input  logic                       copen_valid_i,
     input  fmt_copen_t                 copen_i,
-    input  logic                       imp_nochain_i,    // pulse: an import ended as a NULL
-                                                         // job, opened no chain
-    input  logic       [MAX_SLOTS-1:0] abort_slot_i,     // registered copy of jice_fmt's
+    input  logic                       imp_nochain_i,     // pulse: an import ended as a NULL
+                                                          // job, opened no chain
+    input  logic       [MAX_SLOTS-1:0] abort_slot_i,      // registered copy of jice_fmt's
     // candidate to the token arbiter (third input)
     output logic                       cand_valid_o,
     input  logic                       cand_ready_i,
@@ -48,60 +50,37 @@ module jice_fmt_chain
     output logic                       crd_req_valid_o,
     input  logic                       crd_req_ready_i,
     output crd_req_t                   crd_req_o,
-    input  logic                       crd_valid_i,      // no backpressure
+    input  logic                       crd_valid_i,       // no backpressure
     input  crd_item_t                  crd_i,
     // import install (jice_ctx key-load sequencer)
     output logic                       imp_res_valid_o,
     input  logic                       imp_res_ready_i,
     output imp_res_t                   imp_res_o,
-    input  logic                       imp_done_i,       // pulse
-    input  logic                       imp_refused_i,    // with imp_done_i: install refused
+    input  logic                       imp_done_i,        // pulse
+    input  logic                       imp_refused_i,     // with imp_done_i: install refused
     // zeroize kill (jice_ctx)
-    input  logic                       kill_valid_i,     // pulse
+    input  logic                       kill_valid_i,      // pulse
     input  logic                       kill_all_i,
     input  logic       [    CTX_W-1:0] kill_ctx_i,
     // results of chain jobs to the write DMA's detached intake, any chain in DONE
-    input  logic       [MAX_SLOTS-1:0] det_seen_i,       // slot's in-order part passed
+    input  logic       [MAX_SLOTS-1:0] det_seen_i,        // slot's in-order part passed
     output logic                       cres_valid_o,
-    input  logic                       cres_ready_i,     // taken: the chain is freed
-    output chain_res_t                 cres_o
+    input  logic                       cres_ready_i,      // taken: the chain is freed
+    output chain_res_t                 cres_o,
+    // CMAC: the tag unit's slot registers (direction, tag length, expected MAC)
+    output logic                       cmac_set_valid_o,  // no backpressure
+    output tag_cmac_t                  cmac_set_o
 );
 
   `JICE_STATIC_ASSERT(g_chains_chk, (CHAINS >= 2) && (CHAINS <= MAX_CHAINS),
                       "jice_fmt_chain: CHAINS must be 2..MAX_CHAINS")
-  `JICE_STATIC_ASSERT(g_alg_chk, KWRAP_EN,
-                      "jice_fmt_chain: built only with KWRAP_EN (CMAC and XTS are not built)")
-
-  // Chain states (specification, "Chain table", chain_st_e).
-  typedef enum logic [2:0] {
-    CS_FREE = 3'd0,  // not open
-    CS_LOAD = 3'd1,  // reads outstanding before the first step (import: the blob)
-    CS_RUN  = 3'd2,  // steps running: a token in flight or ready to issue
-    CS_INST = 3'd3,  // import: imp_res taken, waiting for imp_done_i
-    CS_ENDW = 3'd4,  // ended: waiting for the token, the read and the FIFO entry to go
-    CS_DONE = 3'd5   // result offered to the write DMA
-  } chain_st_e;
-
-  // Phase of the one import in flight (its chain is kw_c_q).
-  typedef enum logic [2:0] {
-    KW_IDLE  = 3'd0,  // no import step state (no import open, or ended)
-    KW_LOAD  = 3'd1,  // blob items into the A word and the R array
-    KW_FIRST = 3'd2,  // the blob is in: form the first step's input
-    KW_RUN   = 3'd3,  // steps in flight
-    KW_CHK   = 3'd4   // the last step returned: verdict
-  } kw_ph_e;
+  `JICE_STATIC_ASSERT(g_alg_chk, KWRAP_EN || CMAC_EN,
+                      "jice_fmt_chain: built only with KWRAP_EN or CMAC_EN (XTS is not built)")
 
   localparam int unsigned CI_W = $clog2(CHAINS);  // index of the per-chain arrays
   localparam int unsigned CNT_W = 3;  // rd_out and tok_out counters
-  localparam int unsigned SEMI_W = 64;  // a semiblock of SP 800-38F
-  localparam int unsigned R_WORDS = 8;  // R[1] .. R[8]
-  localparam int unsigned STEP_W = 6;  // step index t, 1 .. 48
-  localparam int unsigned RIDX_W = 3;  // R index i - 1, 0 .. 7
-  localparam int unsigned PLEN_W = 7;  // plaintext bytes, 16 .. 64
-  localparam int unsigned P_BYTES = R_WORDS * SEMI_W / 8;
-  localparam logic [SEMI_W-1:0] KW_ICV1 = 64'hA6A6_A6A6_A6A6_A6A6;
-  localparam logic [31:0] KW_ICV2 = 32'hA659_59A6;
   localparam logic [NBYTES_W-1:0] NBYTES_BLK = NBYTES_W'(BLK_BYTES);
+  localparam logic [BLK_W-1:0] PAD_EMPTY = {8'h80, {(BLK_W - 8) {1'b0}}};
 
   // ---------------------------------------------------------------------------------------
   // Chain table and arrays (flops, indexed by chain)
@@ -126,9 +105,10 @@ module jice_fmt_chain
   phase_e     [ CHAINS-1:0]             res_ph_d;
   logic       [ CHAINS-1:0][ KEY_W-1:0] ckey_q;
   logic       [ CHAINS-1:0][ BLK_W-1:0] cval_q;
+  logic       [ CHAINS-1:0][ BLK_W-1:0] ctwk_q;  // CMAC: the subkey K1 or K2
   logic       [ CHAINS-1:0]             cval_we;
   logic       [ CHAINS-1:0]             ckey_we;
-  logic       [ CHAINS-1:0]             clr;  // the chain's key and value are zeroed
+  logic       [ CHAINS-1:0]             clr;  // the chain's key, value and subkey are zeroed
 
   // Events of the cycle, per chain.
   logic       [ CHAINS-1:0]             open_c;
@@ -137,80 +117,76 @@ module jice_fmt_chain
   logic       [ CHAINS-1:0]             item_c;
   logic       [ CHAINS-1:0]             live_c;  // LOAD or RUN: not ended
   logic       [ CHAINS-1:0]             err_c;  // read error item
+  logic       [ CHAINS-1:0]             sgm_c;  // CMAC: SG list total mismatch
   logic       [ CHAINS-1:0]             abort_c;
   logic       [ CHAINS-1:0]             kill_c;
   logic       [ CHAINS-1:0]             end_c;  // early end of a live chain
-  logic       [ CHAINS-1:0]             drained_c;  // no token, read or FIFO entry left
+  logic       [ CHAINS-1:0]             mac_c;  // a CMAC chain's MAC token is issued
+  logic       [ CHAINS-1:0]             drained_c;  // no token, read, FIFO entry or clear left
   logic       [ CHAINS-1:0]             cres_take_c;
+  logic       [ CHAINS-1:0]             is_cm;  // CMAC chain
+  logic       [ CHAINS-1:0]             is_kw;  // import chain
 
-  // ---------------------------------------------------------------------------------------
-  // Import registers (one import in flight at a time)
-  // ---------------------------------------------------------------------------------------
-  logic                                 kw_open_q;  // an import chain is open (to its free)
-  logic       [CHAIN_W-1:0]             kw_c_q;
-  kw_ph_e                               kw_ph_q;
-  kw_ph_e                               kw_ph_d;
-  logic                                 kw_kwp_q;  // ALG_KWP_IMPORT
-  logic       [R_WORDS-1:0][SEMI_W-1:0] kw_r_q;  // kw_r_q[i-1] = R[i], byte 0 in [63:56]
-  imp_attr_t                            kw_attr_q;
-  logic       [ PLEN_W-1:0]             kw_plen_q;
-  logic       [ RIDX_W-1:0]             kw_nm1_q;  // n - 1
-  logic       [        2:0]             kw_item_q;  // blob item index
-  logic       [ STEP_W-1:0]             kw_t_q;  // t of the step in flight
-  logic       [ STEP_W-1:0]             kw_tn_q;  // t - 1, registered a step ahead
-  logic       [ RIDX_W-1:0]             kw_ridx_q;  // i - 1 of the step in flight
-  logic       [ RIDX_W-1:0]             kw_rn_q;  // i' - 1 of the next step, a step ahead
-  logic       [ SEMI_W-1:0]             kw_a_q;  // A of the last step (the verdict input)
-  logic       [P_BYTES-1:0]             kw_mask_q;  // KWP pad bytes of P
-  logic                                 kw_stepped_q;  // a step token was issued
-  logic                                 kw_given_q;  // imp_res loaded for this import
-
-  logic                                 kw_open;  // an import is opened this cycle
-  logic                                 kw_item;  // a blob item of the import's LOAD
-  logic                                 kw_ret;  // a return of the import's RUN
-  logic                                 kw_last;  // ... of the last step (t = 1)
-  logic                                 kw_end;  // the import chain ends early
-  logic                                 kw_verdict;  // the verdict is taken this cycle
-  logic                                 kw_clr;  // the R array, A and attributes zeroed
-  logic                                 kw_first;  // the first step is formed
-  logic       [  BLK_W-1:0]             kw_cval_d;  // next input block of the import
-  logic                                 kw_cval_we;
-  logic                                 kw_push;  // the import chain becomes ready
+  // Import engine (jice_fmt_chain_kw) and CMAC part (jice_fmt_chain_cmac).
+  logic                                 kw_open;
+  logic       [CHAIN_W-1:0]             kw_c;
+  logic       [   CI_W-1:0]             kc_i;
+  logic                                 kw_open_q;
+  logic                                 kw_first;
+  logic                                 kw_first_ok;
+  logic                                 kw_verdict;
   logic                                 kw_pass;
-  logic                                 kw_drained;
-  logic                                 kw_early_res;  // imp_res of an early end
+  logic                                 kw_cval_we;
+  logic       [  BLK_W-1:0]             kw_cval_d;
+  logic                                 kw_push;
+  logic                                 kw_rpush;
+  logic                                 imp_hs;
+  logic                                 imp_chain;
+  logic                                 imp_wait;
+  logic                                 cm_open;
+  logic                                 cm_req_valid;
+  logic                                 cm_req_ready;
+  crd_req_t                             cm_req;
+  logic                                 cm_fold_valid;
+  logic       [CHAIN_W-1:0]             cm_fold_chain;
+  logic       [  BLK_W-1:0]             cm_fold_data;
+  logic                                 cm_fold_last;
+  logic       [ CHAINS-1:0]             cm_mfold;
+  logic       [ CHAINS-1:0]             cm_last;
+  logic       [ CHAINS-1:0]             cm_ok;
+  logic       [ CHAINS-1:0]             cm_sgm;
+  logic       [ CHAINS-1:0]             cm_clr;
+  logic       [ CHAINS-1:0]             fold_c;
+  logic       [ CHAINS-1:0]             cm_req_c;  // a CMAC read request of the chain is made
+  logic                                 cm_req_take;  // a CMAC request is made
+  logic       [CHAIN_W-1:0]             cm_req_chain;  // ... by this chain
 
   // Return register: loaded with each return, zeroed in the cycle after.
   logic                                 rret_v_q;
   chain_ret_t                           rret_q;
 
-  // Import port.
-  logic                                 imp_v_q;
-  imp_res_t                             imp_q;
-  imp_res_t                             imp_d;
-  logic                                 imp_load;
-  logic                                 imp_hs;
-  logic                                 imp_wait_q;  // imp_res taken, imp_done_i due
-  logic                                 imp_chain_q;  // the import has a chain (kw_c_q)
-
-  // ---------------------------------------------------------------------------------------
-  // Open: the lowest free chain, from a registered priority encoder
-  // ---------------------------------------------------------------------------------------
   logic                                 copen_ready_q;
   logic       [CHAIN_W-1:0]             copen_chain_q;
-  logic                                 crd_v_q;
-  logic                                 crd_v_d;
-  crd_req_t                             crd_q;
-  logic       [CHAIN_W-1:0]             free_idx;
-  logic                                 free_any;
 
-  assign kw_open = copen_valid_i && alg_import(copen_i.alg);
+  assign kw_open = KWRAP_EN && copen_valid_i && alg_import(copen_i.alg);
+  assign cm_open = CMAC_EN && copen_valid_i && (copen_i.alg == ALG_CMAC);
 
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
       open_c[c] = copen_valid_i && (copen_chain_q == CHAIN_W'(c));
+      is_cm[c]  = CMAC_EN && (alg_q[c] == ALG_CMAC);
+      is_kw[c]  = KWRAP_EN && alg_import(alg_q[c]);
     end
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Open: the lowest free chain, from a registered priority encoder
+  // ---------------------------------------------------------------------------------------
+  logic                   crd_v_q;
+  logic                   crd_v_d;
+  crd_req_t               crd_q;
+  logic     [CHAIN_W-1:0] free_idx;
+  logic                   free_any;
 
   always_comb begin
     free_any = 1'b0;
@@ -224,7 +200,9 @@ module jice_fmt_chain
   end
 
   // The blob request register must be free for the next open's request.
-  assign crd_v_d = copen_valid_i || (crd_v_q && !crd_req_ready_i);
+  logic kw_req_ready;
+
+  assign crd_v_d = kw_open || (crd_v_q && !kw_req_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,7 +221,7 @@ module jice_fmt_chain
 
   // The import's blob: one request of the blob length, its own field.
   always_ff @(posedge clk_i) begin
-    if (copen_valid_i) begin
+    if (kw_open) begin
       crd_q         <= '0;
       crd_q.chain   <= copen_chain_q;
       crd_q.slot    <= copen_i.slot;
@@ -258,27 +236,112 @@ module jice_fmt_chain
     end
   end
 
-  assign crd_req_valid_o = crd_v_q;
-  assign crd_req_o       = crd_q;
+  // One request port for the blob register and the CMAC request register: the one offered
+  // stays offered until taken (registered select), else the blob goes first.
+  logic sel_kw;
+  logic sel_hold_q;
+  logic sel_kw_q;
+
+  assign sel_kw          = sel_hold_q ? sel_kw_q : crd_v_q;
+  assign crd_req_valid_o = sel_kw ? crd_v_q : cm_req_valid;
+  assign crd_req_o       = sel_kw ? crd_q : cm_req;
+  assign kw_req_ready    = crd_req_ready_i && sel_kw;
+  assign cm_req_ready    = crd_req_ready_i && !sel_kw;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_hold_q <= 1'b0;
+      sel_kw_q   <= 1'b0;
+    end else begin
+      sel_hold_q <= crd_req_valid_o && !crd_req_ready_i;
+      sel_kw_q   <= sel_kw;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
-  // Ready FIFO and candidate
+  // Ready FIFO and candidate. One push per cycle: a chain made ready by its return, else
+  // by a fold, else an import's first step, else the lowest CMAC chain that is ready but
+  // not in the FIFO (a fold or a MAC condition that met a busy push port).
   // ---------------------------------------------------------------------------------------
   logic               rdy_out_valid;
   logic [CHAIN_W-1:0] rdy_head;
   logic               rdy_in_ready;
   logic               rdy_pop;
   logic               head_run;
+  logic               rdy_push;
   logic [CHAIN_W-1:0] push_chain;
-
+  logic [ CHAINS-1:0] push_c;
+  logic [ CHAINS-1:0] cm_rpush_c;  // a return makes the CMAC chain ready
+  logic [ CHAINS-1:0] cm_fpush_c;  // a fold makes it ready
+  logic [ CHAINS-1:0] cm_lvl_c;  // ready, not in the FIFO, no event
+  logic               any_rpush;
+  logic               any_fpush;
+  logic               any_lvl;
+  logic [CHAIN_W-1:0] rpush_idx;
+  logic [CHAIN_W-1:0] fpush_idx;
+  logic [CHAIN_W-1:0] lvl_idx;
   logic [   CI_W-1:0] hd_i;
+  logic               mac_hd;  // the head's token is a MAC token
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      cm_rpush_c[c] = is_cm[c] && ret_c[c] && live_c[c] && !end_c[c] &&
+                      (cm_mfold[c] || fold_c[c]) && cm_ok[c];
+      cm_fpush_c[c] = is_cm[c] && fold_c[c] && live_c[c] && !end_c[c] && !ret_c[c] &&
+                      (tok_out_q[c] == '0) && cm_ok[c];
+      cm_lvl_c[c]   = is_cm[c] && (st_q[c] == CS_RUN) && !end_c[c] && cm_mfold[c] &&
+                      (tok_out_q[c] == '0) && !inq_q[c] && cm_ok[c];
+    end
+  end
+
+  always_comb begin
+    any_rpush = 1'b0;
+    any_fpush = 1'b0;
+    any_lvl   = 1'b0;
+    rpush_idx = kw_c;
+    fpush_idx = '0;
+    lvl_idx   = '0;
+    for (int c = CHAINS - 1; c >= 0; c--) begin
+      if (cm_rpush_c[c]) begin
+        any_rpush = 1'b1;
+        rpush_idx = CHAIN_W'(c);
+      end
+      if (cm_fpush_c[c]) begin
+        any_fpush = 1'b1;
+        fpush_idx = CHAIN_W'(c);
+      end
+      if (cm_lvl_c[c]) begin
+        any_lvl = 1'b1;
+        lvl_idx = CHAIN_W'(c);
+      end
+    end
+  end
+
+  // An import's first step waits while a return or a fold takes the push port.
+  assign kw_first_ok = !any_rpush && !any_fpush;
+  assign rdy_push    = kw_rpush || any_rpush || any_fpush || kw_push || any_lvl;
+
+  always_comb begin
+    if (kw_rpush || any_rpush) begin
+      push_chain = rpush_idx;
+    end else if (any_fpush) begin
+      push_chain = fpush_idx;
+    end else if (kw_push) begin
+      push_chain = kw_c;
+    end else begin
+      push_chain = lvl_idx;
+    end
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      push_c[c] = rdy_push && (push_chain == CHAIN_W'(c));
+    end
+  end
 
   assign hd_i         = CI_W'(rdy_head);
   assign head_run     = (st_q[hd_i] == CS_RUN);
   assign cand_valid_o = rdy_out_valid && head_run;
   // A chain that ended while its index waited leaves the FIFO without a token.
   assign rdy_pop      = rdy_out_valid && (cand_ready_i || !head_run);
-  assign push_chain   = kw_c_q;
+  assign mac_hd       = is_cm[hd_i] && cm_last[hd_i];
 
   jice_fifo #(
       .WIDTH(CHAIN_W),
@@ -288,7 +351,7 @@ module jice_fmt_chain
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (kw_push),
+      .in_valid_i (rdy_push),
       .in_ready_o (rdy_in_ready),
       .in_data_i  (push_chain),
       .out_valid_o(rdy_out_valid),
@@ -303,7 +366,8 @@ module jice_fmt_chain
     cand_o.key         = ckey_q[hd_i];
     cand_o.key_size    = ks_q[hd_i];
     cand_o.aes_dir     = adir_q[hd_i];
-    cand_o.comp.ret    = 1'b1;
+    cand_o.comp.ret    = !mac_hd;
+    cand_o.comp.mac    = mac_hd;
     cand_o.comp.chain  = rdy_head;
     cand_o.comp.kind   = TOK_TEXT;
     cand_o.comp.chan   = CH_LA;
@@ -333,38 +397,55 @@ module jice_fmt_chain
   // ---------------------------------------------------------------------------------------
   // Events per chain and the ends of a chain
   // ---------------------------------------------------------------------------------------
+  // Events from the table's flops and the inputs; the CMAC part's events (its folds, its
+  // requests, its SG checks, which depend on live_c) in blocks of their own.
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      take_c[c]    = cand_valid_o && cand_ready_i && (rdy_head == CHAIN_W'(c));
-      ret_c[c]     = rret_v_q && (rret_q.chain == CHAIN_W'(c));
-      item_c[c]    = crd_valid_i && (crd_i.chain == CHAIN_W'(c));
-      live_c[c]    = (st_q[c] == CS_LOAD) || (st_q[c] == CS_RUN);
-      err_c[c]     = item_c[c] && (crd_i.err != ST_OK);
-      abort_c[c]   = abort_slot_i[slot_q[c]];
-      kill_c[c]    = kill_valid_i && (kill_all_i || (kill_ctx_i == ctx_q[c]));
-      end_c[c]     = live_c[c] && (err_c[c] || abort_c[c] || kill_c[c]);
-      drained_c[c] = (tok_out_q[c] == '0) && (rd_out_q[c] == '0) && !inq_q[c];
+      take_c[c]  = cand_valid_o && cand_ready_i && (rdy_head == CHAIN_W'(c));
+      mac_c[c]   = take_c[c] && is_cm[c] && cm_last[c];
+      ret_c[c]   = rret_v_q && (rret_q.chain == CHAIN_W'(c));
+      item_c[c]  = crd_valid_i && (crd_i.chain == CHAIN_W'(c));
+      live_c[c]  = (st_q[c] == CS_LOAD) || (st_q[c] == CS_RUN);
+      err_c[c]   = item_c[c] && (crd_i.err != ST_OK);
+      abort_c[c] = abort_slot_i[slot_q[c]];
+      kill_c[c]  = kill_valid_i && (kill_all_i || (kill_ctx_i == ctx_q[c]));
     end
   end
 
-  // Counters: tokens between the arbiter and their return, reads not yet ended by their
-  // last item, the index in the ready FIFO.
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      sgm_c[c]     = is_cm[c] && cm_sgm[c];
+      // The MAC token's issue is the normal end: an end cause of the same cycle is too
+      // late (the job is past the point of abort).
+      end_c[c]     = live_c[c] && (err_c[c] || sgm_c[c] || abort_c[c] || kill_c[c]) && !mac_c[c];
+      drained_c[c] = (tok_out_q[c] == '0) && (rd_out_q[c] == '0) && !inq_q[c] && !cm_clr[c];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      fold_c[c]   = cm_fold_valid && (cm_fold_chain == CHAIN_W'(c));
+      cm_req_c[c] = cm_req_take && (cm_req_chain == CHAIN_W'(c));
+    end
+  end
+
+  // Counters: tokens between the arbiter and their return (the MAC token does not return),
+  // reads not yet ended by their last item (a CMAC request from its taking into the CMAC
+  // request register), the index in the ready FIFO.
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
       tok_out_d[c] = tok_out_q[c];
-      if (take_c[c] && !ret_c[c]) begin
+      if (take_c[c] && !mac_c[c] && !ret_c[c]) begin
         tok_out_d[c] = tok_out_q[c] + 1'b1;
-      end else if (ret_c[c] && !take_c[c]) begin
+      end else if (ret_c[c] && !(take_c[c] && !mac_c[c])) begin
         tok_out_d[c] = tok_out_q[c] - 1'b1;
       end
-      rd_out_d[c] = rd_out_q[c];
+      rd_out_d[c] = rd_out_q[c] + CNT_W'(cm_req_c[c]) - CNT_W'(item_c[c] && crd_i.last);
       if (open_c[c]) begin
-        rd_out_d[c] = CNT_W'(1);
-      end else if (item_c[c] && crd_i.last) begin
-        rd_out_d[c] = rd_out_q[c] - 1'b1;
+        rd_out_d[c] = kw_open ? CNT_W'(1) : '0;
       end
       inq_d[c] = inq_q[c];
-      if (kw_push && (push_chain == CHAIN_W'(c))) begin
+      if (push_c[c]) begin
         inq_d[c] = 1'b1;
       end else if (rdy_pop && (rdy_head == CHAIN_W'(c))) begin
         inq_d[c] = 1'b0;
@@ -372,9 +453,23 @@ module jice_fmt_chain
     end
   end
 
-  // Chain state and result. The first cause of an end wins: a read error, then an abort,
-  // then a zeroize kill; an import past its verdict is no longer live, so neither an abort
-  // nor a kill reaches it.
+  // Phase of a read error: the blob of an import; the SG list, the expected MAC or the
+  // message of a CMAC chain.
+  function automatic phase_e err_phase(logic cmac, logic sgl, fld_e fld);
+    if (!cmac) begin
+      return PH_BLOB;
+    end else if (sgl) begin
+      return PH_SG;
+    end else if (fld == FLD_TAG) begin
+      return PH_ETAG;
+    end
+    return PH_PLD;
+  endfunction
+
+  // Chain state and result. The first cause of an end wins: a read error, then an SG
+  // mismatch, then an abort, then a zeroize kill; an import past its verdict and a CMAC
+  // chain past its MAC token are no longer live, so neither an abort nor a kill reaches
+  // them.
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
       st_d[c]     = st_q[c];
@@ -383,7 +478,8 @@ module jice_fmt_chain
       case (st_q[c])
         CS_FREE: begin
           if (open_c[c]) begin
-            st_d[c]     = CS_LOAD;
+            // A CMAC chain of the empty message is ready at the open.
+            st_d[c]     = (cm_open && (copen_i.len == '0)) ? CS_RUN : CS_LOAD;
             res_st_d[c] = ST_OK;
             res_ph_d[c] = PH_NONE;
           end
@@ -393,7 +489,10 @@ module jice_fmt_chain
             st_d[c] = CS_ENDW;
             if (err_c[c]) begin
               res_st_d[c] = crd_i.err;
-              res_ph_d[c] = PH_BLOB;
+              res_ph_d[c] = err_phase(is_cm[c], crd_i.sgl, crd_i.fld);
+            end else if (sgm_c[c]) begin
+              res_st_d[c] = ST_SG_MISMATCH;
+              res_ph_d[c] = PH_SG;
             end else if (abort_c[c]) begin
               res_st_d[c] = ST_ABORTED;
               res_ph_d[c] = PH_NONE;
@@ -401,9 +500,14 @@ module jice_fmt_chain
               res_st_d[c] = ST_CTX_INVALID;
               res_ph_d[c] = PH_NONE;
             end
-          end else if (kw_first && (kw_c_q == CHAIN_W'(c))) begin
+          end else if (mac_c[c]) begin
+            // The result comes from the tag unit; nothing of the chain is outstanding.
+            st_d[c] = CS_FREE;
+          end else if (fold_c[c] && is_cm[c]) begin
             st_d[c] = CS_RUN;
-          end else if (kw_verdict && (kw_c_q == CHAIN_W'(c))) begin
+          end else if (kw_first && (kw_c == CHAIN_W'(c))) begin
+            st_d[c] = CS_RUN;
+          end else if (kw_verdict && (kw_c == CHAIN_W'(c))) begin
             st_d[c]     = CS_ENDW;
             res_st_d[c] = kw_pass ? ST_OK : ST_UNWRAP_FAIL;
             res_ph_d[c] = PH_NONE;
@@ -413,8 +517,8 @@ module jice_fmt_chain
           // An import gives its imp_res once drained (loaded at the verdict already when
           // it passed or failed its checks) and waits for imp_done_i in INST; any other
           // chain job offers its result once drained.
-          if (alg_import(alg_q[c])) begin
-            if (imp_hs && imp_chain_q && (kw_c_q == CHAIN_W'(c))) begin
+          if (is_kw[c]) begin
+            if (imp_hs && imp_chain && (kw_c == CHAIN_W'(c))) begin
               st_d[c] = CS_INST;
             end
           end else if (drained_c[c]) begin
@@ -422,7 +526,7 @@ module jice_fmt_chain
           end
         end
         CS_INST: begin
-          if (imp_done_i && imp_wait_q && imp_chain_q && (kw_c_q == CHAIN_W'(c))) begin
+          if (imp_done_i && imp_wait && imp_chain && (kw_c == CHAIN_W'(c))) begin
             st_d[c] = CS_DONE;
             if (imp_refused_i) begin
               res_st_d[c] = ST_KEY_REFUSED;
@@ -476,14 +580,24 @@ module jice_fmt_chain
     end
   end
 
-  // Key and value arrays. A chain's key is written at its open and zeroed at its end (the
-  // verdict or an early end); its value is zeroed at the open, when its token is issued and
-  // at its end, and otherwise written only by the import's steps.
+  // Key, value and subkey arrays. A chain's key and subkey are written at its open and
+  // zeroed at its end (an early end, an import's verdict, a CMAC chain's MAC token). Its
+  // value is zeroed at the open (a CMAC chain of the empty message: the padded block with
+  // the subkey), when its token is issued and at its end; otherwise the import's steps
+  // write it, and a CMAC chain XORs each folded block (M_n with the subkey) and each
+  // returned block into it.
+  logic [ BLK_W-1:0] fold_x;  // the fold's block, with the subkey for M_n
+  logic [CHAINS-1:0] cm_xor;
+
+  assign fold_x = cm_fold_data ^ (cm_fold_last ? ctwk_q[CI_W'(cm_fold_chain)] : '0);
+
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      clr[c]     = end_c[c] || (kw_verdict && (kw_c_q == CHAIN_W'(c)));
+      clr[c] = end_c[c] || (kw_verdict && (kw_c == CHAIN_W'(c))) || mac_c[c];
       ckey_we[c] = open_c[c] || clr[c];
-      cval_we[c] = open_c[c] || clr[c] || take_c[c] || (kw_cval_we && (kw_c_q == CHAIN_W'(c)));
+      cm_xor[c] = is_cm[c] && live_c[c] && (fold_c[c] || ret_c[c]);
+      cval_we[c] = open_c[c] || clr[c] || take_c[c] || cm_xor[c] ||
+                   (kw_cval_we && (kw_c == CHAIN_W'(c)));
     end
   end
 
@@ -493,318 +607,159 @@ module jice_fmt_chain
         ckey_q[c] <= clr[c] ? '0 : copen_i.key;
       end
       if (cval_we[c]) begin
-        cval_q[c] <= (open_c[c] || clr[c] || take_c[c]) ? '0 : kw_cval_d;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Key unwrap: blob load, steps, verdict (NIST SP 800-38F, W^-1 in its indexed form)
-  // ---------------------------------------------------------------------------------------
-  // Plaintext length the install attributes need ("Key import descriptor", blob lengths):
-  // a constant table, no add.
-  function automatic logic [PLEN_W-1:0] imp_plen(key_size_e ks, usage_e usage, logic xpn);
-    if (usage == USE_XTS) begin
-      return (ks == KS_128) ? 7'd32 : 7'd64;
-    end else if (xpn) begin
-      case (ks)
-        KS_128:  return 7'd28;
-        KS_192:  return 7'd36;
-        default: return 7'd44;
-      endcase
-    end
-    case (ks)
-      KS_128:  return 7'd16;
-      KS_192:  return 7'd24;
-      default: return 7'd32;
-    endcase
-  endfunction
-
-  // Steps s = 6n from the blob length in semiblocks n + 1 (3 .. 9).
-  function automatic logic [STEP_W-1:0] imp_steps(logic [3:0] semis);
-    case (semis)
-      4'd3:    return 6'd12;
-      4'd4:    return 6'd18;
-      4'd5:    return 6'd24;
-      4'd6:    return 6'd30;
-      4'd7:    return 6'd36;
-      4'd8:    return 6'd42;
-      default: return 6'd48;
-    endcase
-  endfunction
-
-  logic [  CI_W-1:0] kc_i;
-  logic [       3:0] open_semis;
-  logic              kw_is_c_end;
-  logic [RIDX_W-1:0] kw_hi_idx;  // R index - 1 of an item's first semiblock
-  logic [RIDX_W-1:0] kw_lo_idx;
-
-  assign kw_lo_idx   = {kw_item_q[1:0], 1'b0};
-  assign kw_hi_idx   = kw_lo_idx - 1'b1;
-
-  assign open_semis  = copen_i.len[6:3];
-  assign kc_i        = CI_W'(kw_c_q);
-  assign kw_is_c_end = end_c[kc_i];
-  assign kw_item     = (kw_ph_q == KW_LOAD) && item_c[kc_i] && !err_c[kc_i];
-  assign kw_ret      = (kw_ph_q == KW_RUN) && ret_c[kc_i];
-  assign kw_last     = kw_ret && (kw_t_q == STEP_W'(1));
-  assign kw_end      = kw_open_q && kw_is_c_end;
-  assign kw_first    = (kw_ph_q == KW_FIRST) && !kw_end;
-  assign kw_verdict  = (kw_ph_q == KW_CHK) && !kw_end;
-  assign kw_clr      = kw_end || kw_verdict;
-  assign kw_push     = kw_first || (kw_ret && !kw_last && !kw_end);
-
-  always_comb begin
-    kw_ph_d = kw_ph_q;
-    if (kw_open) begin
-      kw_ph_d = KW_LOAD;
-    end else if (kw_clr) begin
-      kw_ph_d = KW_IDLE;
-    end else begin
-      case (kw_ph_q)
-        KW_LOAD:  if (kw_item && crd_i.last) kw_ph_d = KW_FIRST;
-        KW_FIRST: kw_ph_d = KW_RUN;
-        KW_RUN:   if (kw_last) kw_ph_d = KW_CHK;
-        default:  kw_ph_d = kw_ph_q;
-      endcase
-    end
-  end
-
-  // Next input block. Item 0 of the blob brings A = C[0] into the chain value; the first
-  // step is (A XOR [s]_64) || R[n]; each return of step (t, i) gives the next step
-  // (B[127:64] XOR [t - 1]_64) || R[i'], with R[i'] (i' != i as n >= 2) read from the R
-  // array while R[i] is written. [t]_64 has at most 6 significant bits.
-  always_comb begin
-    kw_cval_we = 1'b0;
-    kw_cval_d  = '0;
-    if (kw_item && (kw_item_q == '0)) begin
-      kw_cval_we = 1'b1;
-      kw_cval_d  = {crd_i.data[BLK_W-1:SEMI_W], {SEMI_W{1'b0}}};
-    end else if (kw_first) begin
-      kw_cval_we = 1'b1;
-      kw_cval_d = {
-        cval_q[kc_i][BLK_W-1:SEMI_W] ^ {{(SEMI_W - STEP_W) {1'b0}}, kw_t_q}, kw_r_q[kw_ridx_q]
-      };
-    end else if (kw_ret && !kw_last) begin
-      kw_cval_we = 1'b1;
-      kw_cval_d = {
-        rret_q.block[BLK_W-1:SEMI_W] ^ {{(SEMI_W - STEP_W) {1'b0}}, kw_tn_q}, kw_r_q[kw_rn_q]
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kw_open_q    <= 1'b0;
-      kw_ph_q      <= KW_IDLE;
-      kw_stepped_q <= 1'b0;
-      kw_given_q   <= 1'b0;
-    end else begin
-      kw_ph_q <= kw_ph_d;
-      if (kw_open) begin
-        kw_open_q    <= 1'b1;
-        kw_stepped_q <= 1'b0;
-        kw_given_q   <= 1'b0;
-      end else begin
-        if (kw_open_q && cres_take_c[kc_i]) begin
-          kw_open_q <= 1'b0;
-        end
-        if (take_c[kc_i] && kw_open_q) begin
-          kw_stepped_q <= 1'b1;
-        end
-        if (imp_load && kw_open_q) begin
-          kw_given_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Step counters: t and i - 1 count down; their next values are registered a step ahead
-  // (one cycle after each change; the next return is a round trip later).
-  always_ff @(posedge clk_i) begin
-    if (kw_open) begin
-      kw_c_q <= copen_chain_q;
-      kw_kwp_q <= (copen_i.alg == ALG_KWP_IMPORT);
-      kw_plen_q <= imp_plen(
-          key_size_e'(copen_i.attr.key_size), usage_e'(copen_i.attr.usage), copen_i.attr.xpn
-      );
-      kw_nm1_q <= RIDX_W'(open_semis - 4'd2);
-      kw_t_q <= imp_steps(open_semis);
-      kw_ridx_q <= RIDX_W'(open_semis - 4'd2);
-      kw_item_q <= '0;
-    end else begin
-      if (kw_item) begin
-        kw_item_q <= kw_item_q + 1'b1;
-      end
-      if (kw_ret) begin
-        kw_t_q    <= kw_tn_q;
-        kw_ridx_q <= kw_rn_q;
-      end
-    end
-    if (kw_ph_q != KW_IDLE) begin
-      kw_tn_q <= kw_t_q - 1'b1;
-      kw_rn_q <= (kw_ridx_q == '0) ? kw_nm1_q : kw_ridx_q - 1'b1;
-    end
-  end
-
-  // Pad byte mask of KWP: bytes kw_plen .. 8n - 1 of P, decoded during the blob load.
-  always_ff @(posedge clk_i) begin
-    if (kw_ph_q == KW_LOAD) begin
-      for (int unsigned b = 0; b < P_BYTES; b++) begin
-        kw_mask_q[b] <= (PLEN_W'(b) >= kw_plen_q) && (RIDX_W'(b >> 3) <= kw_nm1_q);
-      end
-    end
-  end
-
-  // R array, A of the last step and the attributes: loaded by the blob and the steps,
-  // zeroed at the verdict (their values move into the import port) and at an early end.
-  always_ff @(posedge clk_i) begin
-    if (kw_clr) begin
-      kw_r_q    <= '0;
-      kw_a_q    <= '0;
-      kw_attr_q <= '0;
-    end else begin
-      if (kw_open) begin
-        kw_attr_q <= copen_i.attr;
-      end
-      if (kw_item) begin
-        if (kw_item_q == '0) begin
-          kw_r_q[0] <= crd_i.data[SEMI_W-1:0];
+        if (open_c[c]) begin
+          cval_q[c] <= (cm_open && (copen_i.len == '0)) ? (PAD_EMPTY ^ copen_i.aux) : '0;
+        end else if (clr[c] || take_c[c]) begin
+          cval_q[c] <= '0;
+        end else if (cm_xor[c]) begin
+          cval_q[c] <= cval_q[c] ^ (fold_c[c] ? fold_x : '0) ^ (ret_c[c] ? rret_q.block : '0);
         end else begin
-          // Item k >= 1: C[2k] and C[2k+1], that is R[2k] and R[2k+1]; item 4 (n = 8)
-          // holds C[8] only.
-          kw_r_q[kw_hi_idx] <= crd_i.data[BLK_W-1:SEMI_W];
-          if (kw_item_q != 3'd4) begin
-            kw_r_q[kw_lo_idx] <= crd_i.data[SEMI_W-1:0];
-          end
+          cval_q[c] <= kw_cval_d;
         end
       end
-      if (kw_ret) begin
-        kw_r_q[kw_ridx_q] <= rret_q.block[SEMI_W-1:0];
+    end
+  end
+
+  if (CMAC_EN) begin : g_ctwk
+    always_ff @(posedge clk_i) begin
+      for (int unsigned c = 0; c < CHAINS; c++) begin
+        if (open_c[c] || clr[c]) begin
+          ctwk_q[c] <= (open_c[c] && cm_open) ? copen_i.aux : '0;
+        end
       end
-      if (kw_last) begin
-        kw_a_q <= rret_q.block[BLK_W-1:SEMI_W];
-      end
     end
+  end else begin : g_no_ctwk
+    assign ctwk_q = '0;
   end
-
-  // Verdict: every check on every unwrap, in one cycle; the status names none of them.
-  logic [R_WORDS*SEMI_W-1:0] kw_p;
-  logic [P_BYTES-1:0] p_nz;
-  logic chk_icv1;
-  logic chk_icv2;
-  logic chk_len;
-  logic chk_pad;
-
-  // P = R[1] || .. || R[8], byte 0 of P in the top bits.
-  always_comb begin
-    for (int unsigned w = 0; w < R_WORDS; w++) begin
-      kw_p[(R_WORDS-w)*SEMI_W-1-:SEMI_W] = kw_r_q[w];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < P_BYTES; b++) begin
-      p_nz[b] = |kw_p[R_WORDS*SEMI_W-1-8*b-:8];
-    end
-  end
-
-  assign chk_icv1 = (kw_a_q == KW_ICV1);
-  assign chk_icv2 = (kw_a_q[SEMI_W-1:32] == KW_ICV2);
-  assign chk_len  = (kw_a_q[31:0] == {{(32 - PLEN_W) {1'b0}}, kw_plen_q});
-  assign chk_pad  = ((p_nz & kw_mask_q) == '0);
-  assign kw_pass  = kw_kwp_q ? (chk_icv2 && chk_len && chk_pad) : chk_icv1;
 
   // ---------------------------------------------------------------------------------------
-  // Import port: imp_res to the key-load sequencer, imp_done_i back
+  // Key import (KWRAP_EN)
   // ---------------------------------------------------------------------------------------
-  // The plaintext's parts ("Key import descriptor", wrapped plaintext): the key first, then
-  // the salt (XPN) or Key2 (XTS), byte 0 of P in the top bits.
-  logic [ KEY_W-1:0] p_key;
-  logic [ KEY_W-1:0] p_key2;
-  logic [SALT_W-1:0] p_salt;
+  assign kc_i = CI_W'(kw_c);
 
-  always_comb begin
-    case (key_size_e'(kw_attr_q.key_size))
-      KS_128: begin
-        p_key  = {kw_p[511:384], 128'd0};
-        p_key2 = {kw_p[383:256], 128'd0};
-        p_salt = kw_p[383:288];
-      end
-      KS_192: begin
-        p_key  = {kw_p[511:320], 64'd0};
-        p_key2 = {kw_p[319:128], 64'd0};
-        p_salt = kw_p[319:224];
-      end
-      default: begin
-        p_key  = kw_p[511:256];
-        p_key2 = kw_p[255:0];
-        p_salt = kw_p[255:160];
-      end
-    endcase
+  if (KWRAP_EN) begin : g_kw
+    jice_fmt_chain_kw #(
+        .CHAINS(CHAINS)
+    ) u_kw (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .open_valid_i   (kw_open),
+        .open_chain_i   (copen_chain_q),
+        .open_i         (copen_i),
+        .imp_nochain_i  (imp_nochain_i),
+        .kw_c_o         (kw_c),
+        .kw_open_o      (kw_open_q),
+        .c_live_i       (live_c[kc_i]),
+        .c_end_i        (end_c[kc_i]),
+        .c_item_i       (item_c[kc_i]),
+        .c_err_i        (err_c[kc_i]),
+        .c_ret_i        (ret_c[kc_i]),
+        .c_take_i       (take_c[kc_i]),
+        .c_free_i       (cres_take_c[kc_i]),
+        .c_drained_i    (drained_c[kc_i]),
+        .c_endw_i       (st_q[kc_i] == CS_ENDW),
+        .c_kill_i       (kill_c[kc_i]),
+        .c_cval_hi_i    (cval_q[kc_i][BLK_W-1:64]),
+        .crd_data_i     (crd_i.data),
+        .crd_last_i     (crd_i.last),
+        .ret_block_i    (rret_q.block),
+        .first_ok_i     (kw_first_ok),
+        .first_o        (kw_first),
+        .verdict_o      (kw_verdict),
+        .pass_o         (kw_pass),
+        .cval_we_o      (kw_cval_we),
+        .cval_o         (kw_cval_d),
+        .push_o         (kw_push),
+        .rpush_o        (kw_rpush),
+        .imp_hs_o       (imp_hs),
+        .imp_chain_o    (imp_chain),
+        .imp_wait_o     (imp_wait),
+        .imp_res_valid_o(imp_res_valid_o),
+        .imp_res_ready_i(imp_res_ready_i),
+        .imp_res_o      (imp_res_o),
+        .imp_done_i     (imp_done_i),
+        .imp_refused_i  (imp_refused_i)
+    );
+  end else begin : g_no_kw
+    assign kw_c            = '0;
+    assign kw_open_q       = 1'b0;
+    assign kw_first        = 1'b0;
+    assign kw_verdict      = 1'b0;
+    assign kw_pass         = 1'b0;
+    assign kw_cval_we      = 1'b0;
+    assign kw_cval_d       = '0;
+    assign kw_push         = 1'b0;
+    assign kw_rpush        = 1'b0;
+    assign imp_hs          = 1'b0;
+    assign imp_chain       = 1'b0;
+    assign imp_wait        = 1'b0;
+    assign imp_res_valid_o = 1'b0;
+    assign imp_res_o       = '0;
+
+    logic unused_kw;
+    assign unused_kw = ^{imp_nochain_i, imp_res_ready_i, imp_done_i, imp_refused_i, kw_first_ok};
   end
 
-  assign kw_drained   = drained_c[kc_i] && (st_q[kc_i] == CS_ENDW);
-  assign kw_early_res = kw_open_q && kw_drained && !kw_given_q && !imp_v_q;
-  assign imp_load     = kw_verdict || kw_early_res || imp_nochain_i;
-  assign imp_hs       = imp_v_q && imp_res_ready_i;
+  // ---------------------------------------------------------------------------------------
+  // AES-CMAC (CMAC_EN)
+  // ---------------------------------------------------------------------------------------
+  if (CMAC_EN) begin : g_cmac
+    jice_fmt_chain_cmac #(
+        .CHAINS(CHAINS)
+    ) u_cmac (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .open_valid_i    (cm_open),
+        .open_chain_i    (copen_chain_q),
+        .open_i          (copen_i),
+        .cmac_i          (is_cm),
+        .live_i          (live_c),
+        .end_i           (end_c),
+        .slot_i          (slot_q),
+        .tok_out_i       (tok_out_q),
+        .rd_out_i        (rd_out_q),
+        .take_valid_i    (cand_valid_o && cand_ready_i),
+        .take_chain_i    (rdy_head),
+        .crd_valid_i     (crd_valid_i),
+        .crd_i           (crd_i),
+        .req_valid_o     (cm_req_valid),
+        .req_ready_i     (cm_req_ready),
+        .req_o           (cm_req),
+        .req_take_o      (cm_req_take),
+        .req_chain_o     (cm_req_chain),
+        .fold_valid_o    (cm_fold_valid),
+        .fold_chain_o    (cm_fold_chain),
+        .fold_data_o     (cm_fold_data),
+        .fold_last_o     (cm_fold_last),
+        .mfold_o         (cm_mfold),
+        .last_o          (cm_last),
+        .ok_o            (cm_ok),
+        .sgm_o           (cm_sgm),
+        .clr_pend_o      (cm_clr),
+        .cmac_set_valid_o(cmac_set_valid_o),
+        .cmac_set_o      (cmac_set_o)
+    );
+  end else begin : g_no_cmac
+    assign cm_req_valid     = 1'b0;
+    assign cm_req           = '0;
+    assign cm_req_take      = 1'b0;
+    assign cm_req_chain     = '0;
+    assign cm_fold_valid    = 1'b0;
+    assign cm_fold_chain    = '0;
+    assign cm_fold_data     = '0;
+    assign cm_fold_last     = 1'b0;
+    assign cm_mfold         = '0;
+    assign cm_last          = '0;
+    assign cm_ok            = '0;
+    assign cm_sgm           = '0;
+    assign cm_clr           = '0;
+    assign cmac_set_valid_o = 1'b0;
+    assign cmac_set_o       = '0;
 
-  always_comb begin
-    imp_d = '0;
-    if (kw_verdict && kw_pass) begin
-      imp_d.install  = 1'b1;
-      imp_d.tgt      = kw_attr_q.tgt_ctx;
-      imp_d.key_size = key_size_e'(kw_attr_q.key_size);
-      imp_d.usage    = usage_e'(kw_attr_q.usage);
-      imp_d.policy   = kw_attr_q.policy;
-      imp_d.xpn      = kw_attr_q.xpn;
-      imp_d.key      = p_key;
-      if (kw_attr_q.xpn) begin
-        imp_d.salt.ssci = {
-          kw_attr_q.ssci[7:0], kw_attr_q.ssci[15:8], kw_attr_q.ssci[23:16], kw_attr_q.ssci[31:24]
-        };
-        imp_d.salt.salt = p_salt;
-      end
-      if (usage_e'(kw_attr_q.usage) == USE_XTS) begin
-        imp_d.key2 = p_key2;
-      end
-    end else if (kw_verdict) begin
-      // Unwrap failed: the sequencer flushes the AES, which holds the last steps' values.
-      imp_d.flush = 1'b1;
-    end else if (kw_early_res) begin
-      imp_d.flush = kw_stepped_q;
-    end
+    logic unused_cm;
+    assign unused_cm = ^{cm_req_ready, copen_i.aux, copen_i.tag_len, copen_i.sg, copen_i.sg_cnt,
+                         crd_i.fld, crd_i.sgl};
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      imp_v_q     <= 1'b0;
-      imp_wait_q  <= 1'b0;
-      imp_chain_q <= 1'b0;
-    end else begin
-      if (imp_load) begin
-        imp_v_q     <= 1'b1;
-        imp_chain_q <= !imp_nochain_i;
-      end else if (imp_hs) begin
-        imp_v_q <= 1'b0;
-      end
-      if (imp_hs) begin
-        imp_wait_q <= 1'b1;
-      end else if (imp_done_i) begin
-        imp_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  // The record holds the key only until the sequencer takes it.
-  always_ff @(posedge clk_i) begin
-    if (imp_load || imp_hs) begin
-      imp_q <= imp_load ? imp_d : '0;
-    end
-  end
-
-  assign imp_res_valid_o = imp_v_q;
-  assign imp_res_o       = imp_q;
 
   // ---------------------------------------------------------------------------------------
   // Results to the write DMA: registered requests, registered round-robin pick
@@ -884,12 +839,9 @@ module jice_fmt_chain
 
   assign cres_valid_o = cres_v_q;
 
-  // Inputs that the import path does not use (CMAC and XTS fields of the open; the field
-  // and SG echo of an item, which a blob request fixes; the chain's algorithm, which only
-  // the assertions read while imports are the only chain jobs).
+  // The item's byte count is checked by the assertions only; the FIFO's room likewise.
   logic unused_in;
-  assign unused_in = ^{copen_i.aux, copen_i.tag_len, copen_i.sg, copen_i.sg_cnt, crd_i.fld,
-                       crd_i.sgl, crd_i.nbytes, rdy_in_ready, kw_attr_q.rsvd, kw_attr_q.rsvd_hi};
+  assign unused_in = ^{crd_i.nbytes, rdy_in_ready, kw_open_q};
 
   // ---------------------------------------------------------------------------------------
   // Assertions and cover points
@@ -897,44 +849,21 @@ module jice_fmt_chain
   `JICE_ASSERT_KNOWN(in_valid_known_a, {copen_valid_i, imp_nochain_i, ret_valid_i, crd_valid_i,
                                         imp_done_i, kill_valid_i, cand_ready_i})
   `JICE_ASSERT_KNOWN(out_valid_known_a, {copen_ready_o, cand_valid_o, crd_req_valid_o,
-                                         imp_res_valid_o, cres_valid_o})
+                                         imp_res_valid_o, cres_valid_o, cmac_set_valid_o})
   `JICE_ASSERT(cand_known_a, cand_valid_o |-> !$isunknown(cand_o))
   `JICE_ASSERT_HS(crd_req_hs, crd_req_valid_o, crd_req_ready_i, crd_req_o)
-  `JICE_ASSERT_HS(imp_res_hs, imp_res_valid_o, imp_res_ready_i, imp_res_o)
   `JICE_ASSERT_HS(cres_hs, cres_valid_o, cres_ready_i, cres_o)
   // The candidate stays, unchanged, until taken, unless its chain ends meanwhile.
   `JICE_ASSERT(cand_hold_a, cand_valid_o && !cand_ready_i && !end_c[hd_i] |=> cand_valid_o)
   `JICE_ASSERT(cand_stable_a, cand_valid_o && !cand_ready_i && !end_c[hd_i] |=> $stable(cand_o))
-  // Opens: only with copen_ready_o, only of a free chain; the named chain is free.
+  // Opens: only with copen_ready_o, only of a free chain; the named chain is free; only the
+  // algorithms built, an import under an inverse-cipher key, CMAC under a forward key.
   `JICE_ASSERT(copen_ready_a, copen_valid_i |-> copen_ready_o)
   `JICE_ASSERT(copen_free_a, copen_ready_o |-> (st_q[CI_W'(copen_chain_o)] == CS_FREE))
   `JICE_ASSERT(copen_range_a, copen_ready_o |-> (32'(copen_chain_o) < CHAINS))
-  // Only imports are built: an import of a KW or KWP blob length (24 .. 72 bytes) under an
-  // inverse-cipher key; at most one import chain open.
-`ifndef SYNTHESIS
-  logic open_len_ok;  // a blob length of the import table
-  logic kw_cnt_ok;  // t in 1 .. 48, i - 1 below n
-
-  assign open_len_ok = (copen_i.len[2:0] == 3'd0) && (copen_i.len >= LEN_W'(24)) &&
-                       (copen_i.len <= LEN_W'(72));
-  assign kw_cnt_ok = (kw_t_q >= STEP_W'(1)) && (kw_t_q <= STEP_W'(48)) && (kw_ridx_q <= kw_nm1_q);
-`endif
-
-  `JICE_ASSERT(copen_alg_a, copen_valid_i |-> alg_import(copen_i.alg
-                            ) && (copen_i.aes_dir == AES_INV))
-  `JICE_ASSERT(copen_len_a, copen_valid_i |-> open_len_ok)
-  `JICE_ASSERT(one_import_a, kw_open |-> !kw_open_q)
-  // imp_res once per import (open or imp_nochain), never while the previous one waits.
-  `JICE_ASSERT_ONEHOT0(imp_src_a, {kw_verdict, kw_early_res, imp_nochain_i})
-  `JICE_ASSERT(imp_once_a, imp_load |-> !imp_v_q && !imp_wait_q)
-  `JICE_ASSERT(imp_nochain_a, imp_nochain_i |-> !kw_open_q && !kw_open)
-  `JICE_ASSERT(imp_done_a, imp_done_i |-> imp_wait_q)
-  `JICE_ASSERT(imp_refused_a, imp_refused_i |-> imp_done_i)
-  `JICE_ASSERT(
-      imp_key_a,
-      imp_v_q && !imp_q.install |-> (imp_q.key == '0) && (imp_q.key2 == '0) && (imp_q.salt == '0))
-  // Returns and read items only for a chain that has a token or a read outstanding; the
-  // counters never wrap (imports: one token and one read at a time).
+  `JICE_ASSERT(copen_alg_a, copen_valid_i |-> kw_open || cm_open)
+  `JICE_ASSERT(copen_dir_a, cm_open |-> (copen_i.aes_dir == AES_FWD))
+  // Returns and read items only for a chain that has a token or a read outstanding.
   `JICE_ASSERT(ret_out_a, rret_v_q |-> (tok_out_q[CI_W'(rret_q.chain)] != '0))
   `JICE_ASSERT(item_out_a, crd_valid_i |-> (rd_out_q[CI_W'(crd_i.chain)] != '0))
   `JICE_ASSERT(ret_range_a, ret_valid_i |-> (32'(ret_i.chain) < CHAINS))
@@ -943,94 +872,100 @@ module jice_fmt_chain
   `JICE_ASSERT(item_err_a,
                crd_valid_i && (crd_i.err != ST_OK) |-> crd_i.last && (crd_i.nbytes == '0))
   // The ready FIFO never overflows and holds no chain twice.
-  `JICE_ASSERT(push_room_a, kw_push |-> rdy_in_ready)
-  `JICE_ASSERT(push_once_a, kw_push |-> !inq_q[kc_i])
-  // Import steps: t in 1 .. 48 and i - 1 below n while running.
-  `JICE_ASSERT(kw_cnt_a, (kw_ph_q == KW_RUN) |-> kw_cnt_ok)
-  `JICE_ASSERT(kw_n_a, (kw_ph_q != KW_IDLE) |-> (kw_nm1_q >= RIDX_W'(1)))
-  `JICE_ASSERT(kw_run_a, (kw_ph_q inside {KW_FIRST, KW_RUN, KW_CHK}) |-> kw_open_q && live_c[kc_i])
-  // A zeroize never reaches a running import (the sequencer is reserved for it).
-  `JICE_ASSERT(kw_kill_a, kw_open_q && live_c[kc_i] |-> !kill_c[kc_i])
-  // Results: only of a drained chain in DONE whose slot passed the write DMA; an import's
-  // only after imp_done_i (DONE is entered from INST).
+  `JICE_ASSERT(push_room_a, rdy_push |-> rdy_in_ready)
+  `JICE_ASSERT(push_once_a, rdy_push |-> !inq_q[CI_W'(push_chain)])
+  `JICE_ASSERT_ONEHOT0(rpush_one_a, {kw_rpush, any_rpush})
+  // Results: only of a drained chain in DONE whose slot passed the write DMA.
   `JICE_ASSERT(
       cres_done_a,
       cres_valid_o |-> (st_q[cr_i] == CS_DONE) && drained_c[cr_i] && det_seen_i[slot_q[cr_i]])
   `JICE_ASSERT(cres_slot_a, cres_valid_o |-> (cres_o.slot == slot_q[cr_i]))
+  // A CMAC chain that issued its MAC token is free in the next cycle (no result of it).
+  `JICE_ASSERT(mac_free_a, (mac_c != '0) |-> (st_d[hd_i] == CS_FREE))
 
   for (genvar g = 0; g < CHAINS; g++) begin : g_chk
+    // One token in flight per chain (none after a MAC token); at most four CMAC reads, one
+    // read of an import.
     `JICE_ASSERT(tok_out_a, tok_out_q[g] <= CNT_W'(1))
-    `JICE_ASSERT(rd_out_a, rd_out_q[g] <= CNT_W'(1))
+    `JICE_ASSERT(rd_out_a, rd_out_q[g] <= (is_kw[g] ? CNT_W'(1) : CNT_W'(4)))
     `JICE_ASSERT(endw_a, (st_q[g] == CS_ENDW) && (st_d[g] != CS_ENDW) |-> drained_c[g])
     `JICE_ASSERT(imp_done_st_a,
-                 (st_d[g] == CS_DONE) && (st_q[g] != CS_DONE) && alg_import(
-                     alg_q[g]
-                 ) |-> (st_q[g] == CS_INST) && imp_done_i)
+                 (st_d[g] == CS_DONE) && (st_q[g] != CS_DONE) && is_kw[g]
+                 |-> (st_q[g] == CS_INST) && imp_done_i)
+    // A CMAC chain: the MAC token only with its conditions; it is freed with nothing
+    // outstanding.
+    `JICE_ASSERT(mac_ok_a, mac_c[g] |-> cm_ok[g] && (rd_out_q[g] == '0) && (tok_out_q[g] == '0))
+    `JICE_ASSERT(cm_take_a, take_c[g] && is_cm[g] |-> cm_mfold[g] && (tok_out_q[g] == '0))
   end
 
 `ifndef SYNTHESIS
   // Key material: the arrays of a chain opened since reset are zero in FREE, ENDW, INST and
-  // DONE (the data arrays are not reset); the import registers are zero when no import step
-  // runs, the return register in every cycle after a return, the record after its take.
+  // DONE (the data arrays are not reset); a CMAC chain's value is zero while its token is
+  // in flight and no fold has come since the issue; the return register is zero in every
+  // cycle without a return.
   logic [CHAINS-1:0] used_q;
-  logic              kw_used_q;
   logic              ret_used_q;
-  logic [STEP_W-1:0] kw_steps_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q     <= '0;
-      kw_used_q  <= 1'b0;
       ret_used_q <= 1'b0;
-      kw_steps_q <= '0;
     end else begin
       used_q     <= used_q | open_c;
-      kw_used_q  <= kw_used_q || kw_open;
       ret_used_q <= ret_used_q || ret_valid_i;
-      if (kw_open) begin
-        kw_steps_q <= '0;
-      end else if (take_c[kc_i] && kw_open_q) begin
-        kw_steps_q <= kw_steps_q + 1'b1;
-      end
     end
   end
 
   for (genvar g = 0; g < CHAINS; g++) begin : g_key_chk
     `JICE_ASSERT(key_zero_a,
                  used_q[g] && (st_q[g] inside {CS_FREE, CS_ENDW, CS_INST, CS_DONE})
-                 |-> (ckey_q[g] == '0) && (cval_q[g] == '0))
+                 |-> (ckey_q[g] == '0) && (cval_q[g] == '0) && (ctwk_q[g] == '0))
+    `JICE_ASSERT(
+        cval_zero_a,
+        is_cm[g] && live_c[g] && (tok_out_q[g] != '0) && !cm_mfold[g] |-> (cval_q[g] == '0))
   end
 
-  `JICE_ASSERT(
-      kw_zero_a,
-      kw_used_q && (kw_ph_q == KW_IDLE) |-> (kw_r_q == '0) && (kw_a_q == '0) && (kw_attr_q == '0))
   `JICE_ASSERT(rret_zero_a, ret_used_q && !rret_v_q |-> (rret_q == '0))
-  `JICE_ASSERT(imp_zero_a, imp_hs |=> imp_v_q || (imp_q == '0))
-  // s = 6n steps issued before the verdict.
-  `JICE_ASSERT(kw_steps_a, kw_verdict |-> (kw_steps_q == imp_steps(4'(kw_nm1_q) + 4'd2)))
 `endif
 
-  `JICE_COVER(c_pass_kw, kw_verdict && kw_pass && !kw_kwp_q)
-  `JICE_COVER(c_pass_kwp, kw_verdict && kw_pass && kw_kwp_q)
-  `JICE_COVER(c_pass_ks128, kw_verdict && kw_pass && (kw_attr_q.key_size == KS_128))
-  `JICE_COVER(c_pass_ks192, kw_verdict && kw_pass && (kw_attr_q.key_size == KS_192))
-  `JICE_COVER(c_pass_ks256, kw_verdict && kw_pass && (kw_attr_q.key_size == KS_256))
-  `JICE_COVER(c_pass_gcm, kw_verdict && kw_pass && (kw_attr_q.usage == USE_GCM) && !kw_attr_q.xpn)
-  `JICE_COVER(c_pass_xpn, kw_verdict && kw_pass && (kw_attr_q.usage == USE_GCM) && kw_attr_q.xpn)
-  `JICE_COVER(c_pass_cmac, kw_verdict && kw_pass && (kw_attr_q.usage == USE_CMAC))
-  `JICE_COVER(c_pass_kek, kw_verdict && kw_pass && (kw_attr_q.usage == USE_KEK))
-  `JICE_COVER(c_fail_icv, kw_verdict && (kw_kwp_q ? !chk_icv2 : !chk_icv1))
-  `JICE_COVER(c_fail_len, kw_verdict && kw_kwp_q && chk_icv2 && !chk_len)
-  `JICE_COVER(c_fail_pad, kw_verdict && kw_kwp_q && chk_icv2 && chk_len && !chk_pad)
+`ifndef SYNTHESIS
+  logic [CHAINS-1:0] run_c;  // in RUN
+  logic [CHAINS-1:0] tok_c;  // a token in flight
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      run_c[c] = (st_q[c] == CS_RUN);
+      tok_c[c] = (tok_out_q[c] != '0);
+    end
+  end
+`endif
+
   `JICE_COVER(c_blob_slverr, kw_open_q && err_c[kc_i] && (crd_i.err == ST_RD_SLVERR))
   `JICE_COVER(c_blob_decerr, kw_open_q && err_c[kc_i] && (crd_i.err == ST_RD_DECERR))
   `JICE_COVER(c_abort_load, kw_open_q && (st_q[kc_i] == CS_LOAD) && abort_c[kc_i])
   `JICE_COVER(c_abort_run, kw_open_q && (st_q[kc_i] == CS_RUN) && abort_c[kc_i])
   `JICE_COVER(c_abort_inst, kw_open_q && (st_q[kc_i] == CS_INST) && abort_c[kc_i])
   `JICE_COVER(c_endw_tok, kw_open_q && (st_q[kc_i] == CS_ENDW) && (tok_out_q[kc_i] != '0))
-  `JICE_COVER(c_imp_nochain, imp_nochain_i)
-  `JICE_COVER(c_imp_wait, imp_v_q && !imp_res_ready_i)
-  `JICE_COVER(c_refused, imp_done_i && imp_refused_i)
   `JICE_COVER(c_res_wait_det, kw_open_q && (st_q[kc_i] == CS_DONE) && !det_seen_i[slot_q[kc_i]])
+  // CMAC
+  `JICE_COVER(c_cm_gen, (mac_c != '0) && (dir_q[hd_i] == DIR_ENC))
+  `JICE_COVER(c_cm_ver, (mac_c != '0) && (dir_q[hd_i] == DIR_DEC))
+  `JICE_COVER(c_cm_two_ready, (cm_rpush_c != '0) && ((cm_fpush_c != '0) || (cm_lvl_c != '0)))
+
+`ifndef SYNTHESIS
+  logic cm_err;  // a read error item of a CMAC chain
+
+  assign cm_err = crd_valid_i && (crd_i.err != ST_OK) && is_cm[CI_W'(crd_i.chain)];
+`endif
+
+  `JICE_COVER(c_cm_err_pld, cm_err && !crd_i.sgl && (crd_i.fld == FLD_PLD))
+  `JICE_COVER(c_cm_err_sg, cm_err && crd_i.sgl)
+  `JICE_COVER(c_cm_err_tag, cm_err && (crd_i.fld == FLD_TAG))
+  `JICE_COVER(c_cm_abort_load, (end_c & is_cm & abort_c & ~run_c) != '0)
+  `JICE_COVER(c_cm_abort_run, (end_c & is_cm & abort_c & run_c) != '0)
+  `JICE_COVER(c_cm_kill_tok, (end_c & is_cm & kill_c & tok_c) != '0)
+  `JICE_COVER(c_cm_sgm, (end_c & sgm_c) != '0)
+  `JICE_COVER(c_cm_endw_tok, (end_c & is_cm & tok_c) != '0)
+  `JICE_COVER(c_cm_res_two, cres_hs && cres_valid_o && $past(cres_hs))
 
 endmodule : jice_fmt_chain

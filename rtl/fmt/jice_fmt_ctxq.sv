@@ -4,7 +4,8 @@
 //           the context request register; answers pair with these jobs by order. An answer
 //           pops the request tag, writes the H powers of a GCM job into the job-slot RAM
 //           (hp_*, pass-through of the registered answer) and pushes the key (an import:
-//           the inverse-cipher key), key size and the policy result (usage, direction,
+//           the inverse-cipher key; a CMAC job also L = H), key size and the policy result
+//           (usage, direction,
 //           path, queue, key size) into the response FIFO. A job whose dispatch status is
 //           not ST_OK reads no context: it is accepted only with no context read outstanding
 //           and pushes a zero answer itself, so it never sees key bits. The head job leaves
@@ -140,6 +141,8 @@ module jice_fmt_ctxq
     job_keep.pld_len   = job_i.pld_len;
     job_keep.iv        = job_i.iv;
     job_keep.src_ptr   = job_i.src_ptr;
+    job_keep.src_sg    = job_i.src_sg;
+    job_keep.src_cnt   = job_i.src_cnt;
     job_keep.axprot    = job_i.axprot;
     job_keep.axcache   = job_i.axcache;
     job_keep.status    = job_i.status;
@@ -215,11 +218,13 @@ module jice_fmt_ctxq
   end
 
   // The tokens of an import run the inverse cipher: its key word is the KEK's
-  // inverse-cipher key; the other key word of the answer is not kept.
+  // inverse-cipher key; the other key word of the answer is not kept. A CMAC job keeps L =
+  // E(K, 0^128), the context's H, for its subkey; no other job keeps a word of H.
   always_comb begin
-    rsp_keep.key      = alg_import(rtag_head.alg) ? ctx_rsp_i.ikey : ctx_rsp_i.key;
+    rsp_keep.aux = (rtag_head.alg == ALG_CMAC) ? {ctx_rsp_i.hpow[BLK_W-1:0], {BLK_W{1'b0}}} : '0;
+    rsp_keep.key = alg_import(rtag_head.alg) ? ctx_rsp_i.ikey : ctx_rsp_i.key;
     rsp_keep.key_size = ctx_rsp_i.state.key_size;
-    rsp_keep.pol_ok   = pol_ok;
+    rsp_keep.pol_ok = pol_ok;
   end
 
   // The zero answer of a job that reads no context: the J0 stage makes it a NULL job from
@@ -266,8 +271,8 @@ module jice_fmt_ctxq
 
   // Job fields of the read and write DMA, not of the formatter.
   logic unused_job;
-  assign unused_job = ^{job_i.aad_sg, job_i.src_sg, job_i.dst_sg, job_i.irq, job_i.aad_cnt,
-                        job_i.src_cnt, job_i.dst_cnt, job_i.iv_ptr, job_i.aad_ptr,
+  assign unused_job = ^{job_i.aad_sg, job_i.dst_sg, job_i.irq, job_i.aad_cnt,
+                        job_i.dst_cnt, job_i.iv_ptr, job_i.aad_ptr,
                         job_i.dst_ptr, job_i.du_size};
 
   // Signals that only the assertions read.
@@ -311,6 +316,8 @@ module jice_fmt_ctxq
   `JICE_ASSERT(hp_gcm_a, hp_we_o |-> (rtag_head.alg == ALG_GCM))
   `JICE_ASSERT(imp_usage_a, ctx_rsp_valid_i && alg_import(rtag_head.alg
                             ) && (ctx_rsp_i.state.usage != USE_KEK) |-> !pol_ok)
+  // L is kept only for a CMAC job.
+  `JICE_ASSERT(aux_cmac_a, ctx_rsp_valid_i && (rtag_head.alg != ALG_CMAC) |-> (rsp_keep.aux == '0))
   `JICE_ASSERT(kek_usage_a, ctx_rsp_valid_i && !alg_import(rtag_head.alg
                             ) && (ctx_rsp_i.state.usage == USE_KEK) |-> !pol_ok)
 

@@ -7,8 +7,9 @@
 //           ivh_j0_i on ivh_done_i. IV items are taken only while fld_allow_i (the current
 //           job has no field item left). An error item makes the job a NULL job; a started
 //           hash is still closed with its length block and its answer dropped. A chain
-//           job (an import) needs no J0 and has no field items: it is ready at once, with
-//           its pointer, attributes and AXI attributes in the prepared record.
+//           job (an import, CMAC) needs no J0 and has no field items: it is ready at once,
+//           with its pointer, attributes, AXI attributes and (CMAC) the subkey K1 or K2
+//           from L in the prepared record.
 // Latency:  head to prepared 1 cycle without a hash; with a hash, the blocks at one per
 //           cycle, then the IV-hash latency, then 1 cycle.
 // Handshakes: head, ivh_* and prep are valid/ready (ivh_* from flops); ivh_done_i is a pulse.
@@ -92,7 +93,7 @@ module jice_fmt_iv
   always_comb begin
     prep_load             = '0;
     prep_load.alg         = head_job_i.alg;
-    prep_load.chain_job   = alg_import(head_job_i.alg);
+    prep_load.chain_job   = alg_chain(head_job_i.alg);
     prep_load.slot        = head_job_i.slot;
     prep_load.ctx         = head_job_i.ctx;
     prep_load.ptr         = head_job_i.src_ptr;
@@ -127,11 +128,17 @@ module jice_fmt_iv
       // The read DMA plans no field item for a chain job.
       prep_load.items_due   = !prep_load.chain_job && prep_load.items_due;
     end else if (prep_load.chain_job) begin
-      // No J0, no IV and no field item: the token generator opens its chain.
+      // No J0, no IV and no field item: the token generator opens its chain. A CMAC job's
+      // subkey (K1 or K2 from L, by PLDLEN) is registered here; L is not kept.
       prep_load.j0_hi     = '0;
       prep_load.j0_lo     = '0;
       prep_load.ctr_lo    = '0;
       prep_load.items_due = 1'b0;
+      if (head_job_i.alg == ALG_CMAC) begin
+        prep_load.aux    = cmac_subkey(head_ctx_i.aux[KEY_W-1:BLK_W], head_job_i.pld_len);
+        prep_load.sg     = head_job_i.src_sg;
+        prep_load.sg_cnt = head_job_i.src_cnt;
+      end
     end else if (is_96) begin
       prep_load.j0_item = !head_job_i.iv_inline;
     end else if (head_job_i.iv_inline) begin
@@ -227,6 +234,7 @@ module jice_fmt_iv
       prep_q.j0_lo  <= '0;
       prep_q.ctr_lo <= '0;
       prep_q.attr   <= '0;
+      prep_q.aux    <= '0;
     end
   end
 
@@ -284,7 +292,7 @@ module jice_fmt_iv
   // The queue was checked at the context answer; an IV item's byte count is implied by the
   // IV length (the length block carries it).
   logic unused_fields;
-  assign unused_fields = ^{head_job_i.qid, fld_i.nbytes};
+  assign unused_fields = ^{head_job_i.qid, fld_i.nbytes, head_ctx_i.aux[BLK_W-1:0]};
 
   // Signals that only the assertions read.
   logic unused_chk;
@@ -306,6 +314,8 @@ module jice_fmt_iv
   `JICE_ASSERT(item_last_a, item_take && !item_err && fld_i.job_last |-> fld_i.fld_last)
   // A chain job is prepared without field items and without an IV hash.
   `JICE_ASSERT(chain_no_items_a, prep_valid_o && prep_o.chain_job |-> !prep_o.items_due)
+  // The CMAC subkey only for a CMAC job.
+  `JICE_ASSERT(aux_cmac_a, prep_valid_o && (prep_o.alg != ALG_CMAC) |-> (prep_o.aux == '0))
   `JICE_ASSERT(chain_no_hash_a, (state_q != S_EMPTY) && (state_q != S_READY) |-> !prep_q.chain_job)
 
 endmodule : jice_fmt_iv

@@ -6,7 +6,7 @@
 //           policy denied) drops its field items first and then issues its NULL, so that its
 //           completion follows its last read. Sets comp.first on the
 //           first GHASH-bound token and comp.last on the last token. A first token that the
-//           spacing rule holds back is replaced by a FILL. A chain job (an import) waits
+//           spacing rule holds back is replaced by a FILL. A chain job (import, CMAC) waits
 //           for a free chain, then issues its chain-end marker (FILL, last, cend, the
 //           chain) with a credit and opens the chain in the same cycle (copen_*); an import
 //           that ends as a NULL job pulses imp_nochain_o with its NULL. The next prepared
@@ -393,6 +393,7 @@ module jice_fmt_la
         job_q.key   <= '0;
         job_q.j0_hi <= '0;
         job_q.j0_lo <= '0;
+        job_q.aux   <= '0;
       end
     end else if (j0_fire_item) begin
       job_q.j0_hi <= fld_i.data[BLK_W-1:32];
@@ -402,6 +403,7 @@ module jice_fmt_la
       job_q.j0_lo  <= '0;
       job_q.ctr_lo <= '0;
       job_q.attr   <= '0;
+      job_q.aux    <= '0;
     end
   end
 
@@ -422,6 +424,10 @@ module jice_fmt_la
     copen_o.aes_dir  = alg_import(job_q.alg) ? AES_INV : AES_FWD;
     copen_o.ptr      = job_q.ptr;
     copen_o.len      = job_q.pld_len;
+    copen_o.aux      = job_q.aux;
+    copen_o.tag_len  = (job_q.alg == ALG_CMAC) ? job_q.tag_len : '0;
+    copen_o.sg       = job_q.sg;
+    copen_o.sg_cnt   = job_q.sg_cnt;
     copen_o.axprot   = job_q.axprot;
     copen_o.axcache  = job_q.axcache;
     copen_o.attr     = imp_attr_t'(job_q.attr);
@@ -490,6 +496,9 @@ module jice_fmt_la
   `JICE_ASSERT(chain_open_ready_a, copen_valid_o |-> copen_ready_i)
   `JICE_ASSERT(chain_items_a, (state_q == LA_CHAIN) |-> !items_due_q)
   `JICE_ASSERT(chain_one_end_a, !(copen_valid_o && imp_nochain_o))
+  // The CMAC subkey and fields only in a CMAC open.
+  `JICE_ASSERT(chain_cmac_a,
+               copen_valid_o && (copen_o.alg != ALG_CMAC) |-> (copen_o.aux == '0) && !copen_o.sg)
   `JICE_COVER(c_chain_wait, (state_q == LA_CHAIN) && !copen_ready_i)
   `JICE_COVER(c_imp_nochain, imp_nochain_o)
 

@@ -2,8 +2,8 @@
 // Function: the job fields the formatter keeps, the context answer it keeps, the request tag
 //           that pairs an answer with its job, the prepared job handed from the J0 stage
 //           to the look-aside token generator, and the chain open record of a chain job
-//           (token generator to chain unit); helpers for the length block and the
-//           algorithm of a chain job.
+//           (token generator to chain unit), the chain states; helpers for the length
+//           block, the algorithm of a chain job and the CMAC subkey.
 // Latency:  none (definitions only).
 // Handshakes: none (definitions only).
 package jice_fmt_pkg;
@@ -16,6 +16,17 @@ package jice_fmt_pkg;
 
   // IV length in bytes that gives J0 = IV || 0^31 || 1.
   localparam logic [IVLEN_W-1:0] IV_LEN_96 = IVLEN_W'(12);
+
+  // Chain states of the chain unit (specification, "Chain unit and return path", "Chain
+  // table").
+  typedef enum logic [2:0] {
+    CS_FREE = 3'd0,  // not open
+    CS_LOAD = 3'd1,  // reads outstanding before the first step (import: the blob)
+    CS_RUN  = 3'd2,  // steps running: a token in flight or ready to issue
+    CS_INST = 3'd3,  // import: imp_res taken, waiting for imp_done_i
+    CS_ENDW = 3'd4,  // ended: waiting for the token, the reads and the FIFO entry to go
+    CS_DONE = 3'd5   // result offered to the write DMA
+  } chain_st_e;
 
   // Fields of job_t that the formatter keeps while the context read is in flight.
   typedef struct packed {
@@ -31,6 +42,8 @@ package jice_fmt_pkg;
     logic [LEN_W-1:0]    pld_len;
     logic [BLK_W-1:0]    iv;         // inline IV, zero padded; an import's imp_attr_t
     logic [PTR_W-1:0]    src_ptr;    // chain job: the blob or message pointer
+    logic                src_sg;     // CMAC: the message pointer is an SG list
+    logic [SGCNT_W-1:0]  src_cnt;    // CMAC: its entries (SGCNT[19:10])
     logic [2:0]          axprot;     // chain job: the queue's AXI attributes
     logic [3:0]          axcache;
     status_e             status;     // status found at dispatch
@@ -48,6 +61,7 @@ package jice_fmt_pkg;
 
   // The part of the context answer that the formatter keeps.
   typedef struct packed {
+    logic [KEY_W-1:0] aux;       // CMAC: L = E(K, 0^128) in [255:128]; else zero
     logic [KEY_W-1:0] key;       // the key; an import: the KEK's inverse-cipher key
     key_size_e        key_size;
     logic             pol_ok;    // usage, usage policy and key size allow the job
@@ -56,7 +70,8 @@ package jice_fmt_pkg;
   // A job prepared by the J0 stage for the token generator.
   typedef struct packed {
     alg_e                alg;
-    logic                chain_job;    // a chain job (import): opens a chain, no GCM tokens
+    logic                chain_job;    // a chain job (import, CMAC): opens a chain, no GCM
+                                       // tokens
     logic [SLOT_W-1:0]   slot;
     logic [CTX_W-1:0]    ctx;
     dir_e                dir;
@@ -77,24 +92,28 @@ package jice_fmt_pkg;
     logic                items_due;    // field items of the job are still to be taken
     logic [PTR_W-1:0]    ptr;          // chain job: first byte to read (SRCPTR)
     logic [BLK_W-1:0]    attr;         // import: imp_attr_t
+    logic [BLK_W-1:0]    aux;          // CMAC: the subkey K1 or K2; else zero
+    logic                sg;           // CMAC: SRC_SG
+    logic [SGCNT_W-1:0]  sg_cnt;       // CMAC: SGCNT[19:10]
     logic [2:0]          axprot;       // chain job: AXI attributes of its reads
     logic [3:0]          axcache;
   } fmt_prep_t;
 
   // Chain open record: a chain job handed from the token generator to the chain unit
   // (specification, "Chain unit and return path", "Chain jobs"). The CMAC fields (aux,
-  // tag_len, sg, sg_cnt) are zero while CMAC is not built.
+  // tag_len, sg, sg_cnt) are zero for an import.
   typedef struct packed {
     alg_e                alg;
     logic [SLOT_W-1:0]   slot;
     logic [CTX_W-1:0]    ctx;       // the job's context (the KEK of an import)
     dir_e                dir;
     logic [KEY_W-1:0]    key;       // key of the chain's tokens: an import's KEK
-                                    // inverse-cipher key
+                                    // inverse-cipher key, a CMAC job's key
     key_size_e           key_size;
-    aes_dir_e            aes_dir;   // AES_INV for an import
-    logic [PTR_W-1:0]    ptr;       // first byte to read: the blob pointer of an import
-    logic [LEN_W-1:0]    len;       // bytes to read: the blob length of an import
+    aes_dir_e            aes_dir;   // AES_INV for an import, AES_FWD for CMAC
+    logic [PTR_W-1:0]    ptr;       // first byte to read: the blob pointer of an import,
+                                    // the message or its SG list of CMAC
+    logic [LEN_W-1:0]    len;       // the blob length of an import, PLDLEN of CMAC
     logic [BLK_W-1:0]    aux;       // CMAC: the subkey; else zero
     logic [TAGLEN_W-1:0] tag_len;   // CMAC: TAG_LEN; else zero
     logic                sg;        // CMAC: SRC_SG; else zero
@@ -104,9 +123,26 @@ package jice_fmt_pkg;
     imp_attr_t           attr;      // import: target and install attributes
   } fmt_copen_t;
 
-  // Algorithms whose job is a chain job of the chain unit (CMAC joins with its build).
+  // Key import algorithms.
   function automatic logic alg_import(alg_e alg);
     return (alg == ALG_KW_IMPORT) || (alg == ALG_KWP_IMPORT);
+  endfunction
+
+  // Algorithms whose job is a chain job of the chain unit.
+  function automatic logic alg_chain(alg_e alg);
+    return alg_import(alg) || (alg == ALG_CMAC);
+  endfunction
+
+  // CMAC subkey from L = E(K, 0^128) (NIST SP 800-38B, section 6.1): K1 = dbl(L) when the
+  // message is not empty and ends in a complete block, else K2 = dbl(dbl(L)); dbl is a
+  // shift by one and R_128 = 8'h87 in bits [7:0] when the top bit was set (wiring and two
+  // XOR levels).
+  function automatic logic [BLK_W-1:0] cmac_subkey(logic [BLK_W-1:0] l, logic [LEN_W-1:0] len);
+    logic [BLK_W-1:0] k1;
+    logic [BLK_W-1:0] k2;
+    k1 = {l[BLK_W-2:0], 1'b0} ^ (l[BLK_W-1] ? BLK_W'(8'h87) : '0);
+    k2 = {k1[BLK_W-2:0], 1'b0} ^ (k1[BLK_W-1] ? BLK_W'(8'h87) : '0);
+    return ((len != '0) && (len[3:0] == 4'd0)) ? k1 : k2;
   endfunction
 
   // Length block of GCM: [len(A)]_64 || [len(C)]_64, lengths in bits.

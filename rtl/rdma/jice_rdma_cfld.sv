@@ -401,5 +401,18 @@ module jice_rdma_cfld #(
                item_push && item.sgl && (item.err == ST_OK) |-> item.last && (item.nbytes == 5'd16))
   `JICE_ASSERT(second_a, r1_second_q |-> r1_vld_q && (r1_q.op == OP_DATA) && r1_q.emit2)
   `JICE_ASSERT_KNOWN(crd_valid_known_a, crd_valid_o)
+  // A request with cont clears no carry; an error item clears the chain's carry count.
+  `JICE_ASSERT(cont_keep_a, r0_take && head.rf && head.cont && !head.sgl |-> k_eff == k_cur)
+`ifndef SYNTHESIS
+  logic err_pop;  // an error beat leaves stage 1
+  assign err_pop = head_pop && !drop_q && bad_beat;
+  `JICE_ASSERT(err_clear_a, err_pop |=> (sk_q == '0) && (k_q[$past(h_ci)] == '0))
+`endif
+  // Multi-request fields: a request that continues a field with bytes in the carry; a field
+  // end that gives two items; an empty last item of a request inside a field; an error item.
+  `JICE_COVER(c_cont_carry, r0_take && head.rf && head.cont && !head.sgl && (k_cur != '0))
+  `JICE_COVER(c_fend_two, r0_take && !bad_beat && fl && (t > 5'd16))
+  `JICE_COVER(c_empty_last, item_push && item.last && (item.nbytes == '0) && (item.err == ST_OK))
+  `JICE_COVER(c_err_item, item_push && (item.err != ST_OK))
 
 endmodule : jice_rdma_cfld

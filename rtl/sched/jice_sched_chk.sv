@@ -4,7 +4,9 @@
 //           length, inline IV over 16 bytes, context out of range, SG flag with count 0 and
 //           a non-zero total, pointer bits at or above AXI_ADDR_W; for a key import the
 //           import checks: fields that must be zero, target, key size, usage, XPN, SSCI and
-//           the blob length of the table), parses the descriptor into a job_t (inline IV in
+//           the blob length of the table; for CMAC its checks: no IV, AAD or destination
+//           list, MAC length 4..16, no destination on verify), parses the descriptor into a
+//           job_t (inline IV in
 //           internal block order; an import's attributes as they are), and sets the status:
 //           ST_DESC_MALFORMED, else ST_CTX_INVALID when the context was not valid at the
 //           take, else ST_OK. A job that fails carries zero lengths, zero SG counts and no
@@ -60,15 +62,15 @@ module jice_sched_chk
   `JICE_STATIC_ASSERT(g_chk_slots, JOB_SLOTS >= 2 && JOB_SLOTS <= MAX_SLOTS,
                       "jice_sched_chk: JOB_SLOTS must be 2..MAX_SLOTS")
   `JICE_STATIC_ASSERT(g_chk_ks, KS_MASK != '0, "jice_sched_chk: KS_MASK must name a key size")
-  // The field checks of CMAC and XTS descriptors are not in this unit: a configuration with
-  // either algorithm would dispatch their jobs unchecked.
-  `JICE_STATIC_ASSERT(g_chk_alg, !CMAC_EN && !XTS_EN,
-                      "jice_sched_chk: CMAC and XTS descriptor checks are not built")
+  // The field checks of XTS descriptors are not in this unit: a configuration with XTS
+  // would dispatch its jobs unchecked.
+  `JICE_STATIC_ASSERT(g_chk_alg, !XTS_EN, "jice_sched_chk: XTS descriptor checks are not built")
 
   // Check flags of one descriptor.
   typedef struct packed {
     logic alg;      // ALG reserved or not enabled, DU_SIZE set outside XTS
     logic imp;      // a key import check failed (pointer and context checks apart)
+    logic cm;       // a CMAC check failed (pointer, SG and context checks apart)
     logic rsvd;     // a reserved bit set
     logic tag_len;  // tag length not allowed
     logic iv_len;   // IV length 0 or above 64
@@ -109,6 +111,9 @@ module jice_sched_chk
   logic                    malformed;
   status_e                 status;
   logic                    is_imp;  // ALG 3 or 4 (with KWRAP_EN)
+  logic                    is_cm;  // ALG 1 (with CMAC_EN)
+  logic                    cm_bad;
+  logic                    gcm_fields;  // the GCM IV and tag checks apply
   imp_attr_t               attr;
   logic                    imp_bad;
 
@@ -163,7 +168,20 @@ module jice_sched_chk
 
   assign is_imp = KWRAP_EN && ((d_desc_q.ctrl.alg == ALG_KW_IMPORT) ||
                                (d_desc_q.ctrl.alg == ALG_KWP_IMPORT));
+  assign is_cm = CMAC_EN && (d_desc_q.ctrl.alg == ALG_CMAC);
+  assign gcm_fields = !is_imp && !is_cm;
   assign attr = imp_attr_t'(d_desc_q.iv_field);
+
+  // CMAC checks ("CMAC descriptor"): no IV, AAD or destination list; the MAC length 4 .. 16;
+  // no destination on verify. Compares with constants, no add.
+  always_comb begin : p_cm_checks
+    cm_bad = d_desc_q.ctrl.iv_inline || d_desc_q.ctrl.aad_sg || d_desc_q.ctrl.dst_sg
+             || (d_desc_q.ctrl.iv_len != '0) || aad_nz || (d_desc_q.sgcnt.aad_cnt != '0)
+             || (d_desc_q.sgcnt.dst_cnt != '0) || (d_desc_q.iv_field != '0)
+             || (d_desc_q.aad_ptr != '0)
+             || (d_desc_q.ctrl.tag_len < TAGLEN_W'(4)) || (d_desc_q.ctrl.tag_len > TAGLEN_W'(16))
+             || (d_desc_q.ctrl.dir && (d_desc_q.dst_ptr != '0));
+  end
 
   // Import checks: every field a key import leaves zero, the target (not the KEK, below
   // NUM_CTX), the key size, the usage with its enable and key size, XPN only with GCM, the
@@ -184,27 +202,30 @@ module jice_sched_chk
   end
 
   // The GCM field checks (tag length, IV length, inline IV, IV pointer) do not apply to an
-  // import, whose IV field holds its attributes; an import's own checks replace them.
+  // import, whose IV field holds its attributes, nor to CMAC; their own checks replace them.
+  // A CMAC job's source total is PLDLEN plus TAG_LEN on verify, its destination total
+  // TAG_LEN on generate, as the GCM totals give (a CMAC verify has no destination).
   always_comb begin : p_checks
     desc_sgcnt_t sgc;
     sgc = d_desc_q.sgcnt;
     c_flags_d.alg = alg_bad(d_desc_q.ctrl.alg, d_desc_q.ctrl.du_size);
     c_flags_d.imp = is_imp && imp_bad;
+    c_flags_d.cm = is_cm && cm_bad;
     c_flags_d.rsvd    = d_desc_q.ctrl.rsvd23 || (|sgc.rsvd)
                         || (|d_desc_q.aad_len[31:32-RSVD_LEN_W])
                         || (|d_desc_q.pld_len[31:32-RSVD_LEN_W])
                         || (!d_desc_q.ctrl.iv_inline && (|d_desc_q.iv_field[BLK_W-1:PTR_W]));
-    c_flags_d.tag_len = !is_imp && !tag_len_ok(d_desc_q.ctrl.tag_len);
-    c_flags_d.iv_len  = !is_imp && ((d_desc_q.ctrl.iv_len == '0)
-                                    || (32'(d_desc_q.ctrl.iv_len) > MAX_IV_LEN));
-    c_flags_d.iv_inl  = !is_imp && d_desc_q.ctrl.iv_inline
+    c_flags_d.tag_len = gcm_fields && !tag_len_ok(d_desc_q.ctrl.tag_len);
+    c_flags_d.iv_len  = gcm_fields && ((d_desc_q.ctrl.iv_len == '0)
+                                       || (32'(d_desc_q.ctrl.iv_len) > MAX_IV_LEN));
+    c_flags_d.iv_inl  = gcm_fields && d_desc_q.ctrl.iv_inline
                         && (32'(d_desc_q.ctrl.iv_len) > MAX_INLINE_IV);
     c_flags_d.ctx = 32'(d_desc_q.ctrl.ctx) >= NUM_CTX;
     c_flags_d.sg      = (d_desc_q.ctrl.aad_sg && (sgc.aad_cnt == '0) && aad_nz)
                         || (d_desc_q.ctrl.src_sg && (sgc.src_cnt == '0) && src_nz)
                         || (d_desc_q.ctrl.dst_sg && (sgc.dst_cnt == '0) && dst_nz);
-    c_flags_d.ptr = (!is_imp && !d_desc_q.ctrl.iv_inline && ptr_hi(d_desc_q.iv_field[PTR_W-1:0])) ||
-        (aad_nz && ptr_hi(d_desc_q.aad_ptr)) || (src_nz && ptr_hi(d_desc_q.src_ptr)) ||
+    c_flags_d.ptr = (gcm_fields && !d_desc_q.ctrl.iv_inline && ptr_hi(d_desc_q.iv_field[PTR_W-1:0]))
+        || (aad_nz && ptr_hi(d_desc_q.aad_ptr)) || (src_nz && ptr_hi(d_desc_q.src_ptr)) ||
         (dst_nz && ptr_hi(d_desc_q.dst_ptr));
   end
 
@@ -347,18 +368,28 @@ module jice_sched_chk
   logic job_imp;
   logic imp_shape_ok;
   logic alg_ok;
+  logic job_cm;
+  logic cm_shape_ok;
 
   assign job_ok = job_valid_o && (job_o.status == ST_OK);
+  assign job_cm = (job_o.alg == ALG_CMAC);
+  assign cm_shape_ok = (job_o.tag_len >= TAGLEN_W'(4)) && (job_o.tag_len <= TAGLEN_W'(16))
+                       && (job_o.iv_len == '0) && (job_o.aad_len == '0) && !job_o.iv_inline
+                       && !job_o.aad_sg && !job_o.dst_sg && (job_o.iv == '0)
+                       && ((job_o.dir == DIR_ENC) || (job_o.dst_ptr == '0));
   assign job_imp = (job_o.alg == ALG_KW_IMPORT) || (job_o.alg == ALG_KWP_IMPORT);
   assign imp_shape_ok = (job_o.dir == DIR_DEC) && (job_o.tag_len == '0) && (job_o.iv_len == '0)
                         && (job_o.aad_len == '0) && (job_o.dst_ptr == '0) && (job_o.iv_ptr == '0)
                         && (job_o.iv[CTX_W-1:0] != job_o.ctx) && (32'(job_o.ctx) < NUM_CTX);
-  assign alg_ok = ((job_o.alg == ALG_GCM) || job_imp) && (job_o.du_size == DU_WHOLE);
+  assign alg_ok = ((job_o.alg == ALG_GCM) || job_imp || (job_cm && CMAC_EN)) &&
+                  (job_o.du_size == DU_WHOLE);
 `endif
 
   `JICE_ASSERT(a_ok_import, job_ok && job_imp |-> KWRAP_EN && imp_shape_ok)
+  `JICE_ASSERT(a_ok_cmac, job_ok && job_cm |-> cm_shape_ok)
   `JICE_ASSERT(a_ok_alg, job_ok |-> alg_ok)
   `JICE_COVER(c_import_ok, job_valid_o && (job_o.status == ST_OK) && (job_o.alg != ALG_GCM))
+  `JICE_COVER(c_cmac_ok, job_valid_o && (job_o.status == ST_OK) && (job_o.alg == ALG_CMAC))
   `JICE_COVER(c_malformed, job_valid_o && (job_o.status == ST_DESC_MALFORMED))
   `JICE_COVER(c_ctx_invalid, job_valid_o && (job_o.status == ST_CTX_INVALID))
 

@@ -9,34 +9,49 @@
 //           an aborted job (NULL) its status and phase without a tag. Taking a result into
 //           the output register frees the slot's E(K,J0) and expected tag and writes zeros
 //           over them; popped result FIFO words and a taken output register are zeroed too,
-//           so no E(K,J0), expected or computed tag stays after its job's result.
+//           so no E(K,J0), expected or computed tag stays after its job's result. CMAC_EN: a
+//           CMAC job's set (direction, tag length, expected MAC) writes the slot's registers;
+//           its MAC C_n is truncated, compared on verify, its result queued for the wdma.
 // Latency:  sum_valid_i in cycle t: res_valid_o at t+2 (output register free, expected tag of
-//           a decryption held by t); an expected tag arriving at e after the sum: e+2.
-// Handshakes: ekj0_*, exp_*, sum_* without backpressure; res_valid_o/res_ready_i valid/ready
-//           per channel, res_o held until taken. The result FIFOs (LA_DEPTH, IL_DEPTH) never
-//           overflow: the jobs in flight per channel are bounded by the depths (asserted).
+//           a decryption held by t); an expected tag arriving at e after the sum: e+2;
+//           cmac_mac_valid_i at t: mres_valid_o at t+2 (CMAC result FIFO empty).
+// Handshakes: ekj0_*, exp_*, sum_*, cmac_set_*, cmac_mac_* without backpressure;
+//           res_valid_o/res_ready_i and mres_valid_o/mres_ready_i valid/ready, held until
+//           taken. The result FIFOs never overflow: the jobs in flight bound them (asserted).
 `include "jice_assert.svh"
 
 module jice_tag #(
     parameter int unsigned NUM_SLOTS = 24,
     parameter int unsigned LA_DEPTH  = 16,
-    parameter int unsigned IL_DEPTH  = 8
+    parameter int unsigned IL_DEPTH  = 8,
+    parameter bit          CMAC_EN   = 1'b1
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Route stage: E(K,J0) with direction and tag length, at the job's J0 token
-    input  logic                      ekj0_valid_i,
-    input  jice_pkg::tag_ekj0_t       ekj0_i,
+    input  logic                          ekj0_valid_i,
+    input  jice_pkg::tag_ekj0_t           ekj0_i,
     // Route stage: expected tag of a decryption, at the job's TAG token
-    input  logic                      exp_valid_i,
-    input  jice_pkg::tag_exp_t        exp_i,
+    input  logic                          exp_valid_i,
+    input  jice_pkg::tag_exp_t            exp_i,
     // GHASH: final sum of each job, or the NULL status of a failed job, in channel order
-    input  logic                      sum_valid_i,
-    input  jice_pkg::gh_sum_t         sum_i,
+    input  logic                          sum_valid_i,
+    input  jice_pkg::gh_sum_t             sum_i,
     // Results per channel (index jice_pkg::CH_LA = 0, CH_IL = 1), job order, valid/ready
-    output logic                [1:0] res_valid_o,
-    input  logic                [1:0] res_ready_i,
-    output jice_pkg::tag_res_t        res_o       [2]
+    output logic                    [1:0] res_valid_o,
+    input  logic                    [1:0] res_ready_i,
+    output jice_pkg::tag_res_t            res_o           [2],
+    // Chain unit: a CMAC job's direction, tag length and expected MAC, once per job before
+    // its MAC; clr = 1 clears the slot (the job ended before its MAC token)
+    input  logic                          cmac_set_valid_i,
+    input  jice_pkg::tag_cmac_t           cmac_set_i,
+    // Route stage: C_n of a CMAC job's MAC token
+    input  logic                          cmac_mac_valid_i,
+    input  jice_pkg::tag_cmac_mac_t       cmac_mac_i,
+    // CMAC results to the write DMA's detached intake, in MAC order, valid/ready
+    output logic                          mres_valid_o,
+    input  logic                          mres_ready_i,
+    output jice_pkg::chain_res_t          mres_o
 );
 
   import jice_pkg::*;
@@ -51,6 +66,9 @@ module jice_tag #(
   // until the slot's next job, which cannot start before this result is taken.
   localparam int unsigned ENT_W = SLOT_W + 1 + BLK;
   localparam int unsigned FLOP_MAX = jice_ram_macro_pkg::flop_max_bits();
+  // CMAC result FIFO: one result per look-aside job at most.
+  localparam int unsigned CMAC_DEPTH = (NUM_SLOTS > IL_DEPTH) ? (NUM_SLOTS - IL_DEPTH) : 1;
+  localparam int unsigned MRES_W = $bits(chain_res_t);
 
   `JICE_STATIC_ASSERT(g_slots_chk, (NUM_SLOTS >= 2) && (NUM_SLOTS <= MAX_SLOTS),
                       "jice_tag: NUM_SLOTS must be 2 to MAX_SLOTS")
@@ -63,6 +81,9 @@ module jice_tag #(
   `JICE_STATIC_ASSERT(g_fifo_flop_chk,
                       (LA_DEPTH * ENT_W <= FLOP_MAX) && (IL_DEPTH * ENT_W <= FLOP_MAX),
                       "jice_tag: a result FIFO over 4,096 bits needs a RAM")
+  `JICE_STATIC_ASSERT(g_cmac_depth_chk,
+                      !CMAC_EN || ((NUM_SLOTS > IL_DEPTH) && (CMAC_DEPTH * MRES_W <= FLOP_MAX)),
+                      "jice_tag: the CMAC result FIFO must hold 1 .. 4,096 / 150 results")
 
   // Byte mask of a tag length: bytes 0 .. tag_len-1 (byte k at bits [127-8k -: 8]).
   function automatic logic [BLK-1:0] tag_mask(logic [TAGLEN_W-1:0] tag_len);
@@ -97,7 +118,27 @@ module jice_tag #(
   assign exp_idx = exp_i.slot[AW-1:0];
   assign sum_idx = sum_slot[AW-1:0];
 
+  // CMAC set and release (CMAC_EN): the set writes the registers that a GCM job's J0 and
+  // TAG tokens write; the release is the push of the slot's CMAC result, or a clr.
+  logic                 cs_wr;  // a set with clr = 0
+  logic                 cs_clr;  // a set with clr = 1
+  logic [       AW-1:0] cs_idx;
+  logic [      BLK-1:0] cs_exp;  // expected MAC of a verify, masked to the tag length
+  logic [NUM_SLOTS-1:0] cm_free;  // the slot's CMAC result is pushed this cycle
+
+  assign cs_wr = CMAC_EN && cmac_set_valid_i && !cmac_set_i.clr;
+  assign cs_clr = CMAC_EN && cmac_set_valid_i && cmac_set_i.clr;
+  assign cs_idx = cmac_set_i.slot[AW-1:0];
+  assign cs_exp = (cmac_set_i.dir == DIR_DEC) ? (cmac_set_i.exp & tag_mask(
+      cmac_set_i.tag_len
+  )) : '0;
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    logic cs_hit;
+    logic cm_rel;  // CMAC release of the slot: result pushed or clr
+    assign cs_hit = cs_wr && (cs_idx == AW'(s));
+    assign cm_rel = cm_free[s] || (cs_clr && (cs_idx == AW'(s)));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         exp_vld_q[s] <= 1'b0;
@@ -105,7 +146,9 @@ module jice_tag #(
         // A new value for the slot wins over the release in the same cycle.
         if (exp_valid_i && (exp_idx == AW'(s))) begin
           exp_vld_q[s] <= 1'b1;
-        end else if (free_slot[s]) begin
+        end else if (cs_hit) begin
+          exp_vld_q[s] <= (cmac_set_i.dir == DIR_DEC);
+        end else if (free_slot[s] || cm_rel) begin
           exp_vld_q[s] <= 1'b0;
         end
       end
@@ -120,12 +163,17 @@ module jice_tag #(
         ekj0_q[s] <= ekj0_i.ekj0;
         dir_q[s]  <= ekj0_i.dir;
         tlen_q[s] <= ekj0_i.tag_len;
+      end else if (cs_hit) begin
+        dir_q[s]  <= cmac_set_i.dir;
+        tlen_q[s] <= cmac_set_i.tag_len;
       end else if (free_slot[s]) begin
         ekj0_q[s] <= '0;
       end
       if (exp_valid_i && (exp_idx == AW'(s))) begin
         exp_q[s] <= exp_i.tag & tag_mask(tlen_q[s]);
-      end else if (free_slot[s]) begin
+      end else if (cs_hit) begin
+        exp_q[s] <= cs_exp;
+      end else if (free_slot[s] || cm_rel) begin
         exp_q[s] <= '0;
       end
     end
@@ -273,6 +321,91 @@ module jice_tag #(
 
   assign free_slot = free_ch[CH_LA] | free_ch[CH_IL];
 
+  // ---------------------------------------------------------------------------------------
+  // Chain MAC compare (CMAC_EN): truncation and compare in the MAC's cycle, on an XOR and OR
+  // tree of its own (never in a GCM result's path); the result register, then the CMAC
+  // result FIFO, whose push releases the slot.
+  // ---------------------------------------------------------------------------------------
+  logic       mreg_vld_q;
+  chain_res_t mreg_q;
+  logic       mfifo_in_ready;
+
+  if (CMAC_EN) begin : g_cmac
+    logic       [ AW-1:0] m_idx;
+    logic       [BLK-1:0] m_tag;
+    logic                 m_dec;
+    logic                 m_mis;
+    chain_res_t           m_res;
+
+    assign m_idx = cmac_mac_i.slot[AW-1:0];
+    assign m_dec = (dir_q[m_idx] == DIR_DEC);
+    assign m_tag = cmac_mac_i.mac & tag_mask(tlen_q[m_idx]);
+    // Constant-time check: all 128 bits at once, both operands zero beyond the tag length.
+    assign m_mis = |(m_tag ^ exp_q[m_idx]);
+
+    always_comb begin
+      m_res        = '0;
+      m_res.slot   = cmac_mac_i.slot;
+      m_res.status = (m_dec && m_mis) ? ST_AUTH_FAIL : ST_OK;
+      m_res.phase  = PH_NONE;
+      // Generate: the MAC for the write DMA; verify: neither the MAC nor a tag length.
+      m_res.nbytes = m_dec ? '0 : NBYTES_W'(tlen_q[m_idx]);
+      m_res.data   = m_tag & {BLK{!m_dec}};
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mreg_vld_q <= 1'b0;
+      end else begin
+        mreg_vld_q <= cmac_mac_valid_i;
+      end
+    end
+
+    // The register holds a result for one cycle, then zeros (no MAC stays in it).
+    always_ff @(posedge clk_i) begin
+      if (cmac_mac_valid_i) begin
+        mreg_q <= m_res;
+      end else if (mreg_vld_q) begin
+        mreg_q <= '0;
+      end
+    end
+
+    always_comb begin
+      cm_free = '0;
+      if (mreg_vld_q) begin
+        cm_free[mreg_q.slot[AW-1:0]] = 1'b1;
+      end
+    end
+
+    // Popped words are zeroed: a generate's MAC leaves the unit only to the write DMA.
+    jice_fifo #(
+        .WIDTH       (MRES_W),
+        .DEPTH       (CMAC_DEPTH),
+        .RAM         (1'b0),
+        .CLEAR_ON_POP(1'b1)
+    ) u_fifo_cmac (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (mreg_vld_q),
+        .in_ready_o (mfifo_in_ready),
+        .in_data_i  (mreg_q),
+        .out_valid_o(mres_valid_o),
+        .out_ready_i(mres_ready_i),
+        .out_data_o (mres_o),
+        .count_o    ()
+    );
+  end else begin : g_no_cmac
+    assign mreg_vld_q     = 1'b0;
+    assign mreg_q         = '0;
+    assign cm_free        = '0;
+    assign mfifo_in_ready = 1'b1;
+    assign mres_valid_o   = 1'b0;
+    assign mres_o         = '0;
+    logic unused_cmac;
+    assign unused_cmac = ^{cmac_mac_valid_i, cmac_mac_i, mres_ready_i};
+  end
+
   // Result handshakes, per channel at module level (Verilator 5.052 evaluates $stable inside
   // a generate loop of several iterations wrongly).
 `ifndef SYNTHESIS
@@ -287,7 +420,7 @@ module jice_tag #(
   // Fields not needed here: the channel of E(K,J0) and of the expected tag (the slot names
   // the job); the FIFO ready flags (used by the overflow assertions).
   logic unused_fields;
-  assign unused_fields = ^{ekj0_i.chan, exp_i.chan, fifo_in_ready};
+  assign unused_fields = ^{ekj0_i.chan, exp_i.chan, fifo_in_ready, mfifo_in_ready};
 
   // ---------------------------------------------------------------------------------------
   // Assertions on the neighbours
@@ -329,6 +462,65 @@ module jice_tag #(
   `JICE_ASSERT(a_hd_la_ekj0, hd_vld[CH_LA] && !g_chan[CH_LA].hd_aborted |-> ekj0_vld_q[hd_idx_la])
   `JICE_ASSERT(a_hd_il_ekj0, hd_vld[CH_IL] && !g_chan[CH_IL].hd_aborted |-> ekj0_vld_q[hd_idx_il])
 `endif
+
+  // Chain MAC compare: one set with clr = 0 per CMAC job (one writer of the slot's
+  // registers per job: not over a GCM job's E(K,J0), no J0 token over a set), a clr only
+  // after one and before the MAC, a MAC only after the set (on verify with the expected MAC
+  // held); no push into a full CMAC result FIFO.
+  `JICE_ASSERT_KNOWN(a_cmac_valid_known, {cmac_set_valid_i, cmac_mac_valid_i, mres_ready_i})
+  `JICE_ASSERT(a_cmac_set_known, cmac_set_valid_i |-> !$isunknown(cmac_set_i))
+  `JICE_ASSERT(a_cmac_mac_known, cmac_mac_valid_i |-> !$isunknown(cmac_mac_i))
+  `JICE_ASSERT(a_cmac_set_slot, cmac_set_valid_i |-> (32'(cmac_set_i.slot) < NUM_SLOTS))
+  `JICE_ASSERT(a_cmac_mac_slot, cmac_mac_valid_i |-> (32'(cmac_mac_i.slot) < NUM_SLOTS))
+  `JICE_ASSERT(
+      a_cmac_tag_len,
+      cs_wr |-> (cmac_set_i.tag_len >= TAGLEN_W'(4)) && (cmac_set_i.tag_len <= TAGLEN_W'(16)))
+  `JICE_ASSERT(a_cmac_exp_zero,
+               cs_wr && (cmac_set_i.dir == DIR_DEC) |-> ((cmac_set_i.exp & ~tag_mask(
+               cmac_set_i.tag_len)) == '0))
+  `JICE_ASSERT(a_cmac_built, CMAC_EN || (!cmac_set_valid_i && !cmac_mac_valid_i))
+  `JICE_ASSERT(a_cmac_fifo_room, mreg_vld_q |-> mfifo_in_ready)
+  `JICE_ASSERT_HS(a_mres_hs, mres_valid_o, mres_ready_i, mres_o)
+  `JICE_ASSERT(a_mres_known, mres_valid_o |-> !$isunknown(mres_o))
+`ifndef SYNTHESIS
+  logic mres_mac;  // the head carries a MAC (a generate)
+  assign mres_mac = mres_valid_o && (mres_o.nbytes != '0);
+  `JICE_ASSERT(a_mres_mac_len,
+               mres_mac |-> (mres_o.nbytes >= NBYTES_W'(4)) && (mres_o.status == ST_OK))
+  // A CMAC set held per slot, from the set to the MAC or a clr (for the checks only).
+  logic [NUM_SLOTS-1:0] cset_q;
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_cset
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cset_q[s] <= 1'b0;
+      end else if (cs_wr && (cs_idx == AW'(s))) begin
+        cset_q[s] <= 1'b1;
+      end else if ((cmac_mac_valid_i && (cmac_mac_i.slot[AW-1:0] == AW'(s))) ||
+                   (cs_clr && (cs_idx == AW'(s)))) begin
+        cset_q[s] <= 1'b0;
+      end
+    end
+  end
+  `JICE_ASSERT(a_cmac_set_free,
+               cs_wr |-> !cset_q[cs_idx] && !ekj0_vld_q[cs_idx] && !exp_vld_q[cs_idx])
+  `JICE_ASSERT(a_cmac_no_j0, ekj0_valid_i |-> !cset_q[ekj0_idx])
+  `JICE_ASSERT(a_cmac_no_exp, exp_valid_i |-> !cset_q[exp_idx])
+  `JICE_ASSERT(a_cmac_clr_after_set, cs_clr |-> cset_q[cs_idx])
+  `JICE_ASSERT(a_cmac_mac_after_set, cmac_mac_valid_i |-> cset_q[cmac_mac_i.slot[AW-1:0]])
+  logic [AW-1:0] mac_idx;
+  assign mac_idx = cmac_mac_i.slot[AW-1:0];
+  `JICE_ASSERT(a_cmac_mac_exp,
+               cmac_mac_valid_i && (dir_q[mac_idx] == DIR_DEC) |-> exp_vld_q[mac_idx])
+  `JICE_ASSERT(a_cmac_set_mac,
+               !(cmac_set_valid_i && cmac_mac_valid_i && (cs_idx == cmac_mac_i.slot[AW-1:0])))
+`endif
+  // CMAC results: generate, verify passed, verify failed; a clr; a head waiting for the
+  // write DMA (its det_seen or its MAC writer).
+  `JICE_COVER(c_cmac_gen, mreg_vld_q && (mreg_q.nbytes != '0))
+  `JICE_COVER(c_cmac_ver_ok, mreg_vld_q && (mreg_q.nbytes == '0) && (mreg_q.status == ST_OK))
+  `JICE_COVER(c_cmac_ver_fail, mreg_vld_q && (mreg_q.status == ST_AUTH_FAIL))
+  `JICE_COVER(c_cmac_clr, cs_clr)
+  `JICE_COVER(c_cmac_wait, mres_valid_o && !mres_ready_i)
 
   // A decryption's expected tag arriving after its sum: the head waits for it.
   `JICE_COVER(c_late_exp_la, hd_wait[CH_LA])

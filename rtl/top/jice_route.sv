@@ -8,7 +8,8 @@
 //           (flush included) loads its inverse-cipher key into h_ikey_o; FILL goes nowhere.
 //           A token with comp.last writes a job-end marker into its channel's output buffer
 //           (det set for a chain-end marker, FILL with cend). A return token (comp.ret, a
-//           TEXT token of the chain unit) gives only {chain, AES output XOR data} on ret_o.
+//           TEXT token of the chain unit) gives only {chain, AES output XOR data} on ret_o;
+//           a CMAC MAC token (comp.mac) gives only {slot, AES output} on cmac_mac_o.
 // Latency:  one cycle (registered outputs).
 // Handshakes: none: every input token is taken and every output is a one-cycle valid that
 //           its consumer takes (output buffer room is the formatter's credits).
@@ -17,31 +18,34 @@
 module jice_route
   import jice_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // AES output
-    input  logic                   aes_valid_i,
-    input  logic       [    127:0] aes_block_i,   // keystream / E(K,J0) / H
-    input  comp_t                  aes_comp_i,
-    input  logic       [KEY_W-1:0] aes_ikey_i,    // forward token: its inverse-cipher key
+    input  logic                      aes_valid_i,
+    input  logic          [    127:0] aes_block_i,       // keystream / E(K,J0) / H
+    input  comp_t                     aes_comp_i,
+    input  logic          [KEY_W-1:0] aes_ikey_i,        // forward token: its inverse-cipher key
     // GHASH input
-    output logic                   gh_valid_o,
-    output gh_in_t                 gh_o,
+    output logic                      gh_valid_o,
+    output gh_in_t                    gh_o,
     // tag unit: E(K,J0) and expected tag
-    output logic                   ekj0_valid_o,
-    output tag_ekj0_t              ekj0_o,
-    output logic                   exp_valid_o,
-    output tag_exp_t               exp_o,
+    output logic                      ekj0_valid_o,
+    output tag_ekj0_t                 ekj0_o,
+    output logic                      exp_valid_o,
+    output tag_exp_t                  exp_o,
     // H-power unit: HKEY result, not for flush tokens
-    output logic                   h_valid_o,
-    output logic       [    127:0] h_o,
-    output logic       [KEY_W-1:0] h_ikey_o,      // last HKEY token's inverse-cipher key
+    output logic                      h_valid_o,
+    output logic          [    127:0] h_o,
+    output logic          [KEY_W-1:0] h_ikey_o,          // last HKEY token's inverse-cipher key
     // chain unit: AES output of a return token
-    output logic                   ret_valid_o,
-    output chain_ret_t             ret_o,
+    output logic                      ret_valid_o,
+    output chain_ret_t                ret_o,
+    // tag unit: C_n of a CMAC job's MAC token
+    output logic                      cmac_mac_valid_o,
+    output tag_cmac_mac_t             cmac_mac_o,
     // output buffer writes, per channel (index chan_e)
-    output logic       [      1:0] obuf_we_o,
-    output obuf_t                  obuf_o
+    output logic          [      1:0] obuf_we_o,
+    output obuf_t                     obuf_o
 );
 
   // Byte mask of a block: byte i (bits [127-8i -: 8]) kept when i < nbytes.
@@ -62,6 +66,8 @@ module jice_route
   logic                 is_tag;
   logic                 is_hkey;
   logic                 is_ret;  // return token: its output goes to the chain unit only
+  logic                 is_mac;  // CMAC MAC token: its output goes to the tag unit only
+  logic                 is_ptext;  // TEXT with a plain result (output buffer and GHASH)
   logic                 gh_bound;
   logic                 side_used;
   logic                 masked_kind;  // the kind's data is cut to nbytes
@@ -73,33 +79,37 @@ module jice_route
   gh_kind_e             gh_kind_d;
   logic     [      1:0] obuf_we_d;
 
-  assign c           = aes_comp_i;
-  assign is_text     = (c.kind == TOK_TEXT);
-  assign is_aad      = (c.kind == TOK_AAD);
-  assign is_len      = (c.kind == TOK_LEN);
-  assign is_null     = (c.kind == TOK_NULL);
-  assign is_j0       = (c.kind == TOK_J0);
-  assign is_tag      = (c.kind == TOK_TAG);
-  assign is_hkey     = (c.kind == TOK_HKEY);
-  assign is_ret      = c.ret;
+  assign c = aes_comp_i;
+  assign is_text = (c.kind == TOK_TEXT);
+  assign is_aad = (c.kind == TOK_AAD);
+  assign is_len = (c.kind == TOK_LEN);
+  assign is_null = (c.kind == TOK_NULL);
+  assign is_j0 = (c.kind == TOK_J0);
+  assign is_tag = (c.kind == TOK_TAG);
+  assign is_hkey = (c.kind == TOK_HKEY);
+  assign is_ret = c.ret;
+  assign is_mac = c.mac;
+  assign is_ptext = is_text && !is_ret && !is_mac;
 
-  assign gh_bound    = (is_text && !is_ret) || is_aad || is_len || is_null;
-  assign side_used   = is_text || is_aad || is_j0 || is_tag || is_hkey;
-  // A return block is the whole AES output XOR data, not cut to a byte count.
-  assign masked_kind = (is_text && !is_ret) || is_aad || is_tag;
+  assign gh_bound = is_ptext || is_aad || is_len || is_null;
+  assign side_used = is_text || is_aad || is_j0 || is_tag || is_hkey;
+  // A return block is the whole AES output XOR data, not cut to a byte count; a MAC token's
+  // C_n is the AES output itself.
+  assign masked_kind = is_ptext || is_aad || is_tag;
 
   // ---------------------------------------------------------------------------------------
   // Data path: XOR, mask, selection
   // ---------------------------------------------------------------------------------------
-  assign mask        = masked_kind ? byte_mask(c.nbytes) : '1;
-  assign data_m      = c.data & mask;
-  assign text_out    = (c.data ^ aes_block_i) & mask;
+  assign mask = masked_kind ? byte_mask(c.nbytes) : '1;
+  assign data_m = c.data & mask;
+  assign text_out = (c.data ^ aes_block_i) & mask;
 
   // GHASH takes the ciphertext: the output when encrypting, the input when decrypting.
-  assign gh_data_d   = (is_text && (c.dir == DIR_ENC)) ? text_out : data_m;
-  // One side result per token: output text, a return block, inline AAD, E(K,J0), H or the
-  // expected tag.
-  assign side_d      = is_text ? text_out : ((is_j0 || is_hkey) ? aes_block_i : data_m);
+  assign gh_data_d = (is_text && (c.dir == DIR_ENC)) ? text_out : data_m;
+  // One side result per token: output text, a return block, C_n of a MAC token, inline AAD,
+  // E(K,J0), H or the expected tag.
+  assign side_d = (is_text && !is_mac) ? text_out :
+                  ((is_j0 || is_hkey || is_mac) ? aes_block_i : data_m);
 
   always_comb begin
     case (c.kind)
@@ -114,7 +124,7 @@ module jice_route
   // every job-end marker (the chain-end marker included).
   always_comb begin
     obuf_we_d        = '0;
-    obuf_we_d[CH_LA] = aes_valid_i && (c.chan == CH_LA) && ((is_text && !is_ret) || c.last);
+    obuf_we_d[CH_LA] = aes_valid_i && (c.chan == CH_LA) && (is_ptext || c.last);
     obuf_we_d[CH_IL] = aes_valid_i && (c.chan == CH_IL) && (is_text || is_aad || c.last);
   end
 
@@ -126,6 +136,7 @@ module jice_route
   logic                    exp_valid_q;
   logic                    h_valid_q;
   logic                    ret_valid_q;
+  logic                    mac_valid_q;
   logic     [   KEY_W-1:0] h_ikey_q;
   logic     [ CHAIN_W-1:0] chain_q;
   logic                    det_q;
@@ -147,6 +158,7 @@ module jice_route
       exp_valid_q  <= 1'b0;
       h_valid_q    <= 1'b0;
       ret_valid_q  <= 1'b0;
+      mac_valid_q  <= 1'b0;
       obuf_we_q    <= '0;
     end else begin
       gh_valid_q   <= aes_valid_i && gh_bound;
@@ -154,6 +166,7 @@ module jice_route
       exp_valid_q  <= aes_valid_i && is_tag;
       h_valid_q    <= aes_valid_i && is_hkey && !c.data[0];
       ret_valid_q  <= aes_valid_i && is_ret;
+      mac_valid_q  <= aes_valid_i && is_mac;
       obuf_we_q    <= obuf_we_d;
     end
   end
@@ -232,6 +245,12 @@ module jice_route
     ret_o.block = side_q;
   end
 
+  assign cmac_mac_valid_o = mac_valid_q;
+  always_comb begin
+    cmac_mac_o.slot = slot_q;
+    cmac_mac_o.mac  = side_q;
+  end
+
   assign obuf_we_o = obuf_we_q;
   always_comb begin
     obuf_o         = '0;  // sres: no self-result marker (XTS is not built)
@@ -242,17 +261,18 @@ module jice_route
     obuf_o.data    = side_q;
   end
 
-  // Companion fields of CMAC and XTS, which are not built: no token carries them.
+  // Companion fields of XTS, which is not built: no token carries them.
   logic unused_comp;
-  assign unused_comp = ^{c.mac, c.xts, c.sres};
+  assign unused_comp = ^{c.xts, c.sres};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
   `JICE_ASSERT_KNOWN(aes_valid_known_a, aes_valid_i)
-  `JICE_ASSERT_KNOWN(kind_known_a, aes_valid_i ? {c.kind, c.chan, c.last, c.ret, c.cend} : '0)
-  `JICE_ASSERT_KNOWN(out_valid_known_a, {
-                     gh_valid_o, ekj0_valid_o, exp_valid_o, h_valid_o, obuf_we_o})
+  `JICE_ASSERT_KNOWN(kind_known_a,
+                     aes_valid_i ? {c.kind, c.chan, c.last, c.ret, c.cend, c.mac} : '0)
+  `JICE_ASSERT_KNOWN(out_valid_known_a, {gh_valid_o, ekj0_valid_o, exp_valid_o, h_valid_o,
+                                         obuf_we_o, cmac_mac_valid_o})
   // Only job-end kinds carry last (a FILL only as a chain-end marker); TEXT and AAD never
   // do, so one entry per token.
   `JICE_ASSERT(
@@ -265,23 +285,30 @@ module jice_route
       aes_valid_i && (is_text || is_aad) |-> (c.nbytes != '0) && (c.nbytes <= NBYTES_W'(BLK_BYTES)))
   `JICE_ASSERT(tag_len_a, aes_valid_i && (is_tag || is_j0) |-> tag_len_ok(c.nbytes))
   // One consumer result per token; a return token's output goes nowhere else.
-  `JICE_ASSERT_ONEHOT0(one_result_a, {gh_valid_o, ekj0_valid_o, exp_valid_o, h_valid_o, ret_valid_o
-                       })
+  `JICE_ASSERT_ONEHOT0(one_result_a, {gh_valid_o, ekj0_valid_o, exp_valid_o, h_valid_o,
+                                      ret_valid_o, cmac_mac_valid_o})
   `JICE_ASSERT(ret_alone_a, ret_valid_o |-> (obuf_we_o == '0))
+  `JICE_ASSERT(mac_alone_a, cmac_mac_valid_o |-> (obuf_we_o == '0))
+  // A MAC token is a TEXT token of the look-aside channel, never a return token nor the
+  // last of a job.
+  `JICE_ASSERT(mac_kind_a,
+               aes_valid_i && is_mac |-> is_text && (c.chan == CH_LA) && !c.last && !is_ret)
+  `JICE_ASSERT(mac_known_a, cmac_mac_valid_o |-> !$isunknown(cmac_mac_o))
   // A return token is a TEXT token of the look-aside channel and never the last of a job;
   // a chain-end marker is a look-aside FILL with last.
   `JICE_ASSERT(ret_kind_a, aes_valid_i && is_ret |-> is_text && (c.chan == CH_LA) && !c.last)
   `JICE_ASSERT(cend_kind_a,
                aes_valid_i && c.cend |-> (c.kind == TOK_FILL) && c.last && (c.chan == CH_LA))
   `JICE_ASSERT(det_la_a, obuf_we_o[CH_IL] |-> !obuf_o.det)
-  // CMAC MAC tokens, XTS tokens and self-result markers: not built, so never issued.
-  `JICE_ASSERT(no_cmac_xts_a, aes_valid_i |-> !c.mac && !c.xts && !c.sres)
+  // XTS tokens and self-result markers: not built, so never issued.
+  `JICE_ASSERT(no_xts_a, aes_valid_i |-> !c.xts && !c.sres)
   // h_ikey_o changes only with an HKEY token: an install's (with h_valid_o) or a flush token.
   `JICE_ASSERT(h_ikey_load_a, !$stable(h_ikey_o) |-> h_valid_o || $past
                               (aes_valid_i && is_hkey && c.data[0]))
   `JICE_ASSERT(h_ikey_known_a, h_valid_o |-> !$isunknown(h_ikey_o))
   `JICE_ASSERT_KNOWN(ret_valid_known_a, ret_valid_o)
   `JICE_COVER(ret_c, ret_valid_o)
+  `JICE_COVER(mac_c, cmac_mac_valid_o)
   `JICE_COVER(cend_c, obuf_we_o[CH_LA] && obuf_o.det)
 
 endmodule : jice_route

@@ -20,6 +20,7 @@ module jice_top
     parameter int unsigned AES_KS_MASK        = 7,    // bit 0 AES-128, 1 AES-192, 2 AES-256
     parameter int unsigned AES_INV_EN         = 1,    // 1: the AES inverse cipher is built
     parameter int unsigned KWRAP_EN           = 1,    // 1: key import by AES key wrap built
+    parameter int unsigned CMAC_EN            = 1,    // 1: AES-CMAC built
     parameter int unsigned CHAINS             = 16,   // chains of the chain unit, 2..16
     parameter int unsigned GHASH_LANES        = 4,    // q
     parameter int unsigned GF_MUL_STAGES      = 2,
@@ -166,8 +167,12 @@ module jice_top
   `JICE_STATIC_ASSERT(g_chk_kwrap_en, KWRAP_EN < 2, "KWRAP_EN must be 0 or 1")
   `JICE_STATIC_ASSERT(g_chk_kwrap_inv, (KWRAP_EN == 0) || (AES_INV_EN == 1),
                       "KWRAP_EN needs the AES inverse cipher (AES_INV_EN = 1)")
-  `JICE_STATIC_ASSERT(g_chk_chains, (KWRAP_EN == 0) || ((CHAINS >= 2) && (CHAINS <= MAX_CHAINS)),
-                      "CHAINS must be 2..16")
+  `JICE_STATIC_ASSERT(g_chk_cmac_en, CMAC_EN < 2, "CMAC_EN must be 0 or 1")
+  // The chain unit serves key import and AES-CMAC: CHAINS is checked when either is built.
+  `JICE_STATIC_ASSERT(
+      g_chk_chains,
+      ((KWRAP_EN == 0) && (CMAC_EN == 0)) || ((CHAINS >= 2) && (CHAINS <= MAX_CHAINS)),
+      "CHAINS must be 2..16 with KWRAP_EN or CMAC_EN")
 
   // Configuration readback (CFG0..CFG2)
   localparam logic [31:0] CFG0_VALUE = {
@@ -180,9 +185,9 @@ module jice_top
     AXI_DATA_W[10:3]
   };
   localparam logic [31:0] CFG1_VALUE = {RD_MAX_OUTSTANDING[7:0], JOB_SLOTS[7:0], NUM_CTX[15:0]};
-  // CFG2: AES-CMAC and AES-XTS are not built in any configuration (CMAC_EN, XTS_EN read 0);
-  // CHAINS reads 0 when none of the three chain-unit algorithms is built.
-  localparam logic CFG2_CMAC_EN = 1'b0;
+  // CFG2: AES-XTS is not built in any configuration (XTS_EN reads 0); CHAINS reads 0 when
+  // none of the three chain-unit algorithms is built.
+  localparam logic CFG2_CMAC_EN = (CMAC_EN != 0);
   localparam logic CFG2_XTS_EN = 1'b0;
   localparam logic CFG2_KWRAP_EN = (KWRAP_EN != 0);
   localparam logic [jice_reg_pkg::CFG2_CHAINS_W-1:0] CFG2_CHAINS =
@@ -197,7 +202,8 @@ module jice_top
     STRM_DATA_W[10:3],
     INLINE_FRAMES[7:0]
   };
-  localparam logic CFG2_KW_OK = (CFG2_VALUE[jice_reg_pkg::CFG2_KWRAP_EN_BIT] == CFG2_KWRAP_EN);
+  localparam logic CFG2_KW_OK = (CFG2_VALUE[jice_reg_pkg::CFG2_KWRAP_EN_BIT] == CFG2_KWRAP_EN) &&
+                               (CFG2_VALUE[jice_reg_pkg::CFG2_CMAC_EN_BIT] == CFG2_CMAC_EN);
   localparam logic CFG2_CH_OK =
       (CFG2_VALUE[jice_reg_pkg::CFG2_CHAINS_LSB+:jice_reg_pkg::CFG2_CHAINS_W] == CFG2_CHAINS);
   `JICE_STATIC_ASSERT(g_chk_cfg2, CFG2_KW_OK && CFG2_CH_OK,
@@ -219,219 +225,228 @@ module jice_top
   // Interconnect
   // ---------------------------------------------------------------------------------------
   // register file <-> scheduler
-  logic                        eng_enable;
-  logic                        il_enable;
-  q_cfg_t                      q_cfg              [NUM_QUEUES];
-  logic       [NUM_QUEUES-1:0] q_flush;
-  q_stat_t                     q_stat             [NUM_QUEUES];
-  logic       [NUM_QUEUES-1:0] q_cpl_evt;
-  logic       [NUM_QUEUES-1:0] q_flush_done;
-  logic                        engine_idle;
+  logic                           eng_enable;
+  logic                           il_enable;
+  q_cfg_t                         q_cfg              [NUM_QUEUES];
+  logic          [NUM_QUEUES-1:0] q_flush;
+  q_stat_t                        q_stat             [NUM_QUEUES];
+  logic          [NUM_QUEUES-1:0] q_cpl_evt;
+  logic          [NUM_QUEUES-1:0] q_flush_done;
+  logic                           engine_idle;
 
   // register file <-> context store, key status
-  logic                        key_busy;
-  logic                        key_done_evt;
-  logic                        attr_valid;
-  logic                        attr_ready;
-  logic                        attr_write;
-  logic       [     CTX_W-1:0] attr_idx;
-  logic       [           5:0] attr_wmask;
-  ctx_state_t                  attr_wdata;
-  logic                        attr_rsp_valid;
-  ctx_state_t                  attr_rsp;
-  logic                        attr_rsp_ctx_valid;
-  logic                        attr_rsp_pending;
-  logic                        raise_valid;
-  logic                        raise_ready;
-  logic       [     CTX_W-1:0] raise_ctx;
-  logic       [      PN_W-1:0] raise_pn;
-  logic                        raise_done;
-  logic       [      PN_W-1:0] raise_next;
+  logic                           key_busy;
+  logic                           key_done_evt;
+  logic                           attr_valid;
+  logic                           attr_ready;
+  logic                           attr_write;
+  logic          [     CTX_W-1:0] attr_idx;
+  logic          [           5:0] attr_wmask;
+  ctx_state_t                     attr_wdata;
+  logic                           attr_rsp_valid;
+  ctx_state_t                     attr_rsp;
+  logic                           attr_rsp_ctx_valid;
+  logic                           attr_rsp_pending;
+  logic                           raise_valid;
+  logic                           raise_ready;
+  logic          [     CTX_W-1:0] raise_ctx;
+  logic          [      PN_W-1:0] raise_pn;
+  logic                           raise_done;
+  logic          [      PN_W-1:0] raise_next;
 
   // descriptor prefetch
-  logic                        drd_req_valid;
-  logic                        drd_req_ready;
-  logic       [   QUEUE_W-1:0] drd_req_qid;
-  logic       [     PTR_W-1:0] drd_req_addr;
-  logic       [           2:0] drd_req_cnt;
-  logic       [           2:0] drd_req_axprot;
-  logic       [           3:0] drd_req_axcache;
-  logic                        drd_valid;
-  logic                        drd_ready;
-  desc_t                       drd_desc;
-  status_e                     drd_err;
-  logic       [   QUEUE_W-1:0] drd_qid;
+  logic                           drd_req_valid;
+  logic                           drd_req_ready;
+  logic          [   QUEUE_W-1:0] drd_req_qid;
+  logic          [     PTR_W-1:0] drd_req_addr;
+  logic          [           2:0] drd_req_cnt;
+  logic          [           2:0] drd_req_axprot;
+  logic          [           3:0] drd_req_axcache;
+  logic                           drd_valid;
+  logic                           drd_ready;
+  desc_t                          drd_desc;
+  status_e                        drd_err;
+  logic          [   QUEUE_W-1:0] drd_qid;
 
   // context interlock
-  logic       [   NUM_CTX-1:0] ctx_valid;
-  logic       [   NUM_CTX-1:0] ctx_hold;
-  logic       [     CTX_W-1:0] drain_ctx;
-  logic                        drain_busy;
-  logic                        sched_drain_busy;
+  logic          [   NUM_CTX-1:0] ctx_valid;
+  logic          [   NUM_CTX-1:0] ctx_hold;
+  logic          [     CTX_W-1:0] drain_ctx;
+  logic                           drain_busy;
+  logic                           sched_drain_busy;
 
 
   // dispatch
-  logic                        rd_job_valid;
-  logic                        rd_job_ready;
-  job_t                        rd_job;
-  logic                        fmt_job_valid;
-  logic                        fmt_job_ready;
-  job_t                        fmt_job;
-  logic                        wr_job_valid;
-  logic                        wr_job_ready;
-  job_t                        wr_job;
-  logic       [ MAX_SLOTS-1:0] abort_slot;
+  logic                           rd_job_valid;
+  logic                           rd_job_ready;
+  job_t                           rd_job;
+  logic                           fmt_job_valid;
+  logic                           fmt_job_ready;
+  job_t                           fmt_job;
+  logic                           wr_job_valid;
+  logic                           wr_job_ready;
+  job_t                           wr_job;
+  logic          [ MAX_SLOTS-1:0] abort_slot;
 
   // job done and completions
-  logic                        done_valid;
-  logic                        done_ready;
-  logic       [    SLOT_W-1:0] done_slot;
-  status_e                     done_status;
-  phase_e                      done_phase;
-  logic       [          31:0] done_bytes;
-  logic                        cpl_valid;
-  logic                        cpl_ready;
-  logic       [     PTR_W-1:0] cpl_addr;
-  cpl_t                        cpl_rec;
-  logic       [   QUEUE_W-1:0] cpl_qid;
-  logic       [           2:0] cpl_axprot;
-  logic       [           3:0] cpl_axcache;
-  logic                        cpl_rsp_valid;
-  logic       [   QUEUE_W-1:0] cpl_rsp_qid;
-  status_e                     cpl_rsp_err;
+  logic                           done_valid;
+  logic                           done_ready;
+  logic          [    SLOT_W-1:0] done_slot;
+  status_e                        done_status;
+  phase_e                         done_phase;
+  logic          [          31:0] done_bytes;
+  logic                           cpl_valid;
+  logic                           cpl_ready;
+  logic          [     PTR_W-1:0] cpl_addr;
+  cpl_t                           cpl_rec;
+  logic          [   QUEUE_W-1:0] cpl_qid;
+  logic          [           2:0] cpl_axprot;
+  logic          [           3:0] cpl_axcache;
+  logic                           cpl_rsp_valid;
+  logic          [   QUEUE_W-1:0] cpl_rsp_qid;
+  status_e                        cpl_rsp_err;
 
 
   // read DMA -> formatter, write DMA
-  logic                        fld_valid;
-  logic                        fld_ready;
-  fld_item_t                   fld_item;
-  logic                        dst_valid;
-  logic                        dst_ready;
-  dst_seg_t                    dst_seg;
+  logic                           fld_valid;
+  logic                           fld_ready;
+  fld_item_t                      fld_item;
+  logic                           dst_valid;
+  logic                           dst_ready;
+  dst_seg_t                       dst_seg;
 
   // formatter <-> context store
-  logic                        ctx_rd_valid;
-  logic                        ctx_rd_ready;
-  logic       [     CTX_W-1:0] ctx_rd_idx;
-  logic                        ctx_rsp_valid;
-  ctx_rsp_t                    ctx_rsp;
+  logic                           ctx_rd_valid;
+  logic                           ctx_rd_ready;
+  logic          [     CTX_W-1:0] ctx_rd_idx;
+  logic                           ctx_rsp_valid;
+  ctx_rsp_t                       ctx_rsp;
 
   // formatter and inline unit -> GHASH (H powers at the context answer), IV hash
-  logic                        fmt_hp_we;
-  logic       [    SLOT_W-1:0] fmt_hp_slot;
-  logic       [    HPOW_W-1:0] fmt_hp_data;
-  logic                        il_hp_we;
-  logic       [    SLOT_W-1:0] il_hp_slot;
-  logic                        hp_we;
-  logic       [    SLOT_W-1:0] hp_slot;
-  logic       [    HPOW_W-1:0] hp_data;
-  logic                        ivh_valid;
-  logic                        ivh_ready;
-  logic       [    SLOT_W-1:0] ivh_slot;
-  logic       [     BLK_W-1:0] ivh_data;
-  logic                        ivh_last;
-  logic                        ivh_done;
-  logic       [     BLK_W-1:0] ivh_j0;
+  logic                           fmt_hp_we;
+  logic          [    SLOT_W-1:0] fmt_hp_slot;
+  logic          [    HPOW_W-1:0] fmt_hp_data;
+  logic                           il_hp_we;
+  logic          [    SLOT_W-1:0] il_hp_slot;
+  logic                           hp_we;
+  logic          [    SLOT_W-1:0] hp_slot;
+  logic          [    HPOW_W-1:0] hp_data;
+  logic                           ivh_valid;
+  logic                           ivh_ready;
+  logic          [    SLOT_W-1:0] ivh_slot;
+  logic          [     BLK_W-1:0] ivh_data;
+  logic                           ivh_last;
+  logic                           ivh_done;
+  logic          [     BLK_W-1:0] ivh_j0;
 
   // H-power unit
-  logic                        hkey_valid;
-  logic                        hkey_ready;
-  logic       [     KEY_W-1:0] hkey_key;
-  key_size_e                   hkey_key_size;
-  logic                        hkey_flush;
-  logic                        h_valid;
-  logic       [     BLK_W-1:0] h_value;
-  logic                        mul_valid;
-  logic                        mul_ready;
-  logic       [     BLK_W-1:0] mul_a;
-  logic       [     BLK_W-1:0] mul_b;
-  logic                        mul_rsp_valid;
-  logic       [     BLK_W-1:0] mul_rsp;
+  logic                           hkey_valid;
+  logic                           hkey_ready;
+  logic          [     KEY_W-1:0] hkey_key;
+  key_size_e                      hkey_key_size;
+  logic                           hkey_flush;
+  logic                           h_valid;
+  logic          [     BLK_W-1:0] h_value;
+  logic                           mul_valid;
+  logic                           mul_ready;
+  logic          [     BLK_W-1:0] mul_a;
+  logic          [     BLK_W-1:0] mul_b;
+  logic                           mul_rsp_valid;
+  logic          [     BLK_W-1:0] mul_rsp;
   // zeroize: GHASH scrub request and its end
-  logic                        gh_scrub;
-  logic                        gh_scrub_done;
+  logic                           gh_scrub;
+  logic                           gh_scrub_done;
 
   // inline unit <-> context store, register file; inline channel tokens
-  logic                        il_rd_valid;
-  logic                        il_rd_ready;
-  logic       [     CTX_W-1:0] il_rd_idx;
-  logic                        il_rsp_valid;
-  logic                        il_upd_valid;
-  logic                        il_upd_ready;
-  logic       [     CTX_W-1:0] il_upd_idx;
-  logic                        il_upd_rx;
-  logic       [      PN_W-1:0] il_upd_pn;
-  logic                        il_upd_exh;
-  logic                        il_upd_done;
-  logic                        il_drain_busy;
-  logic                        il_idle;
-  logic                        pn_evt_valid;
-  logic       [     CTX_W-1:0] pn_evt_ctx;
-  logic       [           6:0] il_stat_inc;
-  logic                        il_tok_valid;
-  logic                        il_tok_ready;
-  tok_t                        il_tok;
+  logic                           il_rd_valid;
+  logic                           il_rd_ready;
+  logic          [     CTX_W-1:0] il_rd_idx;
+  logic                           il_rsp_valid;
+  logic                           il_upd_valid;
+  logic                           il_upd_ready;
+  logic          [     CTX_W-1:0] il_upd_idx;
+  logic                           il_upd_rx;
+  logic          [      PN_W-1:0] il_upd_pn;
+  logic                           il_upd_exh;
+  logic                           il_upd_done;
+  logic                           il_drain_busy;
+  logic                           il_idle;
+  logic                           pn_evt_valid;
+  logic          [     CTX_W-1:0] pn_evt_ctx;
+  logic          [           6:0] il_stat_inc;
+  logic                           il_tok_valid;
+  logic                           il_tok_ready;
+  tok_t                           il_tok;
 
   // token stream
-  logic                        tok_valid;
-  logic                        tok_ready;
-  tok_t                        tok;
-  logic                        tok_cipher;
-  logic                        aes_valid;
-  logic       [     BLK_W-1:0] aes_block;
-  logic       [    COMP_W-1:0] aes_comp_bits;
-  comp_t                       aes_comp;
+  logic                           tok_valid;
+  logic                           tok_ready;
+  tok_t                           tok;
+  logic                           tok_cipher;
+  logic                           aes_valid;
+  logic          [     BLK_W-1:0] aes_block;
+  logic          [    COMP_W-1:0] aes_comp_bits;
+  comp_t                          aes_comp;
 
   // route stage outputs
-  logic                        gh_valid;
-  gh_in_t                      gh_in;
-  logic                        ekj0_valid;
-  tag_ekj0_t                   ekj0;
-  logic                        exp_valid;
-  tag_exp_t                    exp_tag;
-  logic       [           1:0] obuf_we;
-  obuf_t                       obuf_wr;
+  logic                           gh_valid;
+  gh_in_t                         gh_in;
+  logic                           ekj0_valid;
+  tag_ekj0_t                      ekj0;
+  logic                           exp_valid;
+  tag_exp_t                       exp_tag;
+  logic          [           1:0] obuf_we;
+  obuf_t                          obuf_wr;
 
   // GHASH -> tag -> sequencers
-  logic                        sum_valid;
-  gh_sum_t                     gh_sum;
-  logic       [           1:0] res_valid;
-  logic       [           1:0] res_ready;
-  tag_res_t                    res                [         2];
-  logic                        la_credit;
-  logic                        il_credit;
-  logic                        la_out_valid;
-  logic                        la_out_ready;
-  out_item_t                   la_out;
-  logic                        il_out_valid;
-  logic                        il_out_ready;
-  out_item_t                   il_out;
+  logic                           sum_valid;
+  gh_sum_t                        gh_sum;
+  logic          [           1:0] res_valid;
+  logic          [           1:0] res_ready;
+  tag_res_t                       res                [         2];
+  logic                           la_credit;
+  logic                           il_credit;
+  logic                           la_out_valid;
+  logic                           la_out_ready;
+  out_item_t                      la_out;
+  logic                           il_out_valid;
+  logic                           il_out_ready;
+  out_item_t                      il_out;
 
   // chain unit of the formatter: return path, reads tagged by chain, import install, zeroize
   // kill, results of chain jobs
-  logic                        ret_valid;
-  chain_ret_t                  ret;
-  logic                        crd_req_valid;
-  logic                        crd_req_ready;
-  crd_req_t                    crd_req;
-  logic                        crd_valid;
-  crd_item_t                   crd_item;
-  logic                        imp_res_valid;
-  logic                        imp_res_ready;
-  imp_res_t                    imp_res;
-  logic                        imp_done;
-  logic                        imp_refused;
-  logic                        kill_valid;
-  logic                        kill_all;
-  logic       [     CTX_W-1:0] kill_ctx;
-  logic       [ MAX_SLOTS-1:0] det_seen;
-  logic                        cres_valid;
-  logic                        cres_ready;
-  chain_res_t                  cres;
+  logic                           ret_valid;
+  chain_ret_t                     ret;
+  logic                           crd_req_valid;
+  logic                           crd_req_ready;
+  crd_req_t                       crd_req;
+  logic                           crd_valid;
+  crd_item_t                      crd_item;
+  logic                           imp_res_valid;
+  logic                           imp_res_ready;
+  imp_res_t                       imp_res;
+  logic                           imp_done;
+  logic                           imp_refused;
+  logic                           kill_valid;
+  logic                           kill_all;
+  logic          [     CTX_W-1:0] kill_ctx;
+  logic          [ MAX_SLOTS-1:0] det_seen;
+  logic                           cres_valid;
+  logic                           cres_ready;
+  chain_res_t                     cres;
+  // AES-CMAC: the chain unit's set of each job (direction, tag length, expected MAC), the
+  // route stage's MAC output, the tag unit's results to the write DMA
+  logic                           cmac_set_valid;
+  tag_cmac_t                      cmac_set;
+  logic                           cmac_mac_valid;
+  tag_cmac_mac_t                  cmac_mac;
+  logic                           mres_valid;
+  logic                           mres_ready;
+  chain_res_t                     mres;
   // key import: reservation of the key-load sequencer
-  logic                        imp_req;
-  logic                        imp_gnt;
-  logic                        imp_take;
+  logic                           imp_req;
+  logic                           imp_gnt;
+  logic                           imp_take;
 
   // ---------------------------------------------------------------------------------------
   // Register file (APB4, CDC, registers, interrupts)
@@ -503,7 +518,8 @@ module jice_top
   // Queue scheduler and job table
   // ---------------------------------------------------------------------------------------
 
-  // CMAC and XTS are not built: their jobs end DESC_MALFORMED at dispatch.
+  // XTS is not built: its jobs end DESC_MALFORMED at dispatch. Without CMAC_EN so do
+  // ALG_CMAC descriptors.
   jice_sched #(
       .NUM_QUEUES(NUM_QUEUES),
       .JOB_SLOTS (JOB_SLOTS),
@@ -511,7 +527,7 @@ module jice_top
       .AXI_ADDR_W(AXI_ADDR_W),
       .KS_MASK   (KS_MASK),
       .KWRAP_EN  (KWRAP_EN != 0),
-      .CMAC_EN   (1'b0),
+      .CMAC_EN   (CMAC_EN != 0),
       .XTS_EN    (1'b0)
   ) u_sched (
       .clk_i            (clk_i),
@@ -635,7 +651,8 @@ module jice_top
       .AXI_DATA_W(AXI_DATA_W),
       .AXI_ADDR_W(AXI_ADDR_W),
       .AXI_ID_W  (AXI_ID_W),
-      .JOB_SLOTS (JOB_SLOTS)
+      .JOB_SLOTS (JOB_SLOTS),
+      .CMAC_EN   (CMAC_EN != 0)
   ) u_wdma (
       .clk_i          (clk_i),
       .rst_ni         (rst_core_n),
@@ -673,6 +690,9 @@ module jice_top
       .done_status_o  (done_status),
       .done_phase_o   (done_phase),
       .done_bytes_o   (done_bytes),
+      .mres_valid_i   (mres_valid),
+      .mres_ready_o   (mres_ready),
+      .mres_i         (mres),
       .cres_valid_i   (cres_valid),
       .cres_ready_o   (cres_ready),
       .cres_i         (cres),
@@ -719,7 +739,8 @@ module jice_top
       .NUM_CTX (NUM_CTX),
       .LANES   (GHASH_LANES),
       .KS_MASK (KS_MASK),
-      .KWRAP_EN(KWRAP_EN)
+      .KWRAP_EN(KWRAP_EN),
+      .CMAC_EN (CMAC_EN)
   ) u_ctx (
       .clk_i               (clk_i),
       .rst_ni              (rst_core_n),
@@ -802,64 +823,67 @@ module jice_top
       .LA_OBUF_DEPTH(LA_OBUF_DEPTH),
       .IL_OBUF_DEPTH(IL_OBUF_DEPTH),
       .CHAINS       (CHAINS),
-      .KWRAP_EN     (KWRAP_EN != 0)
+      .KWRAP_EN     (KWRAP_EN != 0),
+      .CMAC_EN      (CMAC_EN != 0)
   ) u_fmt (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_core_n),
-      .job_valid_i    (fmt_job_valid),
-      .job_ready_o    (fmt_job_ready),
-      .job_i          (fmt_job),
-      .fld_valid_i    (fld_valid),
-      .fld_ready_o    (fld_ready),
-      .fld_i          (fld_item),
-      .abort_slot_i   (abort_slot),
-      .ctx_req_valid_o(ctx_rd_valid),
-      .ctx_req_ready_i(ctx_rd_ready),
-      .ctx_req_idx_o  (ctx_rd_idx),
-      .ctx_rsp_valid_i(ctx_rsp_valid),
-      .ctx_rsp_i      (ctx_rsp),
-      .hp_we_o        (fmt_hp_we),
-      .hp_slot_o      (fmt_hp_slot),
-      .hp_data_o      (fmt_hp_data),
-      .ivh_valid_o    (ivh_valid),
-      .ivh_ready_i    (ivh_ready),
-      .ivh_slot_o     (ivh_slot),
-      .ivh_data_o     (ivh_data),
-      .ivh_last_o     (ivh_last),
-      .ivh_done_i     (ivh_done),
-      .ivh_j0_i       (ivh_j0),
-      .hkey_valid_i   (hkey_valid),
-      .hkey_ready_o   (hkey_ready),
-      .hkey_key_i     (hkey_key),
-      .hkey_key_size_i(hkey_key_size),
-      .hkey_flush_i   (hkey_flush),
-      .il_tok_valid_i (il_tok_valid),
-      .il_tok_ready_o (il_tok_ready),
-      .il_tok_i       (il_tok),
-      .la_credit_i    (la_credit),
-      .il_credit_i    (il_credit),
-      .tok_valid_o    (tok_valid),
-      .tok_ready_i    (tok_ready),
-      .tok_o          (tok),
-      .ret_valid_i    (ret_valid),
-      .ret_i          (ret),
-      .crd_req_valid_o(crd_req_valid),
-      .crd_req_ready_i(crd_req_ready),
-      .crd_req_o      (crd_req),
-      .crd_valid_i    (crd_valid),
-      .crd_i          (crd_item),
-      .imp_res_valid_o(imp_res_valid),
-      .imp_res_ready_i(imp_res_ready),
-      .imp_res_o      (imp_res),
-      .imp_done_i     (imp_done),
-      .imp_refused_i  (imp_refused),
-      .kill_valid_i   (kill_valid),
-      .kill_all_i     (kill_all),
-      .kill_ctx_i     (kill_ctx),
-      .det_seen_i     (det_seen),
-      .cres_valid_o   (cres_valid),
-      .cres_ready_i   (cres_ready),
-      .cres_o         (cres)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .job_valid_i     (fmt_job_valid),
+      .job_ready_o     (fmt_job_ready),
+      .job_i           (fmt_job),
+      .fld_valid_i     (fld_valid),
+      .fld_ready_o     (fld_ready),
+      .fld_i           (fld_item),
+      .abort_slot_i    (abort_slot),
+      .ctx_req_valid_o (ctx_rd_valid),
+      .ctx_req_ready_i (ctx_rd_ready),
+      .ctx_req_idx_o   (ctx_rd_idx),
+      .ctx_rsp_valid_i (ctx_rsp_valid),
+      .ctx_rsp_i       (ctx_rsp),
+      .hp_we_o         (fmt_hp_we),
+      .hp_slot_o       (fmt_hp_slot),
+      .hp_data_o       (fmt_hp_data),
+      .ivh_valid_o     (ivh_valid),
+      .ivh_ready_i     (ivh_ready),
+      .ivh_slot_o      (ivh_slot),
+      .ivh_data_o      (ivh_data),
+      .ivh_last_o      (ivh_last),
+      .ivh_done_i      (ivh_done),
+      .ivh_j0_i        (ivh_j0),
+      .hkey_valid_i    (hkey_valid),
+      .hkey_ready_o    (hkey_ready),
+      .hkey_key_i      (hkey_key),
+      .hkey_key_size_i (hkey_key_size),
+      .hkey_flush_i    (hkey_flush),
+      .il_tok_valid_i  (il_tok_valid),
+      .il_tok_ready_o  (il_tok_ready),
+      .il_tok_i        (il_tok),
+      .la_credit_i     (la_credit),
+      .il_credit_i     (il_credit),
+      .tok_valid_o     (tok_valid),
+      .tok_ready_i     (tok_ready),
+      .tok_o           (tok),
+      .ret_valid_i     (ret_valid),
+      .ret_i           (ret),
+      .crd_req_valid_o (crd_req_valid),
+      .crd_req_ready_i (crd_req_ready),
+      .crd_req_o       (crd_req),
+      .crd_valid_i     (crd_valid),
+      .crd_i           (crd_item),
+      .imp_res_valid_o (imp_res_valid),
+      .imp_res_ready_i (imp_res_ready),
+      .imp_res_o       (imp_res),
+      .imp_done_i      (imp_done),
+      .imp_refused_i   (imp_refused),
+      .kill_valid_i    (kill_valid),
+      .kill_all_i      (kill_all),
+      .kill_ctx_i      (kill_ctx),
+      .det_seen_i      (det_seen),
+      .cres_valid_o    (cres_valid),
+      .cres_ready_i    (cres_ready),
+      .cres_o          (cres),
+      .cmac_set_valid_o(cmac_set_valid),
+      .cmac_set_o      (cmac_set)
   );
 
 
@@ -899,25 +923,27 @@ module jice_top
   // Route stage
   // ---------------------------------------------------------------------------------------
   jice_route u_route (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .aes_valid_i (aes_valid),
-      .aes_block_i (aes_block),
-      .aes_comp_i  (aes_comp),
-      .aes_ikey_i  (aes_ikey),
-      .gh_valid_o  (gh_valid),
-      .gh_o        (gh_in),
-      .ekj0_valid_o(ekj0_valid),
-      .ekj0_o      (ekj0),
-      .exp_valid_o (exp_valid),
-      .exp_o       (exp_tag),
-      .h_valid_o   (h_valid),
-      .h_o         (h_value),
-      .h_ikey_o    (h_ikey),
-      .ret_valid_o (ret_valid),
-      .ret_o       (ret),
-      .obuf_we_o   (obuf_we),
-      .obuf_o      (obuf_wr)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .aes_valid_i     (aes_valid),
+      .aes_block_i     (aes_block),
+      .aes_comp_i      (aes_comp),
+      .aes_ikey_i      (aes_ikey),
+      .gh_valid_o      (gh_valid),
+      .gh_o            (gh_in),
+      .ekj0_valid_o    (ekj0_valid),
+      .ekj0_o          (ekj0),
+      .exp_valid_o     (exp_valid),
+      .exp_o           (exp_tag),
+      .h_valid_o       (h_valid),
+      .h_o             (h_value),
+      .h_ikey_o        (h_ikey),
+      .ret_valid_o     (ret_valid),
+      .ret_o           (ret),
+      .cmac_mac_valid_o(cmac_mac_valid),
+      .cmac_mac_o      (cmac_mac),
+      .obuf_we_o       (obuf_we),
+      .obuf_o          (obuf_wr)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -957,19 +983,27 @@ module jice_top
   jice_tag #(
       .NUM_SLOTS(NUM_SLOTS),
       .LA_DEPTH (JOB_SLOTS),
-      .IL_DEPTH (INLINE_FRAMES)
+      .IL_DEPTH (INLINE_FRAMES),
+      .CMAC_EN  (CMAC_EN != 0)
   ) u_tag (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_core_n),
-      .ekj0_valid_i(ekj0_valid),
-      .ekj0_i      (ekj0),
-      .exp_valid_i (exp_valid),
-      .exp_i       (exp_tag),
-      .sum_valid_i (sum_valid),
-      .sum_i       (gh_sum),
-      .res_valid_o (res_valid),
-      .res_ready_i (res_ready),
-      .res_o       (res)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .ekj0_valid_i    (ekj0_valid),
+      .ekj0_i          (ekj0),
+      .exp_valid_i     (exp_valid),
+      .exp_i           (exp_tag),
+      .sum_valid_i     (sum_valid),
+      .sum_i           (gh_sum),
+      .res_valid_o     (res_valid),
+      .res_ready_i     (res_ready),
+      .res_o           (res),
+      .cmac_set_valid_i(cmac_set_valid),
+      .cmac_set_i      (cmac_set),
+      .cmac_mac_valid_i(cmac_mac_valid),
+      .cmac_mac_i      (cmac_mac),
+      .mres_valid_o    (mres_valid),
+      .mres_ready_i    (mres_ready),
+      .mres_o          (mres)
   );
 
   // ---------------------------------------------------------------------------------------

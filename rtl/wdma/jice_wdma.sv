@@ -10,7 +10,9 @@
 //           written, first write error) and reports a job done once its B responses are
 //           all in: in-order jobs in dispatch order; a detached chain job (end record with
 //           det) ends its in-order part at its job-end entry (det_seen_o) and is reported
-//           once its result arrives on cres_i, round robin with the in-order jobs.
+//           once its result has been taken (jice_wdma_macw: the tag unit's CMAC results on
+//           mres_i first, the chain unit's on cres_i) and, for a CMAC generate, its MAC
+//           written at DSTPTR, round robin with the in-order jobs.
 // Latency:  block to W beat about three cycles; last B of a job to done_valid_o five cycles
 //           (B register, ID record, slot count, grant, done register).
 // Handshakes: every unit port valid/ready as in the interfaces section; AW and W from
@@ -21,7 +23,8 @@ module jice_wdma #(
     parameter int unsigned AXI_DATA_W = 128,
     parameter int unsigned AXI_ADDR_W = 40,
     parameter int unsigned AXI_ID_W   = 4,
-    parameter int unsigned JOB_SLOTS  = 16
+    parameter int unsigned JOB_SLOTS  = 16,
+    parameter bit          CMAC_EN    = 1'b1
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -62,6 +65,10 @@ module jice_wdma #(
     output jice_pkg::status_e                              done_status_o,
     output jice_pkg::phase_e                               done_phase_o,
     output logic                 [                   31:0] done_bytes_o,
+    // CMAC results of the tag unit (normal end of a CMAC job), MAC order
+    input  logic                                           mres_valid_i,
+    output logic                                           mres_ready_o,
+    input  jice_pkg::chain_res_t                           mres_i,
     // results of detached chain jobs (chain unit), any order; det_seen per slot
     input  logic                                           cres_valid_i,
     output logic                                           cres_ready_o,
@@ -108,60 +115,78 @@ module jice_wdma #(
   } wbeat_t;
 
   // intake
-  logic                 sj_in_rdy;
-  logic                 dj_in_rdy;
-  logic                 sj_vld;
-  logic                 sj_rdy;
-  sjob_t                sj;
-  logic                 dj_vld;
-  logic                 dj_rdy;
-  logic                 dj;
-  logic                 job_take;
+  logic                    sj_in_rdy;
+  logic                    dj_in_rdy;
+  logic                    sj_vld;
+  logic                    sj_rdy;
+  sjob_t                   sj;
+  logic                    dj_vld;
+  logic                    dj_rdy;
+  logic                    dj;
+  logic                    job_take;
   // streams
-  logic                 blk_in_vld;
-  logic                 blk_in_rdy;
-  blk_t                 blk_in;
-  logic                 blk_vld;
-  logic                 blk_rdy;
-  blk_t                 blk;
-  logic                 bent_in_vld;
-  logic                 bent_in_rdy;
-  bent_t                bent_in;
-  logic                 bent_vld;
-  logic                 bent_rdy;
-  bent_t                bent;
+  logic                    blk_in_vld;
+  logic                    blk_in_rdy;
+  blk_t                    blk_in;
+  logic                    blk_vld;
+  logic                    blk_rdy;
+  blk_t                    blk;
+  logic                    bent_in_vld;
+  logic                    bent_in_rdy;
+  bent_t                   bent_in;
+  logic                    bent_vld;
+  logic                    bent_rdy;
+  bent_t                   bent;
   // beat engine
-  logic                 id_take;
-  logic                 awf_in_vld;
-  logic                 awf_in_rdy;
-  aw_t                  awf_in;
-  logic   [ SLOT_W-1:0] aw_slot;
-  logic                 rec_we;
-  logic   [        3:0] rec_id;
-  logic   [ SLOT_W-1:0] rec_slot;
-  logic   [        8:0] rec_bytes;
-  phase_e               rec_phase;
-  logic                 w_pipe;
-  logic                 wf_in_vld;
-  wbeat_t               wf_in;
-  logic                 wf_in_rdy;
-  logic   [        2:0] wf_cnt;
-  logic                 wf_vld;
-  logic                 wf_pop;
-  wbeat_t               wf;
-  logic                 fin_vld;
-  logic                 fin_rdy;
-  fin_t                 fin;
+  logic                    id_take;
+  logic                    awf_in_vld;
+  logic                    awf_in_rdy;
+  aw_t                     awf_in;
+  logic   [    SLOT_W-1:0] aw_slot;
+  logic                    rec_we;
+  logic   [           3:0] rec_id;
+  logic   [    SLOT_W-1:0] rec_slot;
+  logic   [           8:0] rec_bytes;
+  phase_e                  rec_phase;
+  logic                    w_pipe;
+  logic                    wf_in_vld;
+  wbeat_t                  wf_in;
+  logic                    wf_in_rdy;
+  logic   [           2:0] wf_cnt;
+  logic                    wf_vld;
+  logic                    wf_pop;
+  wbeat_t                  wf;
+  logic                    fin_vld;
+  logic                    fin_rdy;
+  fin_t                    fin;
   // write IDs
-  logic   [     IW-1:0] idnxt;
-  logic                 idnxt_vld;
+  logic   [        IW-1:0] idnxt;
+  logic                    idnxt_vld;
   // AW and W FIFO heads, completion writes taken
-  logic                 awf_vld;
-  logic                 awf_pop;
-  aw_t                  awf;
-  logic                 cpl_take;
-  logic   [QUEUE_W-1:0] cpl_take_qid;
-  logic                 cr_in_rdy;
+  logic                    awf_vld;
+  logic                    awf_pop;
+  aw_t                     awf;
+  logic                    cpl_take;
+  logic   [   QUEUE_W-1:0] cpl_take_qid;
+  logic                    cr_in_rdy;
+  // detached intake and MAC writer
+  logic                    wg_id_take;
+  logic                    mw_id_req;
+  logic                    mw_id_take;
+  logic                    mw_take;
+  logic   [    SLOT_W-1:0] mw_take_slot;
+  logic                    dd_vld;
+  ddone_t                  dd;
+  logic                    mrec_we;
+  logic   [           3:0] mrec_id;
+  logic   [    SLOT_W-1:0] mrec_slot;
+  logic   [           8:0] mrec_bytes;
+  logic                    mb_vld;
+  logic                    mb_take;
+  aw_t                     mb_aw;
+  logic   [AXI_DATA_W-1:0] mb_data;
+  logic   [        BB-1:0] mb_strb;
+  logic   [ MAX_SLOTS-1:0] det_seen;
 
   // ---------------------------------------------------------------------------------------
   // Job intake: splitter and packer queues; the slot's table is cleared
@@ -285,9 +310,9 @@ module jice_wdma #(
       .blk_valid_i (blk_vld),
       .blk_ready_o (blk_rdy),
       .blk_i       (blk),
-      .id_valid_i  (idnxt_vld),
+      .id_valid_i  (idnxt_vld && !mw_id_req),
       .id_i        (idnxt),
-      .id_take_o   (id_take),
+      .id_take_o   (wg_id_take),
       .aw_valid_o  (awf_in_vld),
       .aw_ready_i  (awf_in_rdy),
       .aw_o        (awf_in),
@@ -361,6 +386,10 @@ module jice_wdma #(
       .rec_slot_i     (rec_slot),
       .rec_bytes_i    (rec_bytes),
       .rec_phase_i    (rec_phase),
+      .mrec_we_i      (mrec_we),
+      .mrec_id_i      (mrec_id),
+      .mrec_slot_i    (mrec_slot),
+      .mrec_bytes_i   (mrec_bytes),
       .aw_valid_i     (awf_in_vld),
       .aw_slot_i      (aw_slot),
       .cpl_req_i      (cpl_take),
@@ -373,10 +402,11 @@ module jice_wdma #(
       .fin_valid_i    (fin_vld),
       .fin_ready_o    (fin_rdy),
       .fin_i          (fin),
-      .cres_valid_i   (cres_valid_i),
-      .cres_ready_o   (cres_ready_o),
-      .cres_i         (cres_i),
-      .det_seen_o     (det_seen_o),
+      .rtake_i        (mw_take),
+      .rtake_slot_i   (mw_take_slot),
+      .dd_valid_i     (dd_vld),
+      .dd_i           (dd),
+      .det_seen_o     (det_seen),
       .done_valid_o   (done_valid_o),
       .done_ready_i   (done_ready_i),
       .done_slot_o    (done_slot_o),
@@ -386,6 +416,52 @@ module jice_wdma #(
       .cpl_rsp_valid_o(cpl_rsp_valid_o),
       .cpl_rsp_qid_o  (cpl_rsp_qid_o),
       .cpl_rsp_err_o  (cpl_rsp_err_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Detached intake and MAC writer: a free write ID goes to the MAC writer first while it
+  // asks for one (a state flop), else to the beat engine
+  // ---------------------------------------------------------------------------------------
+  assign id_take    = wg_id_take || mw_id_take;
+  assign det_seen_o = det_seen;
+
+  jice_wdma_macw #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ADDR_W(AXI_ADDR_W),
+      .JOB_SLOTS (JOB_SLOTS),
+      .CMAC_EN   (CMAC_EN)
+  ) u_macw (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_take_i  (job_take),
+      .job_slot_i  (job_i.slot),
+      .job_dptr_i  (job_i.dst_ptr),
+      .job_prot_i  (job_i.axprot),
+      .job_cache_i (job_i.axcache),
+      .det_seen_i  (det_seen[JOB_SLOTS-1:0]),
+      .mres_valid_i(mres_valid_i),
+      .mres_ready_o(mres_ready_o),
+      .mres_i      (mres_i),
+      .cres_valid_i(cres_valid_i),
+      .cres_ready_o(cres_ready_o),
+      .cres_i      (cres_i),
+      .take_o      (mw_take),
+      .take_slot_o (mw_take_slot),
+      .dd_valid_o  (dd_vld),
+      .dd_o        (dd),
+      .id_req_o    (mw_id_req),
+      .id_valid_i  (idnxt_vld),
+      .id_i        (idnxt),
+      .id_take_o   (mw_id_take),
+      .rec_we_o    (mrec_we),
+      .rec_id_o    (mrec_id),
+      .rec_slot_o  (mrec_slot),
+      .rec_bytes_o (mrec_bytes),
+      .bst_valid_o (mb_vld),
+      .bst_take_i  (mb_take),
+      .bst_aw_o    (mb_aw),
+      .bst_data_o  (mb_data),
+      .bst_strb_o  (mb_strb)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -406,6 +482,11 @@ module jice_wdma #(
       .w_data_i       (wf.data),
       .w_strb_i       (wf.strb),
       .w_last_i       (wf.last),
+      .mac_valid_i    (mb_vld),
+      .mac_take_o     (mb_take),
+      .mac_aw_i       (mb_aw),
+      .mac_data_i     (mb_data),
+      .mac_strb_i     (mb_strb),
       .cpl_valid_i    (cpl_valid_i),
       .cpl_ready_o    (cpl_ready_o),
       .cpl_addr_i     (cpl_addr_i),
@@ -445,5 +526,7 @@ module jice_wdma #(
   `JICE_ASSERT(w_push_a, wf_in_vld |-> wf_in_rdy)
   `JICE_ASSERT(job_slot_a, job_valid_i |-> int'(job_i.slot) < JOB_SLOTS)
   `JICE_ASSERT(cres_slot_a, cres_valid_i |-> int'(cres_i.slot) < JOB_SLOTS)
+  // One taker of a write ID per cycle.
+  `JICE_ASSERT(id_one_taker_a, !(wg_id_take && mw_id_take))
 
 endmodule : jice_wdma

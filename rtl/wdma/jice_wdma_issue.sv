@@ -1,16 +1,18 @@
 // jice_wdma_issue: AW and W issue side of the write DMA.
-// Function: a registered round robin (jice_rr_arb) between the data AW FIFO's head and the
-//           completion write FIFO, at burst granularity, into the AW register; the W-order
-//           FIFO (one entry per registered AW) steers the W multiplexer between the data W
-//           FIFO's head and the completion record's beats (one at 128 bits, two at 64 bits),
-//           into the W register; a taken completion write's queue goes to the response side.
+// Function: a registered round robin (jice_rr_arb) between the data AW FIFO's head, the
+//           completion write FIFO and the MAC writer's burst offer, at burst granularity,
+//           into the AW register; the W-order FIFO (one entry per registered AW) steers the
+//           W multiplexer between the data W FIFO's head, the completion record's beats (one
+//           at 128 bits, two at 64 bits) and the MAC bursts' beats (one each, kept in a
+//           two-entry FIFO from the AW take), into the W register; a taken completion
+//           write's queue goes to the response side.
 //           The AW and W registers are jice_skid buffers.
 // Latency:  a FIFO head to AWVALID or WVALID one cycle (the registers); a completion write
 //           waits for its AW to be registered before its W beats.
 // Handshakes: cpl_valid_i/cpl_ready_o and the AXI AW and W channels valid/ready (AW and W
 //           from registers; AWREADY and WREADY end at the skid buffers); the data AW and W
-//           FIFO heads are popped with aw_pop_o and w_pop_o; cpl_take_o a pulse, only with
-//           cpl_rsp_ready_i.
+//           FIFO heads are popped with aw_pop_o and w_pop_o, the MAC burst offer taken with
+//           mac_take_o; cpl_take_o a pulse, only with cpl_rsp_ready_i.
 `include "jice_assert.svh"
 
 module jice_wdma_issue #(
@@ -30,6 +32,12 @@ module jice_wdma_issue #(
     input  logic               [       AXI_DATA_W-1:0] w_data_i,
     input  logic               [     AXI_DATA_W/8-1:0] w_strb_i,
     input  logic                                       w_last_i,
+    // MAC writer's burst offer: one single-beat burst with its beat
+    input  logic                                       mac_valid_i,
+    output logic                                       mac_take_o,
+    input  jice_wdma_pkg::aw_t                         mac_aw_i,
+    input  logic               [       AXI_DATA_W-1:0] mac_data_i,
+    input  logic               [     AXI_DATA_W/8-1:0] mac_strb_i,
     // completion record writes
     input  logic                                       cpl_valid_i,
     output logic                                       cpl_ready_o,
@@ -69,6 +77,10 @@ module jice_wdma_issue #(
   localparam logic [IW-1:0] CPL_ID = IW'(NID);
   localparam int unsigned CPL_BEATS = BLK_W / AXI_DATA_W;
   localparam int unsigned ODEPTH = 8;
+  localparam int unsigned NSRC = 3;  // AW sources
+  localparam logic [1:0] SRC_DATA = 2'd0;
+  localparam logic [1:0] SRC_CPL = 2'd1;
+  localparam logic [1:0] SRC_MAC = 2'd2;
 
   `JICE_STATIC_ASSERT(g_width_chk, (AXI_DATA_W == 64) || (AXI_DATA_W == 128),
                       "jice_wdma_issue: AXI_DATA_W must be 64 or 128")
@@ -90,43 +102,48 @@ module jice_wdma_issue #(
   } wbeat_t;
 
   // data FIFO heads
-  logic         awf_vld;
-  logic         awf_pop;
-  aw_t          awf;
-  logic         wf_vld;
-  logic         wf_pop;
-  wbeat_t       wf;
+  logic              awf_vld;
+  logic              awf_pop;
+  aw_t               awf;
+  logic              wf_vld;
+  logic              wf_pop;
+  wbeat_t            wf;
   // AW and W
-  logic         cq_vld;
-  logic         cq_pop;
-  creq_t        cq;
-  logic         cw_in_rdy;
-  logic         cw_vld;
-  logic         cw_pop;
-  creq_t        cw;
-  logic         cr_in_rdy;
-  logic         ord_in_rdy;
-  logic         ord_vld;
-  logic         ord_pop;
-  logic         ord_cpl;
-  logic   [1:0] aw_req;
-  logic   [1:0] aw_gnt;
-  logic         aw_gnt_idx;
-  logic         aw_gnt_vld;
-  logic         aw_take;
-  logic         aw_free;
-  logic         aw_skid_ready;
-  logic         w_skid_ready;
-  aw_t          aw_d;
-  aw_t          aw_out;
-  logic         w_free;
-  wbeat_t       w_out;
-  logic         cbeat_q;
-  wbeat_t       w_d;
-  logic         w_load;
+  logic              cq_vld;
+  logic              cq_pop;
+  creq_t             cq;
+  logic              cw_in_rdy;
+  logic              cw_vld;
+  logic              cw_pop;
+  creq_t             cw;
+  logic              cr_in_rdy;
+  logic              ord_in_rdy;
+  logic              ord_vld;
+  logic              ord_pop;
+  logic   [     1:0] ord_src;
+  logic              mw_in_rdy;
+  logic              mw_vld;
+  logic              mw_pop;
+  wbeat_t            mw;
+  wbeat_t            mw_in;
+  logic   [NSRC-1:0] aw_req;
+  logic   [NSRC-1:0] aw_gnt;
+  logic   [     1:0] aw_gnt_idx;
+  logic              aw_gnt_vld;
+  logic              aw_take;
+  logic              aw_free;
+  logic              aw_skid_ready;
+  logic              w_skid_ready;
+  aw_t               aw_d;
+  aw_t               aw_out;
+  logic              w_free;
+  wbeat_t            w_out;
+  logic              cbeat_q;
+  wbeat_t            w_d;
+  logic              w_load;
 
   // ---------------------------------------------------------------------------------------
-  // AW: registered round robin between data bursts and completion writes
+  // AW: registered round robin between data bursts, completion writes and MAC writes
   // ---------------------------------------------------------------------------------------
   jice_fifo #(
       .WIDTH($bits(creq_t)),
@@ -151,9 +168,10 @@ module jice_wdma_issue #(
   assign aw_free   = aw_skid_ready;
   assign aw_req[0] = awf_vld && aw_free && ord_in_rdy;
   assign aw_req[1] = cq_vld && aw_free && ord_in_rdy && cw_in_rdy && cr_in_rdy;
+  assign aw_req[2] = mac_valid_i && aw_free && ord_in_rdy && mw_in_rdy;
 
   jice_rr_arb #(
-      .N(2)
+      .N(NSRC)
   ) u_aw_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -164,13 +182,16 @@ module jice_wdma_issue #(
       .gnt_valid_o(aw_gnt_vld)
   );
 
-  assign aw_take = aw_gnt_vld && aw_req[aw_gnt_idx];
-  assign awf_pop = aw_take && !aw_gnt_idx;
-  assign cq_pop  = aw_take && aw_gnt_idx;
+  assign aw_take    = aw_gnt_vld && aw_req[aw_gnt_idx];
+  assign awf_pop    = aw_take && (aw_gnt_idx == SRC_DATA);
+  assign cq_pop     = aw_take && (aw_gnt_idx == SRC_CPL);
+  assign mac_take_o = aw_take && (aw_gnt_idx == SRC_MAC);
 
   always_comb begin
     aw_d = awf;
-    if (cq_pop) begin
+    if (mac_take_o) begin
+      aw_d = mac_aw_i;
+    end else if (cq_pop) begin
       aw_d       = '0;
       aw_d.id    = CPL_ID;
       aw_d.addr  = ADDR_W'({cq.addr[AXI_ADDR_W-1:4], 4'b0});
@@ -204,7 +225,7 @@ module jice_wdma_issue #(
 
   // W order: one entry per registered AW; completion data and responses in request order.
   jice_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(ODEPTH),
       .RAM  (1'b0)
   ) u_ordq (
@@ -216,7 +237,7 @@ module jice_wdma_issue #(
       .in_data_i  (aw_gnt_idx),
       .out_valid_o(ord_vld),
       .out_ready_i(ord_pop),
-      .out_data_o (ord_cpl),
+      .out_data_o (ord_src),
       .count_o    ()
   );
 
@@ -237,8 +258,30 @@ module jice_wdma_issue #(
       .count_o    ()
   );
 
+  // The beat of each MAC burst, from its AW take until the W order reaches it.
+  assign mw_in.data = mac_data_i;
+  assign mw_in.strb = mac_strb_i;
+  assign mw_in.last = 1'b1;
+
+  jice_fifo #(
+      .WIDTH($bits(wbeat_t)),
+      .DEPTH(2),
+      .RAM  (1'b0)
+  ) u_mwq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (mac_take_o),
+      .in_ready_o (mw_in_rdy),
+      .in_data_i  (mw_in),
+      .out_valid_o(mw_vld),
+      .out_ready_i(mw_pop),
+      .out_data_o (mw),
+      .count_o    ()
+  );
+
   // ---------------------------------------------------------------------------------------
-  // W: bursts in AW order from the data W FIFO or the completion record
+  // W: bursts in AW order from the data W FIFO, the completion record or a MAC beat
   // ---------------------------------------------------------------------------------------
   assign w_free = w_skid_ready;
 
@@ -247,11 +290,16 @@ module jice_wdma_issue #(
     w_load = 1'b0;
     wf_pop = 1'b0;
     cw_pop = 1'b0;
+    mw_pop = 1'b0;
     if (ord_vld && w_free) begin
-      if (!ord_cpl) begin
+      if (ord_src == SRC_DATA) begin
         w_d    = wf;
         w_load = wf_vld;
         wf_pop = wf_vld;
+      end else if (ord_src == SRC_MAC) begin
+        w_d    = mw;
+        w_load = mw_vld;
+        mw_pop = mw_vld;
       end else if (cw_vld) begin
         w_load   = 1'b1;
         w_d.strb = '1;
@@ -268,7 +316,7 @@ module jice_wdma_issue #(
     if (!rst_ni) begin
       cbeat_q <= 1'b0;
     end else begin
-      if (w_load && ord_cpl) cbeat_q <= !w_d.last;
+      if (w_load && (ord_src == SRC_CPL)) cbeat_q <= !w_d.last;
     end
   end
 
@@ -324,5 +372,10 @@ module jice_wdma_issue #(
   `JICE_ASSERT(aw_align_a, m_axi_awvalid_o |-> m_axi_awaddr_o[$clog2(BB)-1:0] == '0)
   `JICE_ASSERT(aw_4k_a, m_axi_awvalid_o |-> in_page(m_axi_awaddr_o[11:0], m_axi_awlen_o))
   `JICE_ASSERT(w_order_a, w_load |-> ord_vld)
+  `JICE_ASSERT(mac_take_a, mac_take_o |-> mac_valid_i && (mac_aw_i.len == '0))
+  `JICE_ASSERT(ord_src_a, ord_vld |-> ord_src != 2'd3)
+  `JICE_ASSERT(mw_room_a, mac_take_o |-> mw_in_rdy)
+  `JICE_ASSERT_ONEHOT0(aw_gnt_a, aw_gnt)
+  `JICE_COVER(mac_aw_c, mac_take_o)
 
 endmodule : jice_wdma_issue

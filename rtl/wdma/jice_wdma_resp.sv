@@ -3,16 +3,17 @@
 //           record of its burst: slot, bytes, phase), the B register, the per-slot table
 //           (outstanding bursts, bytes written, first write error), the done-order FIFO of
 //           the in-order jobs, the det_seen flags and the detached-done FIFO of the chain
-//           jobs (their in-order part ends at the job-end entry, their result comes on
-//           cres_i), the round-robin done report of the two FIFO heads (registered grant)
+//           jobs (their in-order part ends at the job-end entry; their result, taken by the
+//           MAC writer, enters the FIFO from there, a CMAC generate's with its MAC write's
+//           last ID), the round-robin done report of the two FIFO heads (registered grant)
 //           with the status precedence, and the request-order FIFO of the completion
 //           writes' queues that answers each completion B.
 // Latency:  last B of a job to done_valid_o five cycles (B register, ID record, slot count,
 //           grant, done register); completion B to cpl_rsp_valid_o one cycle (B register).
-// Handshakes: fin_i, cres_i and done_o valid/ready (done_valid_o from a register,
-//           cres_ready_o from the detached-done FIFO's count); id_valid_o offers
-//           the registered next free ID, id_take_i takes it; rec_we_i, aw_valid_i,
-//           job_take_i and cpl_req_i are pulses (cpl_req_i only with cpl_req_ready_o);
+// Handshakes: fin_i and done_o valid/ready (done_valid_o from a register); id_valid_o
+//           offers the registered next free ID, id_take_i takes it; rec_we_i, mrec_we_i,
+//           aw_valid_i, job_take_i, rtake_i, dd_valid_i and cpl_req_i are pulses (cpl_req_i
+//           only with cpl_req_ready_o; dd_valid_i always finds room: one job per slot);
 //           BREADY high out of reset; cpl_rsp_valid_o a pulse per completion B.
 `include "jice_assert.svh"
 
@@ -20,53 +21,60 @@ module jice_wdma_resp #(
     parameter int unsigned AXI_ID_W  = 4,
     parameter int unsigned JOB_SLOTS = 16
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // job intake: the slot's table entry is cleared
-    input  logic                                           job_take_i,
-    input  logic                 [   jice_pkg::SLOT_W-1:0] job_slot_i,
+    input  logic                                            job_take_i,
+    input  logic                  [   jice_pkg::SLOT_W-1:0] job_slot_i,
     // write IDs to the beat engine
-    output logic                                           id_valid_o,
-    output logic                 [                    3:0] id_o,
-    input  logic                                           id_take_i,
+    output logic                                            id_valid_o,
+    output logic                  [                    3:0] id_o,
+    input  logic                                            id_take_i,
     // ID record at a burst's last beat
-    input  logic                                           rec_we_i,
-    input  logic                 [                    3:0] rec_id_i,
-    input  logic                 [   jice_pkg::SLOT_W-1:0] rec_slot_i,
-    input  logic                 [                    8:0] rec_bytes_i,
-    input  jice_pkg::phase_e                               rec_phase_i,
+    input  logic                                            rec_we_i,
+    input  logic                  [                    3:0] rec_id_i,
+    input  logic                  [   jice_pkg::SLOT_W-1:0] rec_slot_i,
+    input  logic                  [                    8:0] rec_bytes_i,
+    input  jice_pkg::phase_e                                rec_phase_i,
+    // ID record of a MAC write burst (PH_TAG_WR), at its ID take: the count rises with it
+    input  logic                                            mrec_we_i,
+    input  logic                  [                    3:0] mrec_id_i,
+    input  logic                  [   jice_pkg::SLOT_W-1:0] mrec_slot_i,
+    input  logic                  [                    8:0] mrec_bytes_i,
     // data AW entries: the slot's outstanding count rises with each
-    input  logic                                           aw_valid_i,
-    input  logic                 [   jice_pkg::SLOT_W-1:0] aw_slot_i,
+    input  logic                                            aw_valid_i,
+    input  logic                  [   jice_pkg::SLOT_W-1:0] aw_slot_i,
     // completion writes taken by the AW arbiter (queue for the response, in request order)
-    input  logic                                           cpl_req_i,
-    output logic                                           cpl_req_ready_o,
-    input  logic                 [  jice_pkg::QUEUE_W-1:0] cpl_req_qid_i,
+    input  logic                                            cpl_req_i,
+    output logic                                            cpl_req_ready_o,
+    input  logic                  [  jice_pkg::QUEUE_W-1:0] cpl_req_qid_i,
     // AXI4 write response channel (master)
-    input  logic                 [           AXI_ID_W-1:0] m_axi_bid_i,
-    input  logic                 [                    1:0] m_axi_bresp_i,
-    input  logic                                           m_axi_bvalid_i,
-    output logic                                           m_axi_bready_o,
+    input  logic                  [           AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic                  [                    1:0] m_axi_bresp_i,
+    input  logic                                            m_axi_bvalid_i,
+    output logic                                            m_axi_bready_o,
     // jobs finished issuing, in dispatch order
-    input  logic                                           fin_valid_i,
-    output logic                                           fin_ready_o,
-    input  jice_wdma_pkg::fin_t                            fin_i,
-    // results of detached chain jobs (chain unit), any order
-    input  logic                                           cres_valid_i,
-    output logic                                           cres_ready_o,
-    input  jice_pkg::chain_res_t                           cres_i,
-    output logic                 [jice_pkg::MAX_SLOTS-1:0] det_seen_o,
+    input  logic                                            fin_valid_i,
+    output logic                                            fin_ready_o,
+    input  jice_wdma_pkg::fin_t                             fin_i,
+    // results of detached chain jobs, taken by the MAC writer: det_seen cleared; the job
+    // to the detached-done FIFO
+    input  logic                                            rtake_i,
+    input  logic                  [   jice_pkg::SLOT_W-1:0] rtake_slot_i,
+    input  logic                                            dd_valid_i,
+    input  jice_wdma_pkg::ddone_t                           dd_i,
+    output logic                  [jice_pkg::MAX_SLOTS-1:0] det_seen_o,
     // job done
-    output logic                                           done_valid_o,
-    input  logic                                           done_ready_i,
-    output logic                 [   jice_pkg::SLOT_W-1:0] done_slot_o,
-    output jice_pkg::status_e                              done_status_o,
-    output jice_pkg::phase_e                               done_phase_o,
-    output logic                 [                   31:0] done_bytes_o,
+    output logic                                            done_valid_o,
+    input  logic                                            done_ready_i,
+    output logic                  [   jice_pkg::SLOT_W-1:0] done_slot_o,
+    output jice_pkg::status_e                               done_status_o,
+    output jice_pkg::phase_e                                done_phase_o,
+    output logic                  [                   31:0] done_bytes_o,
     // completion write responses
-    output logic                                           cpl_rsp_valid_o,
-    output logic                 [  jice_pkg::QUEUE_W-1:0] cpl_rsp_qid_o,
-    output jice_pkg::status_e                              cpl_rsp_err_o
+    output logic                                            cpl_rsp_valid_o,
+    output logic                  [  jice_pkg::QUEUE_W-1:0] cpl_rsp_qid_o,
+    output jice_pkg::status_e                               cpl_rsp_err_o
 );
 
   import jice_pkg::*;
@@ -124,7 +132,6 @@ module jice_wdma_resp #(
   logic    [JOB_SLOTS-1:0] det_seen_q;
   logic    [JOB_SLOTS-1:0] det_seen_d;
   logic                    det_fin;  // a detached job's in-order part ends
-  logic                    cres_take;
   logic                    ddq_in_rdy;
   logic                    ddq_vld;
   logic                    ddq_pop;
@@ -165,11 +172,17 @@ module jice_wdma_resp #(
   assign id_valid_o = idnxt_vld_q;
   assign id_o       = idnxt_q;
 
+  // Two writers, of different IDs: the beat engine's bursts and the MAC writer's.
   always_ff @(posedge clk_i) begin
     if (rec_we_i) begin
       id_slot_q[rec_id_i]  <= rec_slot_i;
       id_bytes_q[rec_id_i] <= rec_bytes_i;
       id_ph_q[rec_id_i]    <= rec_phase_i;
+    end
+    if (mrec_we_i) begin
+      id_slot_q[mrec_id_i]  <= mrec_slot_i;
+      id_bytes_q[mrec_id_i] <= mrec_bytes_i;
+      id_ph_q[mrec_id_i]    <= PH_TAG_WR;
     end
   end
 
@@ -245,7 +258,8 @@ module jice_wdma_resp #(
           werr_q[s]  <= ST_OK;
           wph_q[s]   <= PH_NONE;
         end else begin
-          out_q[s] <= out_q[s] + OUTW'(aw_valid_i && (aw_slot_i == SLOT_W'(s))) -
+          out_q[s] <= out_q[s] + OUTW'(aw_valid_i && (aw_slot_i == SLOT_W'(s))) +
+                      OUTW'(mrec_we_i && (mrec_slot_i == SLOT_W'(s))) -
                       OUTW'(b1_vld_q && (b1_slot_q == SLOT_W'(s)));
           if (b1_vld_q && (b1_slot_q == SLOT_W'(s))) begin
             if (!b1_resp_q[1]) begin
@@ -288,17 +302,16 @@ module jice_wdma_resp #(
 
   // ---------------------------------------------------------------------------------------
   // Detached chain jobs: det_seen from the job-end entry until the result is taken (or the
-  // slot's next job intake); the result waits in the detached-done FIFO for its done
+  // slot's next job intake); the job waits in the detached-done FIFO for its done
   // report. One entry per slot at most, so the FIFO never fills.
   // ---------------------------------------------------------------------------------------
-  assign cres_take   = cres_valid_i && cres_ready_o;
 
   always_comb begin : p_det_seen
     for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
       det_seen_d[s] = det_seen_q[s];
       if (det_fin && (fin_i.slot == SLOT_W'(s))) begin
         det_seen_d[s] = 1'b1;
-      end else if ((cres_take && (cres_i.slot == SLOT_W'(s))) ||
+      end else if ((rtake_i && (rtake_slot_i == SLOT_W'(s))) ||
                    (job_take_i && (job_slot_i == SLOT_W'(s)))) begin
         det_seen_d[s] = 1'b0;
       end
@@ -323,16 +336,14 @@ module jice_wdma_resp #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (cres_valid_i),
+      .in_valid_i (dd_valid_i),
       .in_ready_o (ddq_in_rdy),
-      .in_data_i  ({cres_i.slot, cres_i.status, cres_i.phase}),
+      .in_data_i  (dd_i),
       .out_valid_o(ddq_vld),
       .out_ready_i(ddq_pop),
       .out_data_o (ddq),
       .count_o    ()
   );
-
-  assign cres_ready_o = ddq_in_rdy;
 
   // ---------------------------------------------------------------------------------------
   // Done report: a FIFO head requests once its slot has no write outstanding; a registered
@@ -422,10 +433,9 @@ module jice_wdma_resp #(
 
   assign done_valid_o = done_vld_q;
 
-  // Read only by the assertions; a chain unit result carries no MAC (no MAC write here);
-  // the in-order FIFO holds no detached job.
+  // Read only by the assertions; the in-order FIFO holds no detached job.
   logic unused_chk;
-  assign unused_chk = ^{cr_vld, cres_i.nbytes, cres_i.data, dq.det};
+  assign unused_chk = ^{cr_vld, dq.det, ddq_in_rdy};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -457,14 +467,16 @@ module jice_wdma_resp #(
   end
 `endif
 
-  `JICE_ASSERT_HS(cres_hs_a, cres_valid_i, cres_ready_o, cres_i)
   `JICE_ASSERT_ONEHOT0(src_gnt_a, src_gnt)
   // det_seen: set only at a detached job's end entry, only for a slot without it; a
-  // detached result only for a slot with it; no MAC with a chain unit result.
+  // detached result taken only for a slot with it; the detached-done FIFO never full.
   `JICE_ASSERT(det_set_a, det_fin |-> !det_seen_o[fin_i.slot] && due_q[fin_i.slot])
-  `JICE_ASSERT(cres_seen_a, cres_valid_i |-> det_seen_o[cres_i.slot])
-  `JICE_ASSERT(cres_nomac_a, cres_valid_i |-> (cres_i.nbytes == '0))
-  `JICE_ASSERT(ddq_room_a, cres_valid_i |-> ddq_in_rdy)
+  `JICE_ASSERT(rtake_seen_a, rtake_i |-> det_seen_o[rtake_slot_i])
+  `JICE_ASSERT(ddq_room_a, dd_valid_i |-> ddq_in_rdy)
+  `JICE_ASSERT(dd_due_a, dd_valid_i |-> due_q[dd_i.slot])
+  // The two ID record writers never write one ID; a MAC burst takes a free ID of a job due.
+  `JICE_ASSERT(rec_two_a, rec_we_i && mrec_we_i |-> rec_id_i != mrec_id_i)
+  `JICE_ASSERT(mrec_due_a, mrec_we_i |-> due_q[mrec_slot_i] && !idfree_d[mrec_id_i])
   `JICE_ASSERT(dq_room_a, dq_push |-> dq_in_rdy)
   // One done per job: due from the job intake to its done, never taken again meanwhile.
   `JICE_ASSERT(done_due_a, done_valid_o && done_ready_i |-> due_q[done_slot_o])

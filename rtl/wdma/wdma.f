@@ -4,5 +4,6 @@ rtl/wdma/jice_wdma_pack.sv
 rtl/wdma/jice_wdma_split.sv
 rtl/wdma/jice_wdma_wgen.sv
 rtl/wdma/jice_wdma_resp.sv
+rtl/wdma/jice_wdma_macw.sv
 rtl/wdma/jice_wdma_issue.sv
 rtl/wdma/jice_wdma.sv

@@ -25,6 +25,11 @@
 //             directions; alpha and tweak increments worked out by hand; the XTS job
 //             semantics (checks at dispatch, usage and policy, errors, SG lists) and the
 //             key-load port's refusal of XTS-AES-192 and of Key1 = Key2;
+//           - AES-CMAC (NIST SP 800-38B): the examples of its appendix D (dv/tests/cases/
+//             cmac_sp800_38b.txt, +cmac_sp800_38b=<path>), every case of dv/tests/cases/
+//             cmac_vectors.txt (Python cryptography package, +cmac_vectors=<path>), and the
+//             CMAC job semantics (checks at dispatch, usage and policy, SG lists, read and
+//             write errors, generate and verify);
 //           - key import (ALG 3 and 4): the published wraps and every case of the key-wrap
 //             vector file as import blobs, every import check at dispatch, the KEK's usage
 //             and policy, the blob read errors, the installed target, and the usage rule of
@@ -85,6 +90,7 @@ module tb_model;
   `include "tb_model_job.svh"
   `include "tb_model_import.svh"
   `include "tb_model_xts.svh"
+  `include "tb_model_cmac.svh"
 
   initial begin : watchdog
     #(WATCHDOG);
@@ -100,6 +106,8 @@ module tb_model;
     string kw_path;
     string xts_ieee_path;
     string xts_vec_path;
+    string cmac_path;
+    string sp38b_path;
     if (!$value$plusargs("vectors=%s", vec_path)) vec_path = "dv/tests/cases/gcm_vectors.txt";
     if (!$value$plusargs("macsec_vectors=%s", ms_path)) begin
       ms_path = "dv/tests/cases/macsec_vectors.txt";
@@ -116,6 +124,12 @@ module tb_model;
     if (!$value$plusargs("xts_vectors=%s", xts_vec_path)) begin
       xts_vec_path = "dv/tests/cases/xts_vectors.txt";
     end
+    if (!$value$plusargs("cmac_vectors=%s", cmac_path)) begin
+      cmac_path = "dv/tests/cases/cmac_vectors.txt";
+    end
+    if (!$value$plusargs("cmac_sp800_38b=%s", sp38b_path)) begin
+      sp38b_path = "dv/tests/cases/cmac_sp800_38b.txt";
+    end
     #1;
     test_aes_fips197();
     test_aes_inverse();
@@ -128,6 +142,10 @@ module tb_model;
     test_import_directed();
     test_import_file(kw_path);
     test_xts(xts_ieee_path, xts_vec_path);
+    test_cmac_dbl();
+    test_cmac_sp800_38b(sp38b_path);
+    test_cmac_file(cmac_path);
+    test_cmac_job();
     test_macsec_ref();
     test_xpn_ref();
     test_vector_file(vec_path);

@@ -3,10 +3,10 @@
 Jerez-ICE is a multi-context AES-GCM and GMAC crypto engine IP in SystemVerilog for
 automotive SoCs: a 128-bit datapath at one block per cycle, AES-128, -192 and -256 keys, up to
 256 key contexts, up to eight descriptor queues over scatter-gather AXI4 DMA, a key-load port,
-key import by AES key wrap (KW and KWP), APB4 registers in their own clock domain, and an
-AXI4-Stream port for inline MACsec frame protection. All variation is by parameters of
-`jice_top`; two parameter sets ship. The specification is in `doc/` (reStructuredText; its
-index page is "Jerez-ICE specification").
+key import by AES key wrap (KW and KWP), AES-CMAC message authentication, APB4 registers
+in their own clock domain, and an AXI4-Stream port for inline MACsec frame protection. All
+variation is by parameters of `jice_top`; two parameter sets ship. The specification is in
+`doc/` (reStructuredText; its index page is "Jerez-ICE specification").
 
 ## Block diagram
 
@@ -64,6 +64,14 @@ index page is "Jerez-ICE specification").
   jobs and holds new ones; usage policy (direction, path, queue). No register read returns key
   or H bits. Every zeroize clears each copy of key-derived state outside the context store
   (AES flush, GHASH scrub, per-job clearing at last use) before its response.
+- AES-CMAC (NIST SP 800-38B; descriptor ALG 1), built in both shipped configurations
+  (`CMAC_EN` = 1): contexts of usage CMAC (L = E(K,0^128) is the install's H; K1 and K2
+  formed per job), generate (the MAC, 4 to 16 bytes, written at DSTPTR) and verify (the
+  expected MAC after the message, compared in constant time in the tag unit, AUTH_FAIL on a
+  mismatch); the message runs as a chain of the chain unit, read through the read DMA's
+  chain path per chain (one buffer or a source SG list) into a four-block buffer per chain,
+  so long messages interleave with each other and with GCM jobs; the job completes detached
+  from the look-aside output order (specification, "AES-CMAC in the chain unit").
 - Key import by AES key wrap (NIST SP 800-38F, KW and KWP; descriptor ALG 3 and 4), built
   in both shipped configurations (`KWRAP_EN` = 1; `CHAINS` 16 at zonal-gateway, 4 at
   body-controller): an import descriptor names a KEK context (usage KEK), the wrapped blob
@@ -214,21 +222,29 @@ was made on).
 One list: features not built, missed targets, failing tests and known weaknesses, a line and
 a reason each.
 
-- **AES-CMAC and AES-XTS not built (next release):** specified ("Chain unit and return
-  path", the CMAC and XTS pages and the sections marked "Specified; not yet built in RTL"),
-  not in the RTL. `jice_top` has no `CMAC_EN` or `XTS_EN` parameter and gives the scheduler
-  0 for both; CFG2 reads CMAC_EN 0 and XTS_EN 0 in both configurations; a descriptor with
-  ALG 1 or 2 ends with DESC_MALFORMED, as does an import whose target usage is CMAC or XTS;
-  a key-load INSTALL with usage CMAC or XTS is answered BAD_USAGE. The chain unit builds
-  only import chains (no CMAC message buffer, no XTS tweak chains), and the route stage's
-  CMAC MAC port, the tag unit's chain MAC compare and the write DMA's MAC writer are not
-  built. Without XTS no install is ever refused for Key1 equal to Key2, so the response
-  BAD_KEY2 and the status KEY_REFUSED are defined but never given. The XTS reference model
+- **AES-XTS not built (next release):** specified ("Chain unit and return path", the XTS
+  page and the sections marked "Specified; not yet built in RTL"), not in the RTL.
+  `jice_top` has no `XTS_EN` parameter and gives the scheduler 0; CFG2 reads XTS_EN 0 in
+  both configurations; a descriptor with ALG 2 ends with DESC_MALFORMED, as does an import
+  whose target usage is XTS; a key-load INSTALL with usage XTS is answered BAD_USAGE. The
+  chain unit builds import and CMAC chains, no XTS tweak chains. Without XTS no install is
+  ever refused for Key1 equal to Key2, so the response BAD_KEY2 and the status KEY_REFUSED
+  are defined but never given. The XTS reference model
   (`dv/model/jice_xts_ref.sv`, with ciphertext stealing), its vectors (IEEE Std 1619-2018
   annex vectors typed in, and the cryptography package's XTS through
   `dv/tests/gen_xts.py`) and the tests `top_xts` and `top_xts_err` are written; the model
   passes `model_selftest` on both vector files, and the two tests stand commented out in
   `dv/tests/suite.txt` until XTS is built (run now, they fail: XTS_EN reads 0).
+- **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the CMAC cover points
+  of the chain, tag and write DMA units are not yet in the coverage plan
+  (`dv/coverage/cover_points.txt`), and no synthesis of a build with `CMAC_EN` has been run
+  (the CMAC page's timing is the design's expectation); the CMAC page's known limitations
+  hold (a job waiting for a free chain holds the look-aside token generator; the jobs of a
+  queue behind a long CMAC job complete after it). With `CMAC_EN` the 64-byte GCM target's
+  margin is smaller: `top_perf_la_64b` measures 9.86 cycles per completion against 10 (9.65
+  on the release commit, without CMAC); the cause was not analysed. Inline frames on a
+  context of usage CMAC (refused with POLICY_DENIED by the usage check) are not tested at
+  the top level (`top_il_usage` uses KEK contexts).
 - **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
   `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb) and for `jice_regs`
   (11,706 cells, setup +910.7 / +1,136.9 ps, hold +102.9 / +46.6 ps) and `jice_wdma` (21,124
@@ -257,9 +273,9 @@ a reason each.
   `jice_regs` have layouts of the release commit; the other nine units do not. The release
   check of the requirement is therefore not met.
 - **AES inverse cipher used by key import only:** the chain unit's unwrap steps are the only
-  inverse tokens (CMAC and XTS, the other users, are not built); the top-level import tests
-  (`top_import`, `top_import_fail`, `top_import_traffic`, `top_import_err`,
-  `top_perf_import`) run the inverse cipher through `jice_top`, and the AES unit bench tests
+  inverse tokens (CMAC runs the forward cipher; XTS, the other user, is not built); the
+  top-level import tests (`top_import`, `top_import_fail`, `top_import_traffic`,
+  `top_import_err`, `top_perf_import`) run the inverse cipher through `jice_top`, and the AES unit bench tests
   it alone (`aes_fips_inv`, `aes_random_inv`, `aes_reset_inv`, both configurations). The
   inverse-cipher key of every install goes from the AES unit's output through the route
   stage into the context store. The unit with the inverse cipher is synthesized alone at
@@ -330,8 +346,8 @@ a reason each.
   the random rounds of `top_il_pn_raise` never move the lowest acceptable PN across a
   multiple of 2^31 (only its directed held-verdict case tests a raise's effect on an XPN
   recovery).
-- **Next-release features specified, not built:** AES-CMAC and AES-XTS (item above); of
-  key import everything is built. The sections marked "Specified; not yet built in RTL" in
+- **Next-release features specified, not built:** AES-XTS (item above); of key import and
+  AES-CMAC everything is built. The sections marked "Specified; not yet built in RTL" in
   the formats, registers, interfaces, integration and unit pages say which part of each is
   not built; `sw/` has the key import's driver functions (`jice_import_post`,
   `jice_import_blob_len`, `jice_algs_get`; compiled by `make lint`, not run by any test) but
