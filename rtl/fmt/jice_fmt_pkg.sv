@@ -2,8 +2,9 @@
 // Function: the job fields the formatter keeps, the context answer it keeps, the request tag
 //           that pairs an answer with its job, the prepared job handed from the J0 stage
 //           to the look-aside token generator, and the chain open record of a chain job
-//           (token generator to chain unit), the chain states; helpers for the length
-//           block, the algorithm of a chain job and the CMAC subkey.
+//           (token generator to chain unit), the XTS chain open record (J0 stage to chain
+//           unit), the chain states; helpers for the length block, the algorithm of a
+//           chain job, the CMAC subkey and the XTS multiplication by alpha.
 // Latency:  none (definitions only).
 // Handshakes: none (definitions only).
 package jice_fmt_pkg;
@@ -61,7 +62,7 @@ package jice_fmt_pkg;
 
   // The part of the context answer that the formatter keeps.
   typedef struct packed {
-    logic [KEY_W-1:0] aux;       // CMAC: L = E(K, 0^128) in [255:128]; else zero
+    logic [KEY_W-1:0] aux;       // CMAC: L = E(K, 0^128) in [255:128]; XTS: Key2; else 0
     logic [KEY_W-1:0] key;       // the key; an import: the KEK's inverse-cipher key
     key_size_e        key_size;
     logic             pol_ok;    // usage, usage policy and key size allow the job
@@ -123,6 +124,20 @@ package jice_fmt_pkg;
     imp_attr_t           attr;      // import: target and install attributes
   } fmt_copen_t;
 
+  // XTS: width of a job's data-unit count (1 .. 32,768 units).
+  localparam int unsigned XUNITS_W = 16;
+
+  // XTS chain open record: an XTS job handed from the J0 stage to the chain unit
+  // (specification, "AES-XTS: tweak chains and ciphertext stealing", "Tweak chains").
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    logic [KEY_W-1:0]    key;       // Key2 (the layout of a key)
+    key_size_e           key_size;  // of Key1 and Key2
+    logic [BLK_W-1:0]    tweak;     // i_0, internal block order (descriptor byte 24 in
+                                    // bits [127:120], the value's least significant byte)
+    logic [XUNITS_W-1:0] nunits;    // data units of the job
+  } xopen_t;
+
   // Key import algorithms.
   function automatic logic alg_import(alg_e alg);
     return (alg == ALG_KW_IMPORT) || (alg == ALG_KWP_IMPORT);
@@ -143,6 +158,19 @@ package jice_fmt_pkg;
     k1 = {l[BLK_W-2:0], 1'b0} ^ (l[BLK_W-1] ? BLK_W'(8'h87) : '0);
     k2 = {k1[BLK_W-2:0], 1'b0} ^ (k1[BLK_W-1] ? BLK_W'(8'h87) : '0);
     return ((len != '0) && (len[3:0] == 4'd0)) ? k1 : k2;
+  endfunction
+
+  // XTS multiplication by the primitive element alpha (IEEE Std 1619-2018, section 5.2) in
+  // internal block order: byte k in bits [127-8k -: 8], byte 0 the least significant; each
+  // byte shifts left by one taking the top bit of the byte below, byte 0 takes 8'h87 when
+  // the top bit of byte 15 was set (wiring and one 8-bit XOR).
+  function automatic logic [BLK_W-1:0] xts_alpha(logic [BLK_W-1:0] t);
+    logic [BLK_W-1:0] r;
+    for (int k = 1; k < BLK_W / 8; k++) begin
+      r[BLK_W-1-8*k-:8] = {t[BLK_W-2-8*k-:7], t[BLK_W-1-8*(k-1)]};
+    end
+    r[BLK_W-1-:8] = {t[BLK_W-2-:7], 1'b0} ^ (t[7] ? 8'h87 : 8'h00);
+    return r;
   endfunction
 
   // Length block of GCM: [len(A)]_64 || [len(C)]_64, lengths in bits.
