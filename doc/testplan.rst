@@ -707,8 +707,10 @@ AES-CMAC (descriptor ALG 1; :doc:`formats`, "CMAC descriptor (ALG 1)"; :doc:`uni
 checked at the model against the examples of NIST SP 800-38B, appendix D, and the Python
 cryptography package (:doc:`model`, "CMAC and XTS semantics"), and at the top level by the
 ``top_cmac*`` and ``top_perf_cmac_*`` tests against the model, in the suite's block "CMAC"
-(``top_cmac``, ``top_cmac_err`` and ``top_cmac_mix`` in both configurations, the
-performance tests at zonal-gateway). A CMAC test fails, never skips, in a configuration
+(``top_cmac``, ``top_cmac_err``, ``top_cmac_mix``, ``top_cmac_il`` and ``top_cmac_rekey``
+in both configurations, the performance tests at zonal-gateway), and in the acceptance run
+(``top_accept_full``, 2,500 CMAC jobs beside the 10,000 GCM jobs; ``top_accept`` in the
+suite with 15). A CMAC test fails, never skips, in a configuration
 with CMAC_EN = 0. ``top_random`` adds CMAC jobs where CMAC_EN is 1 and fails when none was
 checked.
 
@@ -756,10 +758,42 @@ checked.
      - ``top_cmac_mix``
      - the CMAC cover points below
      - tested
+   * - CMAC jobs on every queue beside inline frames of GCM contexts (every length class,
+       MAC lengths 4, 8, 16 and others, SG sources, failing verifies; jobs and frames
+       checked by the model); inline frames of both directions and every protection mode on
+       a CMAC context whose policy allows inline frames, while long CMAC jobs of that
+       context run on every queue: POLICY_DENIED on the last beat, header kept and the rest
+       zero (the model and the check rule written in the test), the same frame passing
+       under usage GCM, bypass frames passed unchanged, the context's CMAC jobs OK
+     - ``top_cmac_il``
+     - ``cg_cmac.*``
+     - see :doc:`verification`, "What was run"
+   * - Key rotation of CMAC contexts under GCM and CMAC traffic: by key-load INSTALL (jobs
+       completed before the acceptance with the old key, jobs rung after it with the new
+       key, ring order per queue, jobs after the response with the new key only) and by key
+       import (on the import's queue, jobs before it in ring order with the old key only and
+       after it with the imported key only; other queues either key in ring order); zeroize
+       of a CMAC context with jobs queued on every queue (before the acceptance clean, rung
+       after it CTX_INVALID at dispatch, in between clean, CTX_INVALID with phase NONE and
+       no MAC, or CTX_INVALID at dispatch; a chain killed in flight required), then the
+       context installed again by key-load or by key import; each job's MAC or verify
+       status checked against the key it must have used
+     - ``top_cmac_rekey``
+     - ``cg_cmac.*``, ``jice_ctx_keyport.kill_c``, ``jice_fmt_chain.c_cm_kill_tok``
+     - see :doc:`verification`, "What was run"
    * - CMAC jobs in the random look-aside mix (about 15 percent, where CMAC_EN is 1)
      - ``top_random``
      - none
      - tested
+   * - CMAC jobs in the acceptance run: 2,500 random CMAC jobs spread among the 10,000 GCM
+       jobs on CMAC contexts of every key size (both directions, MAC lengths 4 .. 16,
+       messages of 0 .. 9 KiB, SG sources, a tenth of the verifies failing and counted with
+       the forged decryptions); with 500 or more the test fails unless they spanned every
+       key size in both directions, every MAC length, the empty message, one over 8 KiB, an
+       SG source and a failing verify
+     - ``top_accept_full`` (``make accept``, not run), ``top_accept`` (15 CMAC jobs)
+     - ``cg_cmac.*``
+     - partly tested: the 10,000-job run is not part of the suite
    * - Performance at zonal-gateway, 50-cycle read latency: AES-128-CMAC generate of
        16-byte messages, a new key each job, eight queues, at most 12 cycles per
        completion; 64-byte messages at most 20; one 4 KiB message alone, doorbell to
@@ -772,14 +806,17 @@ checked.
      - tested (8.67, 16.25, 15,765 cycles, 1.02 x, 10.23; :doc:`verification`, "What was
        run")
 
-CMAC cover points (:doc:`units/cmac`, "Cover points"), to be added to
-``dv/coverage/cover_points.txt`` (the RTL has them as ``JICE_COVER`` properties, named in
-:doc:`units/cmac`, "Cover points"; not yet listed, so ``make coverage`` does not require
-them):
+CMAC cover points (:doc:`units/cmac`, "Cover points"), listed in
+``dv/coverage/cover_points.txt`` (the ``JICE_COVER`` properties of the chain unit, the CMAC
+module, the MAC writer, the route stage and the scheduler, and the covergroup ``cg_cmac`` of
+the bench, so ``make coverage`` requires them):
 
-* generate and verify for each key size of the configuration; ``TAG_LEN`` 4, 8 and 16;
-  ``PLDLEN`` 0, 1, 15, 16, 17, 64 and a multiple of 16 above 256; a verify that fails
-  (``top_cmac``);
+* generate and verify for each key size of the configuration (``cg_cmac.x_ks_dir``, AES-192
+  at zonal-gateway only); ``TAG_LEN`` 4, 8, 16 and others (``cg_cmac.cp_tl``); ``PLDLEN`` 0,
+  1 .. 15, 16, 17 .. 63, 64, a multiple of 16 above 256 and others (``cg_cmac.cp_len``); a
+  verify that passes and one that fails (``cg_cmac.cp_ver``); a contiguous and an SG source
+  (``cg_cmac.cp_src_sg``); one sample per CMAC job that the scoreboard matched with status
+  OK or AUTH_FAIL (``top_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, ``top_accept``);
 * a fold after its return (the read late); the bypass fold; two chains folding in
   consecutive cycles (``top_cmac``, ``top_cmac_mix``, ``top_perf_cmac_4k8``);
 * source SG with a zero-length entry, an entry split between the message and the expected

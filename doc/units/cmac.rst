@@ -10,8 +10,9 @@ CMAC port, the SG field totals), the CMAC rows of the chain table in
 stage's ``cmac_mac`` output, the tag unit's "Chain MAC compare", the write DMA's MAC write
 and usage CMAC in the context store; all connected at ``jice_top``. Where the built unit
 differs in detail from the text, the text says "as built". Verified by the top-level CMAC
-tests against the reference model (``top_cmac``, ``top_cmac_err``, ``top_cmac_mix``, CMAC
-jobs in ``top_random``; both configurations) and measured by ``top_perf_cmac_16b``,
+tests against the reference model (``top_cmac``, ``top_cmac_err``, ``top_cmac_mix``,
+``top_cmac_il``, ``top_cmac_rekey``, CMAC jobs in ``top_random`` and ``top_accept``; both
+configurations) and measured by ``top_perf_cmac_16b``,
 ``_64b``, ``_4k``, ``_4k8`` and ``_mix`` at zonal-gateway ("Budget at zonal-gateway",
 measured figures; :doc:`../verification`, "What was run"). The chain unit bench runs
 imports only.
@@ -568,14 +569,21 @@ subkey only on the fold of M_n (``last``), one fold per cycle.
 Cover points
 ------------
 
-As built (``JICE_COVER``; none listed in ``dv/coverage/cover_points.txt`` yet, so ``make
-coverage`` does not require them): ``jice_fmt_chain``: ``c_cm_gen``, ``c_cm_ver``,
+As built (``JICE_COVER``; listed in ``dv/coverage/cover_points.txt`` with those of the MAC
+writer ``jice_wdma_macw``, the route stage's ``mac_c`` and the scheduler's ``c_cmac_ok``, so
+``make coverage`` requires each of them in both configurations): ``jice_fmt_chain``: ``c_cm_gen``, ``c_cm_ver``,
 ``c_cm_two_ready``, ``c_cm_err_pld``, ``c_cm_err_sg``, ``c_cm_err_tag``,
 ``c_cm_abort_load``, ``c_cm_abort_run``, ``c_cm_kill_tok``, ``c_cm_sgm``, ``c_cm_endw_tok``,
 ``c_cm_res_two``; ``jice_fmt_chain_cmac``: ``c_byp`` (bypass fold), ``c_fold_late`` (a fold
 after its return), ``c_fold_two`` (two chains folding in consecutive cycles), ``c_sg_zero``,
 ``c_sg_split``, ``c_sgm``, ``c_clr`` (an early end after ``exp_in``), ``c_gen_wait``. The
-crosses of key size, ``TAG_LEN`` and ``PLDLEN`` belong to the top-level tests.
+key size, ``TAG_LEN`` and ``PLDLEN`` points belong to the top-level bench: the covergroup
+``cg_cmac`` (``dv/env/jice_coverage.sv``), one sample per CMAC job that the scoreboard
+matched with status ``OK`` or ``AUTH_FAIL``: key size x direction (``x_ks_dir``; AES-192 at
+zonal-gateway only), ``TAG_LEN`` 4, 8, 16 and other (``cp_tl``), ``PLDLEN`` 0, 1 .. 15, 16,
+17 .. 63, 64, a multiple of 16 above 256 and other (``cp_len``), verify passing and failing
+(``cp_ver``), contiguous and SG source (``cp_src_sg``); its lines are in
+``dv/coverage/cover_points.txt`` too.
 
 * Generate and verify for each key size of the configuration, ``TAG_LEN`` 4, 8 and 16,
   ``PLDLEN`` 0, 1, 15, 16, 17, 64 and a multiple of 16 above 256; a verify that fails.

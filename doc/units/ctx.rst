@@ -476,8 +476,9 @@ this release builds, and what it does not:
 * At ``jice_top`` the import ports are connected to the scheduler (``imp_req``,
   ``imp_gnt``, ``imp_take``) and to the formatter's chain unit (``imp_res_*``,
   ``imp_done``, ``imp_refused``, ``kill_*``).
-* The attribute window does not return the usage: CTX_STATUS[9:8] (:doc:`../registers`)
-  is not built and reads 0.
+* The attribute window returns the usage: ATTR_RD gives the state word with its usage
+  field, which the register file shows in CTX_STATUS[9:8] (:doc:`../registers`, "The
+  context's usage in CTX_STATUS"; checked by ``top_il_usage`` and ``top_regs``).
 * Tests: the top-level import tests (``top_import``, ``top_import_fail``,
   ``top_import_traffic``, ``top_import_err``, ``top_perf_import``) exercise the usage
   check (``BAD_USAGE`` for usage CMAC or XTS and for XPN with usage KEK, in

@@ -24,7 +24,12 @@
 //           (cg_list, top_list_err and top_list_abort): the list (AAD, source, destination),
 //           how it ended (SLVERR, DECERR, abort), the beat of the list burst in error (first,
 //           middle, last), and whether the next job of the slot waited at the read DMA's
-//           intake for the stopped list read (after an error or after an abort).
+//           intake for the stopped list read (after an error or after an abort). One sample
+//           per checked AES-CMAC job that ran its MAC (cg_cmac, where the scoreboard matches a
+//           CMAC completion of status OK or AUTH_FAIL; "AES-CMAC in the chain unit", "Cover
+//           points"): key size x direction (generate, verify), TAG_LEN 4, 8, 16 and other,
+//           PLDLEN class (0, 1..15, 16, 17..63, 64, a multiple of 16 above 256, other), the
+//           verify result (pass, AUTH_FAIL), and a contiguous or SG source.
 // Usage:    the inline scoreboard samples through inst, the latest coverage object built.
 class jice_coverage;
 
@@ -166,11 +171,34 @@ class jice_coverage;
     x_lst_wait: cross cp_lst, cp_wait;
   endgroup
 
+  // ks: key size code; dec: verify; tl: TAG_LEN; len: PLDLEN class of cmac_len_class();
+  // ver: 0 verify OK, 1 verify AUTH_FAIL, -1 generate; src_sg: the source is an SG list.
+  covergroup cg_cmac with function sample (int ks, bit dec, int tl, int len, int ver, bit src_sg);
+    cp_ks: coverpoint ks {bins aes128 = {0}; bins aes192 = {1}; bins aes256 = {2};}
+    cp_dir: coverpoint dec {bins gen = {0}; bins verify = {1};}
+    cp_tl: coverpoint tl {
+      bins t4 = {4}; bins t8 = {8}; bins t16 = {16}; bins other = {[5 : 7], [9 : 15]};
+    }
+    cp_len: coverpoint len {
+      bins l0 = {0};
+      bins l1_15 = {1};
+      bins l16 = {2};
+      bins l17_63 = {3};
+      bins l64 = {4};
+      bins mult16_over256 = {5};
+      bins other = {6};
+    }
+    cp_ver: coverpoint ver {bins pass = {0}; bins auth_fail = {1};}
+    cp_src_sg: coverpoint src_sg {bins contiguous = {0}; bins sg = {1};}
+    x_ks_dir: cross cp_ks, cp_dir;
+  endgroup
+
   static jice_coverage inst;
 
   int unsigned lanes;
   longint unsigned n_jobs;
   longint unsigned n_frames;
+  longint unsigned n_cmac;
 
   function new(int unsigned q);
     lanes        = (q == 0) ? 1 : q;
@@ -182,6 +210,8 @@ class jice_coverage;
     cg_xpn       = new();
     cg_xpn_order = new();
     cg_list      = new();
+    cg_cmac      = new();
+    n_cmac       = 0;
     inst         = this;
   endfunction
 
@@ -209,6 +239,27 @@ class jice_coverage;
                   (pld_n % 16) != 0, d.ctrl.dir == DIR_DEC, kind, d.ctrl.aad_sg, d.ctrl.src_sg,
                   d.ctrl.dst_sg, int'(q), int'(st), int'(ph));
     n_jobs++;
+  endfunction
+
+  // PLDLEN class of cg_cmac: 0 empty, 1 1..15, 2 16, 3 17..63, 4 64, 5 a multiple of 16
+  // above 256, 6 any other length.
+  static function int cmac_len_class(int unsigned n);
+    if (n == 0) return 0;
+    if (n < 16) return 1;
+    if (n == 16) return 2;
+    if (n < 64) return 3;
+    if (n == 64) return 4;
+    if (n > 256 && n % 16 == 0) return 5;
+    return 6;
+  endfunction
+
+  // A checked CMAC job that ran its MAC (status OK or AUTH_FAIL): the descriptor's fields.
+  function void sample_cmac(desc_t d, key_size_e ks, status_e st);
+    int ver;
+    ver = (d.ctrl.dir != DIR_DEC) ? -1 : (st == ST_AUTH_FAIL) ? 1 : 0;
+    cg_cmac.sample(int'(ks), d.ctrl.dir == DIR_DEC, int'(d.ctrl.tag_len),
+                   cmac_len_class(int'(d.pld_len[23:0])), ver, d.ctrl.src_sg);
+    n_cmac++;
   endfunction
 
   function void sample_list(int lst, int how, int pos, int wait_how);

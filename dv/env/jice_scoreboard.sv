@@ -13,8 +13,9 @@
 //           An AES-CMAC job is checked the same way against its predictions (the MAC bytes at
 //           DSTPTR on generate; on verify no byte may be written, so any write is stray); a
 //           CMAC job of an independent vector is also compared with the vector (the MAC on
-//           generate, the status on verify) and counted in n_cmac; CMAC jobs are not sampled
-//           into the GCM job covergroup.
+//           generate, the status on verify) and counted in n_cmac; a matched CMAC job of
+//           status OK or AUTH_FAIL is sampled into the CMAC covergroup (cg_cmac, key size of
+//           the matching candidate), never into the GCM job covergroup.
 //           Completions are taken per queue in ring order by the queue sequences; queues
 //           complete in any order relative to each other. For the performance tests
 //           (count_beats set) it records the cycle of every W beat of payload in a registered
@@ -226,6 +227,9 @@ class jice_scoreboard extends jice_axi_write_obs;
     end
     if (j.matched >= 0 && j.spec.is_cmac()) begin
       n_cmac++;
+      if (cov != null && got.status inside {ST_OK, ST_AUTH_FAIL}) begin
+        cov.sample_cmac(j.desc, j.cands[j.matched].state.key_size, got.status);
+      end
       // A verify of a vector: the status the vector gives (no error injected).
       if (j.spec.has_exp && j.spec.dir == DIR_DEC && !j.refs[j.matched].err_applied &&
           !(j.refs[j.matched].abort_ok && got.status == ST_ABORTED) &&

@@ -73,6 +73,8 @@ package jice_test_pkg;
   `include "jice_test_cmac_err.sv"
   `include "jice_test_cmac_mix.sv"
   `include "jice_test_perf_cmac.sv"
+  `include "jice_test_cmac_il.sv"
+  `include "jice_test_cmac_rekey.sv"
 
   // The test of a name, or null.
   function automatic jice_test_base create(string name, jice_env env);
@@ -89,6 +91,16 @@ package jice_test_pkg;
       end
       "cmac_mix": begin
         jice_test_cmac_mix t;
+        t = new(name, env);
+        return t;
+      end
+      "cmac_il": begin
+        jice_test_cmac_il t;
+        t = new(name, env);
+        return t;
+      end
+      "cmac_rekey": begin
+        jice_test_cmac_rekey t;
         t = new(name, env);
         return t;
       end
