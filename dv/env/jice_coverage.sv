@@ -257,8 +257,8 @@ class jice_coverage;
   function void sample_cmac(desc_t d, key_size_e ks, status_e st);
     int ver;
     ver = (d.ctrl.dir != DIR_DEC) ? -1 : (st == ST_AUTH_FAIL) ? 1 : 0;
-    cg_cmac.sample(int'(ks), d.ctrl.dir == DIR_DEC, int'(d.ctrl.tag_len),
-                   cmac_len_class(int'(d.pld_len[23:0])), ver, d.ctrl.src_sg);
+    cg_cmac.sample(int'(ks), d.ctrl.dir == DIR_DEC, int'(d.ctrl.tag_len), cmac_len_class(
+                   int'(d.pld_len[23:0])), ver, d.ctrl.src_sg);
     n_cmac++;
   endfunction
 

@@ -34,7 +34,7 @@ class jice_test_accept extends jice_test_base;
   int unsigned n_iv[int unsigned];
   int unsigned n_tag[int unsigned];
   int unsigned n_dir[int unsigned];
-  int unsigned n_sg                  [3];
+  int unsigned n_sg                                                   [3];
   int unsigned n_empty;
   int unsigned max_aad_n;
   int unsigned max_pld_n;
@@ -89,7 +89,7 @@ class jice_test_accept extends jice_test_base;
   function void intend_cmac(jice_job j);
     jice_ctx_info_t x;
     bit             bad;
-    x   = j.cands[0];
+    x = j.cands[0];
     bad = (j.spec.dir == DIR_DEC) && !jice_bytes::equal(
         j.spec.etag, jice_cmac_ref::mac(x.key, x.state.key_size, j.spec.pld, j.spec.tag_len));
     if (bad) begin
@@ -97,8 +97,8 @@ class jice_test_accept extends jice_test_base;
       n_cm_fail++;
     end
     if (j.refs[0].status != (bad ? ST_AUTH_FAIL : ST_OK)) begin
-      jice_tb_log::error($sformatf(
-                         "%s: the reference model predicts %s", j.describe(), j.refs[0].status.name()));
+      jice_tb_log::error(
+          $sformatf("%s: the reference model predicts %s", j.describe(), j.refs[0].status.name()));
     end
   endfunction
 
@@ -106,7 +106,13 @@ class jice_test_accept extends jice_test_base;
     string miss;
     miss = "";
     for (int k = 0; k < 3; k++) begin
-      if (cfg.ks_ok(key_size_e'(k)) && !(n_cm_ks_dir.exists(2 * k) && n_cm_ks_dir.exists(2 * k + 1)))
+      if (cfg.ks_ok(
+              key_size_e'(k)
+          ) && !(n_cm_ks_dir.exists(
+              2 * k
+          ) && n_cm_ks_dir.exists(
+              2 * k + 1
+          )))
         miss = {miss, " key size x direction"};
     end
     for (int unsigned k = 4; k <= 16; k++) begin
@@ -213,16 +219,16 @@ class jice_test_accept extends jice_test_base;
     longint unsigned n_auth;
     int unsigned     m;
     int unsigned     n_gcm_ctx;
-    int unsigned     gcm_ctx  [$];
-    int unsigned     cm_ctx   [$];
+    int unsigned     gcm_ctx   [$];
+    int unsigned     cm_ctx    [$];
     key_size_e       ks;
     int unsigned     k_cm;
     n = cfg.jobs_given ? cfg.jobs : 10_000;
     if (!$value$plusargs("FORGE_PCT=%d", forge_pct)) forge_pct = 10;
     if (!$value$plusargs("CMAC_JOBS=%d", m)) m = cfg.cmac_en ? n / 4 : 0;
     if (m > 0 && !cfg.cmac_en) begin
-      jice_tb_log::error($sformatf(
-                         "%0d CMAC jobs asked for, but %s builds no AES-CMAC (CMAC_EN 0)", m, cfg.name));
+      jice_tb_log::error(
+          $sformatf("%0d CMAC jobs asked for, but %s builds no AES-CMAC (CMAC_EN 0)", m, cfg.name));
       m = 0;
     end
     n_forged = 0;

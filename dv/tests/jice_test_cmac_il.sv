@@ -21,13 +21,13 @@
 //           job, or when fewer jobs or frames were checked than submitted.
 class jice_test_cmac_il extends jice_test_cmac_base;
 
-  bit          il_stop;
-  int unsigned il_gcm      [$];  // GCM contexts of the inline traffic
+  bit il_stop;
+  int unsigned il_gcm[$];  // GCM contexts of the inline traffic
   int unsigned n_il;
   int unsigned n_il_busy;  // frames submitted while CMAC jobs of the test were outstanding
   int unsigned n_refused;
   int unsigned n_bypass;
-  jice_il_frame refused     [$];
+  jice_il_frame refused[$];
   int unsigned turn;
 
   static int unsigned OTHER_TL[10] = '{5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
@@ -164,14 +164,27 @@ class jice_test_cmac_il extends jice_test_cmac_base;
   // model with the usage set to GCM gives OK, and the scoreboard also compares the egress with
   // zeroed_egress().
   function jice_il_frame deny(int unsigned c, dir_e d, ms_mode_e mode, string name);
-    jice_il_frame            f;
-    jice_ctx_info_t          cx;
-    jice_macsec_ref          m;
-    logic         [PN_W-1:0] pn;
+    jice_il_frame              f;
+    jice_ctx_info_t            cx;
+    jice_macsec_ref            m;
+    logic           [PN_W-1:0] pn;
     pn = (d == DIR_ENC) ? env.il_seq.next_tx_pn(c) : env.il_seq.attr(c).rx_next_pn;
     cx = env.il_seq.ctx_info(c);
-    f = env.il_seq.frame(c, d, mode, $urandom_range(40, 0), 28, $urandom_range(200, 8), pn,
-                         jice_il_gen::FORGE_NONE, name);
+    f = env.il_seq.frame(
+        c,
+        d,
+        mode,
+        $urandom_range(
+            40, 0
+        ),
+        28,
+        $urandom_range(
+            200, 8
+        ),
+        pn,
+        jice_il_gen::FORGE_NONE,
+        name
+    );
     intend_frame(f, ST_POLICY_DENIED);
     f.has_exp      = 1'b1;
     f.exp_out      = zeroed_egress(f.ingress, f.sb);
@@ -192,7 +205,7 @@ class jice_test_cmac_il extends jice_test_cmac_base;
 
   // 2. Frames on CMAC context cd while long CMAC jobs of cd run on every queue.
   task refuse_on_cmac(int unsigned cd);
-    jice_job         jl       [$];
+    jice_job         jl        [$];
     jice_il_frame    f;
     longint unsigned first_db;
     longint unsigned last_done;
@@ -201,8 +214,14 @@ class jice_test_cmac_il extends jice_test_cmac_base;
     for (int unsigned i = 0; i < 2 * cfg.num_queues && i < 12; i++) begin
       jl.push_back(submit_cmac(
                    env.gen.cmac_spec(
-                       i % cfg.num_queues, cd, dir_e'(i % 2), 2048 + $urandom_range(2048, 0),
-                       pick_tl(i)
+                       i % cfg.num_queues,
+                       cd,
+                       dir_e'(i % 2),
+                       2048 + $urandom_range(
+                           2048, 0
+                       ),
+                       pick_tl(
+                           i)
                    ),
                    ST_OK,
                    "long CMAC job of the context that inline frames use"
@@ -216,8 +235,19 @@ class jice_test_cmac_il extends jice_test_cmac_base;
           n_il++;
         end else if (k % 11 == 7) begin
           // A bypass frame of the CMAC context: no check, passed unchanged.
-          f = env.il_seq.frame(cd, dir_e'(k % 2), MS_BYPASS, 0, 28, $urandom_range(100, 1), '0,
-                               jice_il_gen::FORGE_NONE, "bypass frame on a CMAC context");
+          f = env.il_seq.frame(
+              cd,
+              dir_e'(k % 2),
+              MS_BYPASS,
+              0,
+              28,
+              $urandom_range(
+                  100, 1
+              ),
+              '0,
+              jice_il_gen::FORGE_NONE,
+              "bypass frame on a CMAC context"
+          );
           intend_frame(f, ST_OK);
           n_bypass++;
         end else begin
@@ -242,8 +272,8 @@ class jice_test_cmac_il extends jice_test_cmac_base;
       if (jl[i].doorbell_start < first_db) first_db = jl[i].doorbell_start;
       if (jl[i].done_cycle > last_done) last_done = jl[i].done_cycle;
       if (!jl[i].completed || jl[i].matched < 0 || jl[i].cpl.status != ST_OK) begin
-        jice_tb_log::error($sformatf("%s: not completed OK beside the refused frames", jl[i].describe()
-                           ));
+        jice_tb_log::error($sformatf(
+                           "%s: not completed OK beside the refused frames", jl[i].describe()));
       end
     end
     n_in = 0;
@@ -252,7 +282,10 @@ class jice_test_cmac_il extends jice_test_cmac_base;
         n_in++;
     end
     jice_tb_log::info($sformatf(
-                      "context %0d: %0d frames refused, %0d of them while its CMAC jobs ran; %0d bypass",
+                      {
+                        "context %0d: %0d frames refused, %0d of them while its CMAC jobs ran; ",
+                        "%0d bypass"
+                      },
                       cd,
                       refused.size(),
                       n_in,
@@ -265,11 +298,11 @@ class jice_test_cmac_il extends jice_test_cmac_base;
   endtask
 
   virtual task body();
-    key_size_e   ks_l[$];
-    int unsigned cl  [$];
+    key_size_e ks_l[$];
+    int unsigned cl[$];
     int unsigned c;
     int unsigned cd;
-    int unsigned vl  [$];
+    int unsigned vl[$];
     int unsigned n_sub;
     if (!require_cmac()) return;
     bringup(2);
@@ -297,11 +330,9 @@ class jice_test_cmac_il extends jice_test_cmac_base;
     il_stop = 1'b1;
     env.il_seq.wait_done();
     if (2 * n_il_busy < n_il) begin
-      jice_tb_log::error($sformatf(
-                         "only %0d of %0d frames submitted while CMAC jobs were outstanding",
-                         n_il_busy,
-                         n_il
-                         ));
+      jice_tb_log::error(
+          $sformatf(
+          "only %0d of %0d frames submitted while CMAC jobs were outstanding", n_il_busy, n_il));
     end
     for (int unsigned q = 0; q < cfg.num_queues; q++) begin
       if (!q_used.exists(q)) jice_tb_log::error($sformatf("queue %0d got no CMAC job", q));
@@ -315,7 +346,10 @@ class jice_test_cmac_il extends jice_test_cmac_base;
     expect_cmac_checked(n_cmac);
     env.il_expect_checked(n_il + n_refused + n_bypass);
     jice_tb_log::info($sformatf(
-                      "%0d CMAC jobs, %0d GCM frames (%0d while CMAC jobs were outstanding), %0d refused",
+                      {
+                        "%0d CMAC jobs, %0d GCM frames (%0d while CMAC jobs were outstanding), ",
+                        "%0d refused"
+                      },
                       n_cmac,
                       n_il,
                       n_il_busy,

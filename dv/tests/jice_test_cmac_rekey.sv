@@ -32,21 +32,25 @@
 //           checked than submitted.
 class jice_test_cmac_rekey extends jice_test_cmac_base;
 
-  bit          bg_stop;
-  int unsigned bg_gcm        [$];
-  int unsigned bg_cm;
-  int unsigned n_bg;
+  bit               bg_stop;
+  int unsigned      bg_gcm                                                                [$];
+  int unsigned      bg_cm;
+  int unsigned      n_bg;
   // Totals over the rounds
-  int unsigned n_before_old;  // completed before the acceptance (old key)
-  int unsigned n_drained_old;  // completed after the acceptance with the old key
-  int unsigned n_rung_new;  // rung between the acceptance and the response (new key)
-  int unsigned n_after_new;  // rung after the response (new key only)
-  int unsigned n_imp_pre;
-  int unsigned n_imp_post;
-  int unsigned n_imp_either;
-  int unsigned n_zero_clean;
-  int unsigned n_zero_kill;
-  int unsigned n_zero_disp;
+  int unsigned      n_before_old;  // completed before the acceptance (old key)
+  int unsigned      n_drained_old;  // completed after the acceptance with the old key
+  int unsigned      n_rung_new;  // rung between the acceptance and the response (new key)
+  int unsigned      n_after_new;  // rung after the response (new key only)
+  int unsigned      n_imp_pre;
+  int unsigned      n_imp_post;
+  int unsigned      n_imp_either;
+  int unsigned      n_zero_clean;
+  int unsigned      n_zero_kill;
+  int unsigned      n_zero_disp;
+  int unsigned      n_read_old;  // message read before an install's acceptance (old key)
+  // Per job of a round: a watch over the first byte of its source, whose first burst tells
+  // when the job's reads began (after its context read and chain open).
+  jice_axi_err_rule watch[int unsigned];
 
   function new(string n, jice_env e);
     super.new(n, e);
@@ -61,6 +65,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     n_zero_clean  = 0;
     n_zero_kill   = 0;
     n_zero_disp   = 0;
+    n_read_old    = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -74,18 +79,35 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     while (!bg_stop) begin
       if (env.outstanding() < 20) begin
         if (k % 2 == 0) begin
-          s = gcm_spec(bg_gcm[$urandom_range(bg_gcm.size() - 1, 0)], dir_e'($urandom_range(1, 0)),
-                       "background GCM job");
+          s = gcm_spec(
+              bg_gcm[$urandom_range(
+                  bg_gcm.size()-1, 0
+              )],
+              dir_e'($urandom_range(
+                  1, 0
+              )),
+              "background GCM job"
+          );
         end else begin
-          s = env.gen.cmac_spec(rand_q(), bg_cm, dir_e'($urandom_range(1, 0)),
-                                $urandom_range(300, 0), $urandom_range(16, 4));
+          s = env.gen.cmac_spec(
+              rand_q(),
+              bg_cm,
+              dir_e'($urandom_range(
+                  1, 0
+              )),
+              $urandom_range(
+                  300, 0
+              ),
+              $urandom_range(
+                  16, 4)
+          );
           s.label = "background CMAC job";
         end
         j = env.gen.build(s);
         if (j.refs[0].status != ST_OK) begin
-          jice_tb_log::error($sformatf(
-                             "test construction: %s predicted %s", j.describe(), j.refs[0].status.name()
-                             ));
+          jice_tb_log::error(
+              $sformatf("test construction: %s predicted %s", j.describe(), j.refs[0].status.name()
+              ));
         end
         env.submit(j);
         n_bg++;
@@ -101,7 +123,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   // ---------------------------------------------------------------------------------------
   static function jice_ctx_info_t cmac_info(key_size_e ks, logic [255:0] k);
     jice_ctx_info_t x;
-    x                = '0;
+    x                = gone_info();
     x.valid          = 1'b1;
     x.key            = jice_ctx_table::mask_key(k, ks);
     x.state.key_size = ks;
@@ -113,7 +135,11 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
 
   static function jice_ctx_info_t gone_info();
     jice_ctx_info_t x;
-    x = '0;
+    x.valid = 1'b0;
+    x.key   = '0;
+    x.state = '0;
+    x.salt  = '0;
+    x.key2  = '0;
     return x;
   endfunction
 
@@ -141,6 +167,12 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     j.cand_tag = {};
     foreach (cands[k]) j.cand_tag.push_back(k);
     env.gen.predict(j);
+    if (j.src_segs.size() > 0 && (s.pld.size() > 0 || d == DIR_DEC)) begin
+      longint unsigned a;
+      a = jice_env::seg_addr(j.src_segs, 0);
+      watch[j.id] = env.axi.add_rule($sformatf("job %0d first source byte (watch)", j.id), 1'b0, a,
+                                     a, AXI_OKAY, 0);
+    end
     if (kill_ok) j.refs[0].allow_kill();
     if (cands.size() == 2 && cands[0].valid && cands[1].valid) begin
       if (d == DIR_DEC && j.refs[0].status == j.refs[1].status) begin
@@ -148,8 +180,11 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                            });
       end
       if (d == DIR_ENC && jice_bytes::equal(
-              jice_cmac_ref::mac(cands[0].key, cands[0].state.key_size, s.pld, s.tag_len),
-              jice_cmac_ref::mac(cands[1].key, cands[1].state.key_size, s.pld, s.tag_len)
+              jice_cmac_ref::mac(
+                  cands[0].key, cands[0].state.key_size, s.pld, s.tag_len
+              ),
+              jice_cmac_ref::mac(
+                  cands[1].key, cands[1].state.key_size, s.pld, s.tag_len)
           )) begin
         jice_tb_log::error({"test construction: both keys give one MAC for ", j.describe()});
       end
@@ -158,6 +193,17 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     mine.push_back(j);
     n_cmac++;
     return j;
+  endfunction
+
+  // The job's source reads began before cycle t: its context was read and its chain opened
+  // before t (two cycles of margin between the agents' cycle counts).
+  function bit read_before(jice_job j, longint unsigned t);
+    return watch.exists(j.id) && watch[j.id].hits > 0 && watch[j.id].first_hit_cycle + 2 < t;
+  endfunction
+
+  function void drop_watch();
+    foreach (watch[k]) env.axi.remove_rule(watch[k]);
+    watch.delete();
   endfunction
 
   function jice_ctx_info_t either(jice_ctx_info_t a, jice_ctx_info_t b);
@@ -185,7 +231,8 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   // Every job of l completed and matched (the scoreboard reports the mismatches).
   function void expect_done(jice_job l[$], string what);
     foreach (l[k]) begin
-      if (!l[k].completed) jice_tb_log::error($sformatf("%s: %s not completed", what, l[k].describe()));
+      if (!l[k].completed)
+        jice_tb_log::error($sformatf("%s: %s not completed", what, l[k].describe()));
     end
   endfunction
 
@@ -193,16 +240,16 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   // 1. Install
   // ---------------------------------------------------------------------------------------
   task install_round(int unsigned r, int unsigned t);
-    jice_ctx_info_t  old;
-    jice_ctx_info_t  nw;
-    jice_job         jl     [$];
-    jice_job         j;
-    key_size_e       ks;
-    logic    [255:0] key;
-    krsp_e           st;
-    longint unsigned acc;
-    bit              done_i;
-    string           what;
+    jice_ctx_info_t          old;
+    jice_ctx_info_t          nw;
+    jice_job                 jl     [$];
+    jice_job                 j;
+    key_size_e               ks;
+    logic            [255:0] key;
+    krsp_e                   st;
+    longint unsigned         acc;
+    bit                      done_i;
+    string                   what;
     what = $sformatf("install round %0d", r);
     old  = env.ctxs.get(t);
     ks   = cfg.rand_ks();
@@ -210,13 +257,35 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     nw   = cmac_info(ks, key);
     // Two short jobs that complete before the install, then jobs on every queue.
     for (int k = 0; k < 2; k++) begin
-      jl.push_back(cm_job(t, rand_q(), dir_e'(k), msg_len(0), either(old, nw), '{old, nw},
-                          "CMAC job of T long before the install"));
+      jl.push_back(cm_job(
+                   t,
+                   rand_q(),
+                   dir_e'(k),
+                   msg_len(
+                       0
+                   ),
+                   either(
+                       old, nw
+                   ),
+                   '{old, nw},
+                   "CMAC job of T long before the install"
+                   ));
     end
     foreach (jl[k]) while (!jl[k].completed) @(posedge env.ctl.clk);
     for (int unsigned k = 0; k < 3 * cfg.num_queues && k < 16; k++) begin
-      jl.push_back(cm_job(t, k % cfg.num_queues, dir_e'(k % 2), msg_len(1), either(old, nw),
-                          '{old, nw}, "CMAC job of T queued before the install"));
+      jl.push_back(cm_job(
+                   t,
+                   k % cfg.num_queues,
+                   dir_e'(k % 2),
+                   msg_len(
+                       1
+                   ),
+                   either(
+                       old, nw
+                   ),
+                   '{old, nw},
+                   "CMAC job of T queued before the install"
+                   ));
     end
     repeat ($urandom_range(600, 100)) @(posedge env.ctl.clk);
     done_i = 1'b0;
@@ -232,8 +301,19 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     for (int k = 0; k < 10 && !done_i; k++) begin
       repeat ($urandom_range(300, 60)) @(posedge env.ctl.clk);
       if (done_i) break;
-      jl.push_back(cm_job(t, rand_q(), dir_e'(k % 2), msg_len(0), either(old, nw), '{old, nw},
-                          "CMAC job of T rung during the install"));
+      jl.push_back(cm_job(
+                   t,
+                   rand_q(),
+                   dir_e'(k % 2),
+                   msg_len(
+                       0
+                   ),
+                   either(
+                       old, nw
+                   ),
+                   '{old, nw},
+                   "CMAC job of T rung during the install"
+                   ));
     end
     while (!done_i) @(posedge env.ctl.clk);
     if (st != KRSP_DONE) begin
@@ -242,21 +322,50 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     end
     env.ctxs.installed(t, ks, key, jice_ctx_table::allow_all(), 1'b0, '0, USE_CMAC);
     for (int k = 0; k < 4; k++) begin
-      jl.push_back(cm_job(t, rand_q(), dir_e'(k % 2), msg_len(0), either(old, nw), '{nw},
-                          "CMAC job of T after the install"));
+      jl.push_back(cm_job(
+                   t,
+                   rand_q(),
+                   dir_e'(k % 2),
+                   msg_len(
+                       0
+                   ),
+                   either(
+                       old, nw
+                   ),
+                   '{nw},
+                   "CMAC job of T after the install"
+                   ));
     end
     wait_mine();
     expect_done(jl, what);
     foreach (jl[k]) begin
       j = jl[k];
       if (!j.completed || j.matched < 0) continue;
+      if (read_before(j, acc)) begin
+        n_read_old++;
+        if (j.matched != 0) begin
+          jice_tb_log::error($sformatf(
+                             {
+                               "%s: %s read its message from %0d, before the install was ",
+                               "accepted at %0d, with the new key"
+                             },
+                             what,
+                             j.describe(),
+                             watch[j.id].first_hit_cycle,
+                             acc
+                             ));
+        end
+      end
       if (j.cands.size() == 1) begin
         n_after_new++;
       end else if (j.done_cycle < acc) begin
         n_before_old++;
         if (j.matched != 0) begin
           jice_tb_log::error($sformatf(
-                             "%s: %s completed at %0d before the install was accepted at %0d, with the new key",
+                             {
+                               "%s: %s completed at %0d before the install was accepted at %0d, ",
+                               "with the new key"
+                             },
                              what,
                              j.describe(),
                              j.done_cycle,
@@ -267,7 +376,10 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
         n_rung_new++;
         if (j.matched != 1) begin
           jice_tb_log::error($sformatf(
-                             "%s: %s rung at %0d after the install was accepted at %0d, with the old key",
+                             {
+                               "%s: %s rung at %0d after the install was accepted at %0d, ",
+                               "with the old key"
+                             },
                              what,
                              j.describe(),
                              j.doorbell_start,
@@ -279,8 +391,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
       end
     end
     check_ring_order(jl, what);
-    jice_tb_log::info($sformatf("%s: %0d jobs of context %0d, install accepted at %0d", what,
-                                jl.size(), t, acc));
+    drop_watch();
+    jice_tb_log::info(
+        $sformatf("%s: %0d jobs of context %0d, install accepted at %0d", what, jl.size(), t, acc));
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -291,45 +404,87 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     jice_ctx_info_t nw;
     jice_job_spec   s;
     jice_job        imp;
-    jice_job        pre     [$];
-    jice_job        post    [$];
-    jice_job        oth     [$];
+    jice_job        pre  [$];
+    jice_job        post [$];
+    jice_job        oth  [$];
     int unsigned    q;
     int unsigned    oq;
     key_size_e      ks;
     string          what;
     what = $sformatf("import round %0d", r);
-    q    = rand_q();
-    old  = env.ctxs.get(u);
-    ks   = cfg.rand_ks();
-    s    = env.gen.import_spec(q, kek, ($urandom_range(1, 0) == 1) ? ALG_KWP_IMPORT : ALG_KW_IMPORT,
-                               attr(u, ks, USE_CMAC), jice_ctx_table::rand_key());
+    q = rand_q();
+    old = env.ctxs.get(u);
+    ks = cfg.rand_ks();
+    s = env.gen.import_spec(
+        q,
+        kek,
+        ($urandom_range(
+            1, 0
+        ) == 1) ? ALG_KWP_IMPORT : ALG_KW_IMPORT,
+        attr(
+            u, ks, USE_CMAC
+        ),
+        jice_ctx_table::rand_key()
+    );
     s.label = $sformatf("%s: import of a CMAC key into context %0d", what, u);
     imp = env.gen.build(s);
     if (imp.refs[0].status != ST_OK) begin
-      jice_tb_log::error($sformatf(
-                         "test construction: %s predicted %s", imp.describe(), imp.refs[0].status.name()
-                         ));
+      jice_tb_log::error(
+          $sformatf("test construction: %s predicted %s", imp.describe(), imp.refs[0].status.name()
+          ));
     end
     nw = imp.refs[0].target_after(old);
     if (nw.state.usage != USE_CMAC || !nw.valid) begin
       jice_tb_log::error("test construction: the model's import target is not a CMAC context");
     end
     for (int k = 0; k < 3; k++) begin
-      pre.push_back(cm_job(u, q, dir_e'(k % 2), msg_len(1), either(old, nw), '{old},
-                           "CMAC job of U before the import in ring order"));
+      pre.push_back(cm_job(
+                    u,
+                    q,
+                    dir_e'(k % 2),
+                    msg_len(
+                        1
+                    ),
+                    either(
+                        old, nw
+                    ),
+                    '{old},
+                    "CMAC job of U before the import in ring order"
+                    ));
     end
     env.submit(imp);
     n_imports++;
     for (int k = 0; k < 3; k++) begin
-      post.push_back(cm_job(u, q, dir_e'(k % 2), msg_len(0), either(old, nw), '{nw},
-                            "CMAC job of U after the import in ring order"));
+      post.push_back(cm_job(
+                     u,
+                     q,
+                     dir_e'(k % 2),
+                     msg_len(
+                         0
+                     ),
+                     either(
+                         old, nw
+                     ),
+                     '{nw},
+                     "CMAC job of U after the import in ring order"
+                     ));
     end
     for (int k = 0; k < 8 && !imp.completed; k++) begin
       oq = rand_q();
       if (oq == q && cfg.num_queues > 1) oq = (q + 1) % cfg.num_queues;
-      oth.push_back(cm_job(u, oq, dir_e'(k % 2), msg_len(0), either(old, nw), '{old, nw},
-                           "CMAC job of U on another queue during the import"));
+      oth.push_back(cm_job(
+                    u,
+                    oq,
+                    dir_e'(k % 2),
+                    msg_len(
+                        0
+                    ),
+                    either(
+                        old, nw
+                    ),
+                    '{old, nw},
+                    "CMAC job of U on another queue during the import"
+                    ));
       repeat ($urandom_range(300, 50)) @(posedge env.ctl.clk);
     end
     while (!imp.completed) @(posedge env.ctl.clk);
@@ -337,10 +492,11 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     expect_done(pre, what);
     expect_done(post, what);
     expect_done(oth, what);
-    if (imp.cpl.status != ST_OK) jice_tb_log::error($sformatf("%s: import ended %s", what,
-                                                              imp.cpl.status.name()));
+    if (imp.cpl.status != ST_OK)
+      jice_tb_log::error($sformatf("%s: import ended %s", what, imp.cpl.status.name()));
     else expect_learnt(imp);
     check_ring_order(oth, what);
+    drop_watch();
     n_imp_pre += pre.size();
     n_imp_post += post.size();
     n_imp_either += oth.size();
@@ -355,7 +511,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   task zeroize_round(int unsigned r, int unsigned z);
     jice_ctx_info_t  old;
     jice_ctx_info_t  gone;
-    jice_job         jl    [$];
+    jice_job         jl      [$];
     jice_job         j;
     krsp_e           st;
     longint unsigned acc;
@@ -367,9 +523,20 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     old  = env.ctxs.get(z);
     gone = gone_info();
     for (int unsigned k = 0; k < 3 * cfg.num_queues && k < 16; k++) begin
-      jl.push_back(cm_job(z, k % cfg.num_queues, dir_e'(k % 2),
-                          (k < cfg.num_queues) ? 1536 + $urandom_range(1024, 0) : msg_len(0), old,
-                          '{old, gone}, "CMAC job of a context queued before its zeroize", 1'b1));
+      jl.push_back(cm_job(
+                   z,
+                   k % cfg.num_queues,
+                   dir_e'(k % 2),
+                   (k < cfg.num_queues) ? 1536 + $urandom_range(
+                       1024, 0
+                   ) : msg_len(
+                       0
+                   ),
+                   old,
+                   '{old, gone},
+                   "CMAC job of a context queued before its zeroize",
+                   1'b1
+                   ));
     end
     // The zeroize once a job of the context is under way (its doorbell rung and its
     // message read going).
@@ -391,8 +558,18 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     for (int k = 0; k < 6 && !done_z; k++) begin
       repeat ($urandom_range(200, 40)) @(posedge env.ctl.clk);
       if (done_z) break;
-      jl.push_back(cm_job(z, rand_q(), dir_e'(k % 2), msg_len(0), old, '{old, gone},
-                          "CMAC job of a context rung during its zeroize", 1'b1));
+      jl.push_back(cm_job(
+                   z,
+                   rand_q(),
+                   dir_e'(k % 2),
+                   msg_len(
+                       0
+                   ),
+                   old,
+                   '{old, gone},
+                   "CMAC job of a context rung during its zeroize",
+                   1'b1
+                   ));
     end
     while (!done_z) @(posedge env.ctl.clk);
     if (st != KRSP_DONE) begin
@@ -401,8 +578,17 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     end
     env.ctxs.zeroized(z);
     for (int k = 0; k < 3; k++) begin
-      jl.push_back(cm_job(z, rand_q(), dir_e'(k % 2), msg_len(0), old, '{gone},
-                          "CMAC job of a context after its zeroize"));
+      jl.push_back(cm_job(
+                   z,
+                   rand_q(),
+                   dir_e'(k % 2),
+                   msg_len(
+                       0
+                   ),
+                   old,
+                   '{gone},
+                   "CMAC job of a context after its zeroize"
+                   ));
     end
     wait_mine();
     expect_done(jl, what);
@@ -414,17 +600,34 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
       else n_zero_clean++;
       if (j.done_cycle < acc && j.cpl.status == ST_CTX_INVALID) begin
         jice_tb_log::error($sformatf(
-                           "%s: %s completed at %0d CTX_INVALID before the zeroize was accepted at %0d",
+                           {
+                             "%s: %s completed at %0d CTX_INVALID before the zeroize was accepted ",
+                             "at %0d"
+                           },
                            what,
                            j.describe(),
                            j.done_cycle,
                            acc
                            ));
       end
+      if (read_before(
+              j, acc
+          ) && j.cpl.status == ST_CTX_INVALID && j.cpl.err_phase == PH_DISPATCH) begin
+        jice_tb_log::error($sformatf(
+                           "%s: %s read its message before the zeroize was accepted at %0d, %s",
+                           what,
+                           j.describe(),
+                           acc,
+                           "but ended CTX_INVALID at dispatch"
+                           ));
+      end
       if (j.doorbell_start > acc &&
           !(j.cpl.status == ST_CTX_INVALID && j.cpl.err_phase == PH_DISPATCH)) begin
         jice_tb_log::error($sformatf(
-                           "%s: %s rung at %0d after the zeroize was accepted at %0d ended %s phase %s",
+                           {
+                             "%s: %s rung at %0d after the zeroize was accepted at %0d ended %s ",
+                             "phase %s"
+                           },
                            what,
                            j.describe(),
                            j.doorbell_start,
@@ -434,8 +637,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                            ));
       end
     end
-    jice_tb_log::info($sformatf("%s: %0d jobs of context %0d, zeroize accepted at %0d", what,
-                                jl.size(), z, acc));
+    drop_watch();
+    jice_tb_log::info(
+        $sformatf("%s: %0d jobs of context %0d, zeroize accepted at %0d", what, jl.size(), z, acc));
   endtask
 
   virtual task body();
@@ -471,8 +675,17 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     wait_mine();
     env.phase_name = "cmac rekey: zeroize of the import target";
     zeroize_round(1, u);
-    imp = import_key(rand_q(), kek, ALG_KW_IMPORT, attr(u, cfg.rand_ks(), USE_CMAC),
-                     jice_ctx_table::rand_key(), '0, "import into a zeroized CMAC context");
+    imp = import_key(
+        rand_q(),
+        kek,
+        ALG_KW_IMPORT,
+        attr(
+            u, cfg.rand_ks(), USE_CMAC
+        ),
+        jice_ctx_table::rand_key(),
+        '0,
+        "import into a zeroized CMAC context"
+    );
     while (!imp.completed) @(posedge env.ctl.clk);
     expect_learnt(imp);
     cmac_on(u, 4, "CMAC job after the import into a zeroized context");
@@ -482,12 +695,14 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     expect_cmac_checked(n_cmac);
     jice_tb_log::info($sformatf(
                       {
-                        "installs: %0d jobs completed before the acceptance, %0d drained with ",
+                        "installs: %0d jobs read before the acceptance (old key), %0d completed ",
+                        "before it, %0d drained with ",
                         "the old key after it, %0d rung during the install (new key), %0d after; ",
                         "imports: %0d before, %0d after in ring order, %0d on other queues; ",
                         "zeroize: %0d clean, %0d killed in flight, %0d refused at dispatch; ",
                         "%0d background jobs"
                       },
+                      n_read_old,
                       n_before_old,
                       n_drained_old,
                       n_rung_new,
@@ -501,6 +716,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                       n_bg
                       ));
     if (n_rung_new == 0) jice_tb_log::error("no CMAC job was rung during an install");
+    if (n_read_old == 0) jice_tb_log::error("no CMAC job read its message before an install");
     if (n_drained_old == 0) begin
       jice_tb_log::error("no CMAC job completed with the old key after an install's acceptance");
     end
