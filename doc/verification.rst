@@ -531,7 +531,12 @@ model, and every test ends with the final checks above.
   of the decryptions (``+FORGE_PCT``, 10 percent by default) is forged after the model
   encrypted it (one bit of the expected tag, the ciphertext or the AAD flipped); the model
   must predict ``AUTH_FAIL`` for each, and the count of ``AUTH_FAIL`` completions must equal
-  the count of forged jobs.
+  the count of forged jobs. Where the configuration builds CMAC, AES-CMAC jobs
+  (``+CMAC_JOBS``, a quarter of the GCM jobs by default: 15 beside the 60) are spread evenly
+  among the GCM jobs on CMAC contexts of every configured key size (the GCM jobs keep to the
+  GCM contexts): either direction, MAC lengths 4..16, messages of 0..9 KiB, SG sources, a
+  tenth of the verifies with a wrong MAC or message, which the model must predict
+  ``AUTH_FAIL`` and which count with the forged jobs; every CMAC job must be checked.
 ``top_perf_la_4k``, ``top_perf_la_64b`` (zonal-gateway)
   The look-aside throughput targets of the requirement against the 50-cycle memory:
   0.92 output beats per cycle on 4 KiB AES-256 jobs with 32-byte AAD, and one completion
@@ -1047,6 +1052,28 @@ model, and every test ends with the final checks above.
   the whole word from the context table: USAGE 3 for the installed and the imported KEK, 0
   for a GCM install, a GCM import target and after the reinstall with usage GCM, 0 with
   VALID 0 after a zeroize of a KEK (its frames then ``CTX_INVALID``).
+``top_cmac_il``
+  AES-CMAC jobs on every queue in turn (every length class, MAC lengths 4, 8, 16 and others,
+  SG sources, failing verifies) while inline frames of both directions run on two GCM
+  contexts; then inline frames on a CMAC context whose policy allows inline frames, while
+  long CMAC jobs of that context run on every queue: each ends ``POLICY_DENIED`` with the
+  header kept and the rest zero (the model and the check rule typed into the test), the
+  same frame passes under usage GCM (model), bypass frames pass unchanged, and the
+  context's CMAC jobs end ``OK``; at least four refused frames must enter while they run.
+``top_cmac_rekey``
+  GCM and CMAC background jobs on every queue throughout. Three rounds of a key-load INSTALL
+  of a new CMAC key on a CMAC context with its CMAC jobs queued before it, rung during its
+  drain and after its response, each predicted under both keys (a verify's expected MAC
+  under one of them): a job whose message read began before the acceptance, or that
+  completed before it, must have used the old key, a job rung after it the new key, and per
+  queue in ring order no old key after the new one. Three rounds of a key import of a new
+  CMAC key (KW or KWP): on the import's queue, jobs before it in ring order with the old key
+  only, after it with the imported key only; on other queues either key in ring order. Then
+  a ZEROIZE of each of the two contexts with CMAC jobs queued on every queue (long messages
+  among them): completed before the acceptance clean, rung after it ``CTX_INVALID`` at
+  dispatch, a job whose message read began before it never ``CTX_INVALID`` at dispatch, at
+  least one chain killed in flight (``CTX_INVALID``, phase ``NONE``, no MAC); the contexts
+  then installed again by key-load and by key import and used.
 ``top_il_reset``
   Core reset twice with inline and look-aside traffic (TVALID and TREADY low in reset,
   CTRL, statistics, PN events and contexts cleared, no frame taken until INLINE_EN is set
@@ -1095,7 +1122,11 @@ Acceptance run
 ``dv/tests/accept_known_failures.txt``: ``top_accept_full``, the acceptance test of the
 requirement's look-aside use case with 10,000 random jobs per configuration (all queues,
 every key size of the configuration, IV lengths 1..64 bytes, AAD and payload 0..9 KiB,
-every tag length, both directions, SG lists), each matched against the reference model.
+every tag length, both directions, SG lists), each matched against the reference model,
+and 2,500 AES-CMAC jobs spread among them (``+CMAC_JOBS=2500``; added to the 10,000, so the
+GCM count stays the requirement's), which must span every key size in both directions,
+every MAC length 4..16, the empty message and one over 8 KiB, an SG source and a failing
+verify.
 
 What was run
 ------------

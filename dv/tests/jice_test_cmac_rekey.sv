@@ -48,6 +48,8 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   int unsigned      n_zero_kill;
   int unsigned      n_zero_disp;
   int unsigned      n_read_old;  // message read before an install's acceptance (old key)
+  int unsigned      n_queued_old;  // queued before it, read after it: old key
+  int unsigned      n_queued_new;  // queued before it, read after it: new key
   // Per job of a round: a watch over the first byte of its source, whose first burst tells
   // when the job's reads began (after its context read and chain open).
   jice_axi_err_rule watch[int unsigned];
@@ -66,6 +68,8 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     n_zero_kill   = 0;
     n_zero_disp   = 0;
     n_read_old    = 0;
+    n_queued_old  = 0;
+    n_queued_new  = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -153,10 +157,11 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   // A CMAC job of context c on queue q predicted under each of cands (in that order); a
   // verify's expected MAC is made under mk, so the candidates' predictions differ in the
   // status (verify) or in the MAC bytes (generate). kill_ok: the old candidate (index 0) may
-  // end killed by a zeroize in flight.
+  // end killed by a zeroize in flight. Each candidate's tag is its key: 0 the key before the
+  // round's command, 1 the one after it; first_key is the first candidate's.
   function jice_job cm_job(int unsigned c, int unsigned q, dir_e d, int unsigned n,
                            jice_ctx_info_t mk, jice_ctx_info_t cands[$], string label,
-                           bit kill_ok = 1'b0);
+                           bit kill_ok = 1'b0, int first_key = 0);
     jice_job_spec s;
     jice_job      j;
     s = env.gen.cmac_spec(q, c, d, n, $urandom_range(16, 4));
@@ -165,7 +170,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     j = env.gen.build(s);
     j.cands = cands;
     j.cand_tag = {};
-    foreach (cands[k]) j.cand_tag.push_back(k);
+    foreach (cands[k]) j.cand_tag.push_back(first_key + k);
     env.gen.predict(j);
     if (j.src_segs.size() > 0 && (s.pld.size() > 0 || d == DIR_DEC)) begin
       longint unsigned a;
@@ -201,6 +206,28 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     return watch.exists(j.id) && watch[j.id].hits > 0 && watch[j.id].first_hit_cycle + 2 < t;
   endfunction
 
+  // Waits until a job of l with a message of 1 KiB or more has begun its reads and is not
+  // completed; error after 300,000 cycles.
+  task wait_reading(jice_job l[$]);
+    longint unsigned t0;
+    bit              go;
+    t0 = env.ctl.cycle;
+    go = 1'b0;
+    while (!go) begin
+      foreach (l[k]) begin
+        if (l[k].spec.pld.size() >= 1024 && !l[k].completed && watch.exists(
+                l[k].id
+            ) && watch[l[k].id].hits > 0)
+          go = 1'b1;
+      end
+      if (env.ctl.cycle - t0 > 300_000) begin
+        jice_tb_log::error("no long CMAC message of the round began its reads");
+        break;
+      end
+      @(posedge env.ctl.clk);
+    end
+  endtask
+
   function void drop_watch();
     foreach (watch[k]) env.axi.remove_rule(watch[k]);
     watch.delete();
@@ -210,13 +237,18 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     return ($urandom_range(1, 0) == 1) ? a : b;
   endfunction
 
-  // Per queue in ring order: once a job used candidate 1 (the new key), none uses 0.
+  // The key a matched job used: 0 the one before the round's command, 1 the one after it.
+  static function int key_of(jice_job j);
+    return j.cand_tag[j.matched];
+  endfunction
+
+  // Per queue in ring order: once a job used the new key (1), none uses the old one (0).
   function void check_ring_order(jice_job l[$], string what);
     bit seen_new[int unsigned];
     l.sort() with (item.cr_seq);
     foreach (l[k]) begin
       if (!l[k].completed || l[k].matched < 0) continue;
-      if (l[k].matched == 1) seen_new[l[k].qid()] = 1'b1;
+      if (key_of(l[k]) == 1) seen_new[l[k].qid()] = 1'b1;
       else if (seen_new.exists(l[k].qid())) begin
         jice_tb_log::error($sformatf(
                            "%s: %s: the old key after a job of queue %0d used the new one",
@@ -277,7 +309,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                    t,
                    k % cfg.num_queues,
                    dir_e'(k % 2),
-                   msg_len(
+                   (k < 2) ? 1024 + $urandom_range(
+                       1024, 0
+                   ) : msg_len(
                        1
                    ),
                    either(
@@ -287,7 +321,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                    "CMAC job of T queued before the install"
                    ));
     end
-    repeat ($urandom_range(600, 100)) @(posedge env.ctl.clk);
+    // The install while a long message of T is being read (its chain open).
+    wait_reading(jl);
+    repeat ($urandom_range(300, 0)) @(posedge env.ctl.clk);
     done_i = 1'b0;
     fork
       begin
@@ -333,7 +369,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                        old, nw
                    ),
                    '{nw},
-                   "CMAC job of T after the install"
+                   "CMAC job of T after the install",
+                   1'b0,
+                   1
                    ));
     end
     wait_mine();
@@ -343,7 +381,8 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
       if (!j.completed || j.matched < 0) continue;
       if (read_before(j, acc)) begin
         n_read_old++;
-        if (j.matched != 0) begin
+        if (j.done_cycle > acc && key_of(j) == 0) n_drained_old++;
+        if (key_of(j) != 0) begin
           jice_tb_log::error($sformatf(
                              {
                                "%s: %s read its message from %0d, before the install was ",
@@ -360,7 +399,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
         n_after_new++;
       end else if (j.done_cycle < acc) begin
         n_before_old++;
-        if (j.matched != 0) begin
+        if (key_of(j) != 0) begin
           jice_tb_log::error($sformatf(
                              {
                                "%s: %s completed at %0d before the install was accepted at %0d, ",
@@ -374,7 +413,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
         end
       end else if (j.doorbell_start > acc) begin
         n_rung_new++;
-        if (j.matched != 1) begin
+        if (key_of(j) != 1) begin
           jice_tb_log::error($sformatf(
                              {
                                "%s: %s rung at %0d after the install was accepted at %0d, ",
@@ -386,8 +425,11 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                              acc
                              ));
         end
-      end else if (j.matched == 0) begin
-        n_drained_old++;
+      end else if (!read_before(j, acc)) begin
+        // Queued before the acceptance, read after it: dispatched before the hold (old key)
+        // or held (new key).
+        if (key_of(j) == 0) n_queued_old++;
+        else n_queued_new++;
       end
     end
     check_ring_order(jl, what);
@@ -466,7 +508,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                          old, nw
                      ),
                      '{nw},
-                     "CMAC job of U after the import in ring order"
+                     "CMAC job of U after the import in ring order",
+                     1'b0,
+                     1
                      ));
     end
     for (int k = 0; k < 8 && !imp.completed; k++) begin
@@ -511,13 +555,11 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   task zeroize_round(int unsigned r, int unsigned z);
     jice_ctx_info_t  old;
     jice_ctx_info_t  gone;
-    jice_job         jl      [$];
+    jice_job         jl     [$];
     jice_job         j;
     krsp_e           st;
     longint unsigned acc;
-    longint unsigned t0;
     bit              done_z;
-    bit              started;
     string           what;
     what = $sformatf("zeroize round %0d", r);
     old  = env.ctxs.get(z);
@@ -538,15 +580,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                    1'b1
                    ));
     end
-    // The zeroize once a job of the context is under way (its doorbell rung and its
-    // message read going).
-    t0      = env.ctl.cycle;
-    started = 1'b0;
-    while (!started && env.ctl.cycle - t0 < 200_000) begin
-      foreach (jl[k]) if (jl[k].doorbell_done != 0 && !jl[k].completed) started = 1'b1;
-      @(posedge env.ctl.clk);
-    end
-    repeat ($urandom_range(800, 300)) @(posedge env.ctl.clk);
+    // The zeroize while a long message of the context is being read (its chain open).
+    wait_reading(jl);
+    repeat ($urandom_range(300, 0)) @(posedge env.ctl.clk);
     done_z = 1'b0;
     fork
       begin
@@ -587,7 +623,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                    ),
                    old,
                    '{gone},
-                   "CMAC job of a context after its zeroize"
+                   "CMAC job of a context after its zeroize",
+                   1'b0,
+                   1
                    ));
     end
     wait_mine();
@@ -696,8 +734,9 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     jice_tb_log::info($sformatf(
                       {
                         "installs: %0d jobs read before the acceptance (old key), %0d completed ",
-                        "before it, %0d drained with ",
-                        "the old key after it, %0d rung during the install (new key), %0d after; ",
+                        "before it, %0d of those read before it completed after it, %0d queued ",
+                        "before it and read after it with the old key, %0d with the new one, ",
+                        "%0d rung during the install (new key), %0d after; ",
                         "imports: %0d before, %0d after in ring order, %0d on other queues; ",
                         "zeroize: %0d clean, %0d killed in flight, %0d refused at dispatch; ",
                         "%0d background jobs"
@@ -705,6 +744,8 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
                       n_read_old,
                       n_before_old,
                       n_drained_old,
+                      n_queued_old,
+                      n_queued_new,
                       n_rung_new,
                       n_after_new,
                       n_imp_pre,
