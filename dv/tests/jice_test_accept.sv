@@ -183,7 +183,8 @@ class jice_test_accept extends jice_test_base;
     if (n_dir.size() < 2) miss = {miss, " direction"};
     foreach (n_sg[k]) if (n_sg[k] == 0) miss = {miss, " SG list"};
     if (n_empty == 0) miss = {miss, " empty job"};
-    if (n_forged == 0) miss = {miss, " forged decryption"};
+    // n_forged also counts the failing CMAC verifies (n_cm_fail).
+    if (n_forged == n_cm_fail) miss = {miss, " forged decryption"};
     if (max_aad_n < BIG || max_pld_n < BIG) miss = {miss, " AAD or payload over 8 KiB"};
     jice_tb_log::info($sformatf(
                       {
@@ -201,7 +202,7 @@ class jice_test_accept extends jice_test_base;
                       n_sg[1],
                       n_sg[2],
                       n_empty,
-                      n_forged,
+                      n_forged - n_cm_fail,
                       max_aad_n,
                       max_pld_n
                       ));
