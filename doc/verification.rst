@@ -1134,6 +1134,30 @@ What was run
 Figures are from the runs named here; a test or target not named was not run for this
 section.
 
+AES-CMAC verification: the CMAC covergroup, ``top_cmac_il``, ``top_cmac_rekey`` and CMAC jobs in the acceptance test
+  ``make test CONFIG=body-controller
+  TESTS='^(top_cmac|top_cmac_il|top_cmac_mix|top_cmac_err|top_accept|top_random)$' JOBS=2``
+  and ``TESTS='^top_cmac_rekey$'`` on the same build: 7 passed, 0 failed. ``top_cmac_il`` 84
+  CMAC jobs beside 3,211 GCM frames (3,078 submitted while CMAC jobs were outstanding), 244
+  frames on a CMAC context ``POLICY_DENIED``, all while its CMAC jobs ran, 24 bypass frames
+  passed; ``top_cmac_rekey``: of the jobs queued before an install, 10 read their message
+  before the acceptance (old key; 4 of them completed after it), 6 completed before it, 5
+  queued before it and read after it used the new key, 39 rung during an install used the
+  new key, 12 after the responses; imports 9 jobs before and 9 after in ring order, 24 on
+  other queues; zeroize 4 chains killed in flight (``CTX_INVALID``, phase ``NONE``), 26 jobs
+  ``CTX_INVALID`` at dispatch, 475 background jobs; ``top_accept`` 60 GCM and 15 CMAC jobs
+  (4 key size x direction pairs, 8 MAC lengths, one failing verify). ``make test
+  CONFIG=zonal-gateway
+  TESTS='^(top_cmac_il|top_cmac_rekey|top_accept|top_cmac|top_cmac_mix|top_cmac_err|top_random)$'
+  JOBS=2``: 7 passed, 0 failed (``top_cmac_il`` 332 CMAC jobs, 3,794 GCM frames, 244
+  refused frames; ``top_cmac_rekey`` 25 jobs read before an install's acceptance, 19 of them
+  completed after it with the old key, 27 queued before it used the new key, 32 rung during
+  the installs; zeroize 6 clean, 8 killed in flight, 31 at dispatch; ``top_accept`` 15 CMAC
+  jobs, 2 failing verifies). The runs of ``top_accept`` in both configurations were on the
+  builds before its span check counted the forged GCM decryptions apart from the failing
+  CMAC verifies (a change of that check's count only, not run since). ``top_accept_full`` (``make accept``) was
+  not run. Each new test was shown to fail on a copy of the tree with planted faults (never
+  in the product), body-controller: see below.
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
   ``make test CONFIG=body-controller TESTS='^(model_selftest|chain_.*)$' JOBS=2``: 5 passed,
