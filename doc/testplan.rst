@@ -767,7 +767,7 @@ checked.
        under usage GCM, bypass frames passed unchanged, the context's CMAC jobs OK
      - ``top_cmac_il``
      - ``cg_cmac.*``
-     - see :doc:`verification`, "What was run"
+     - tested
    * - Key rotation of CMAC contexts under GCM and CMAC traffic: by key-load INSTALL (jobs
        completed before the acceptance with the old key, jobs rung after it with the new
        key, ring order per queue, jobs after the response with the new key only) and by key
@@ -780,7 +780,7 @@ checked.
        status checked against the key it must have used
      - ``top_cmac_rekey``
      - ``cg_cmac.*``, ``jice_ctx_keyport.kill_c``, ``jice_fmt_chain.c_cm_kill_tok``
-     - see :doc:`verification`, "What was run"
+     - tested
    * - CMAC jobs in the random look-aside mix (about 15 percent, where CMAC_EN is 1)
      - ``top_random``
      - none
