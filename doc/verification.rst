@@ -1134,7 +1134,7 @@ What was run
 Figures are from the runs named here; a test or target not named was not run for this
 section.
 
-AES-CMAC verification: the CMAC covergroup, ``top_cmac_il``, ``top_cmac_rekey`` and CMAC jobs in the acceptance test
+CMAC verification (``cg_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, CMAC in ``top_accept``)
   ``make test CONFIG=body-controller
   TESTS='^(top_cmac|top_cmac_il|top_cmac_mix|top_cmac_err|top_accept|top_random)$' JOBS=2``
   and ``TESTS='^top_cmac_rekey$'`` on the same build: 7 passed, 0 failed. ``top_cmac_il`` 84
@@ -1155,9 +1155,19 @@ AES-CMAC verification: the CMAC covergroup, ``top_cmac_il``, ``top_cmac_rekey`` 
   the installs; zeroize 6 clean, 8 killed in flight, 31 at dispatch; ``top_accept`` 15 CMAC
   jobs, 2 failing verifies). The runs of ``top_accept`` in both configurations were on the
   builds before its span check counted the forged GCM decryptions apart from the failing
-  CMAC verifies (a change of that check's count only, not run since). ``top_accept_full`` (``make accept``) was
-  not run. Each new test was shown to fail on a copy of the tree with planted faults (never
-  in the product), body-controller: see below.
+  CMAC verifies (a change of that check's count only, not run since). ``top_accept_full``
+  (``make accept``) was not run. ``make lint``: pass (both configurations). Each new test
+  was run against planted faults on a copy of the tree (never in the product), at
+  body-controller (``make test TESTS='^(top_cmac_il|top_cmac_rekey|top_accept)$'`` in the
+  copy): 0 passed, 3 failed, each by its own fault. With the usage term removed from the
+  inline check's policy refusal (``jice_stream_check``, ``pol_bad``), ``top_cmac_il``
+  passes its first part and fails on the frames of the CMAC context (egress with
+  ciphertext where zeros are expected); with no hold set for a key-load INSTALL
+  (``jice_ctx_keyport``, ``hold_set`` of ``KCMD_INSTALL``), ``top_cmac_rekey`` fails with
+  jobs rung after the acceptance run under the old key; with the acceptance test's CMAC
+  predictions made under a key with one bit flipped (an expectation flipped in the copy's
+  test), ``top_accept`` fails with MAC bytes and verify statuses that do not match.
+
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
   ``make test CONFIG=body-controller TESTS='^(model_selftest|chain_.*)$' JOBS=2``: 5 passed,

@@ -12,8 +12,8 @@ and usage CMAC in the context store; all connected at ``jice_top``. Where the bu
 differs in detail from the text, the text says "as built". Verified by the top-level CMAC
 tests against the reference model (``top_cmac``, ``top_cmac_err``, ``top_cmac_mix``,
 ``top_cmac_il``, ``top_cmac_rekey``, CMAC jobs in ``top_random`` and ``top_accept``; both
-configurations) and measured by ``top_perf_cmac_16b``,
-``_64b``, ``_4k``, ``_4k8`` and ``_mix`` at zonal-gateway ("Budget at zonal-gateway",
+configurations) and measured by ``top_perf_cmac_16b``, ``_64b``, ``_4k``, ``_4k8`` and
+``_mix`` at zonal-gateway ("Budget at zonal-gateway",
 measured figures; :doc:`../verification`, "What was run"). The chain unit bench runs
 imports only.
 
@@ -571,8 +571,8 @@ Cover points
 
 As built (``JICE_COVER``; listed in ``dv/coverage/cover_points.txt`` with those of the MAC
 writer ``jice_wdma_macw``, the route stage's ``mac_c`` and the scheduler's ``c_cmac_ok``, so
-``make coverage`` requires each of them in both configurations): ``jice_fmt_chain``: ``c_cm_gen``, ``c_cm_ver``,
-``c_cm_two_ready``, ``c_cm_err_pld``, ``c_cm_err_sg``, ``c_cm_err_tag``,
+``make coverage`` requires each of them in both configurations): ``jice_fmt_chain``:
+``c_cm_gen``, ``c_cm_ver``, ``c_cm_two_ready``, ``c_cm_err_pld``, ``c_cm_err_sg``, ``c_cm_err_tag``,
 ``c_cm_abort_load``, ``c_cm_abort_run``, ``c_cm_kill_tok``, ``c_cm_sgm``, ``c_cm_endw_tok``,
 ``c_cm_res_two``; ``jice_fmt_chain_cmac``: ``c_byp`` (bypass fold), ``c_fold_late`` (a fold
 after its return), ``c_fold_two`` (two chains folding in consecutive cycles), ``c_sg_zero``,
