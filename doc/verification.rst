@@ -1167,6 +1167,15 @@ CMAC verification (``cg_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, CMAC in ``t
   jobs rung after the acceptance run under the old key; with the acceptance test's CMAC
   predictions made under a key with one bit flipped (an expectation flipped in the copy's
   test), ``top_accept`` fails with MAC bytes and verify statuses that do not match.
+  ``make coverage CONFIG=body-controller
+  TESTS='^(top_cmac|top_cmac_il|top_cmac_rekey|top_accept)$' JOBS=2``, a partial run (the
+  four tests passed in the coverage build; the run fails as a partial run must, on the line
+  and branch figures and the cover points those four tests do not reach): every
+  ``cg_cmac`` line hit at body-controller (``x_ks_dir`` AES-128 both directions 541 hits,
+  AES-256 224; ``cp_tl`` 4 of 4 bins, ``cp_len`` 7 of 7, ``cp_ver`` 2 of 2, ``cp_src_sg`` 2
+  of 2; 765 samples); of the CMAC ``JICE_COVER`` lines, all but the error, abort and SG
+  mismatch points (``top_cmac_err``, not in that run) and ``jice_fmt_chain.c_cm_res_two``
+  hit. The coverage build of zonal-gateway (AES-192 lines of ``cg_cmac``) was not run.
 
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
