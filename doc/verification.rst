@@ -1153,9 +1153,10 @@ CMAC verification (``cg_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, CMAC in ``t
   refused frames; ``top_cmac_rekey`` 25 jobs read before an install's acceptance, 19 of them
   completed after it with the old key, 27 queued before it used the new key, 32 rung during
   the installs; zeroize 6 clean, 8 killed in flight, 31 at dispatch; ``top_accept`` 15 CMAC
-  jobs, 2 failing verifies). The runs of ``top_accept`` in both configurations were on the
-  builds before its span check counted the forged GCM decryptions apart from the failing
-  CMAC verifies (a change of that check's count only, not run since). ``top_accept_full``
+  jobs, 2 failing verifies). These runs of ``top_accept`` were on the builds before its span
+  check counted the forged GCM decryptions apart from the failing CMAC verifies (a change
+  of that check's count only); with it, ``top_accept`` passed at body-controller in the
+  coverage run below and was not run again at zonal-gateway. ``top_accept_full``
   (``make accept``) was not run. ``make lint``: pass (both configurations). Each new test
   was run against planted faults on a copy of the tree (never in the product), at
   body-controller (``make test TESTS='^(top_cmac_il|top_cmac_rekey|top_accept)$'`` in the
