@@ -531,7 +531,12 @@ model, and every test ends with the final checks above.
   of the decryptions (``+FORGE_PCT``, 10 percent by default) is forged after the model
   encrypted it (one bit of the expected tag, the ciphertext or the AAD flipped); the model
   must predict ``AUTH_FAIL`` for each, and the count of ``AUTH_FAIL`` completions must equal
-  the count of forged jobs.
+  the count of forged jobs. Where the configuration builds CMAC, AES-CMAC jobs
+  (``+CMAC_JOBS``, a quarter of the GCM jobs by default: 15 beside the 60) are spread evenly
+  among the GCM jobs on CMAC contexts of every configured key size (the GCM jobs keep to the
+  GCM contexts): either direction, MAC lengths 4..16, messages of 0..9 KiB, SG sources, a
+  tenth of the verifies with a wrong MAC or message, which the model must predict
+  ``AUTH_FAIL`` and which count with the forged jobs; every CMAC job must be checked.
 ``top_perf_la_4k``, ``top_perf_la_64b`` (zonal-gateway)
   The look-aside throughput targets of the requirement against the 50-cycle memory:
   0.92 output beats per cycle on 4 KiB AES-256 jobs with 32-byte AAD, and one completion
@@ -1047,6 +1052,28 @@ model, and every test ends with the final checks above.
   the whole word from the context table: USAGE 3 for the installed and the imported KEK, 0
   for a GCM install, a GCM import target and after the reinstall with usage GCM, 0 with
   VALID 0 after a zeroize of a KEK (its frames then ``CTX_INVALID``).
+``top_cmac_il``
+  AES-CMAC jobs on every queue in turn (every length class, MAC lengths 4, 8, 16 and others,
+  SG sources, failing verifies) while inline frames of both directions run on two GCM
+  contexts; then inline frames on a CMAC context whose policy allows inline frames, while
+  long CMAC jobs of that context run on every queue: each ends ``POLICY_DENIED`` with the
+  header kept and the rest zero (the model and the check rule typed into the test), the
+  same frame passes under usage GCM (model), bypass frames pass unchanged, and the
+  context's CMAC jobs end ``OK``; at least four refused frames must enter while they run.
+``top_cmac_rekey``
+  GCM and CMAC background jobs on every queue throughout. Three rounds of a key-load INSTALL
+  of a new CMAC key on a CMAC context with its CMAC jobs queued before it, rung during its
+  drain and after its response, each predicted under both keys (a verify's expected MAC
+  under one of them): a job whose message read began before the acceptance, or that
+  completed before it, must have used the old key, a job rung after it the new key, and per
+  queue in ring order no old key after the new one. Three rounds of a key import of a new
+  CMAC key (KW or KWP): on the import's queue, jobs before it in ring order with the old key
+  only, after it with the imported key only; on other queues either key in ring order. Then
+  a ZEROIZE of each of the two contexts with CMAC jobs queued on every queue (long messages
+  among them): completed before the acceptance clean, rung after it ``CTX_INVALID`` at
+  dispatch, a job whose message read began before it never ``CTX_INVALID`` at dispatch, at
+  least one chain killed in flight (``CTX_INVALID``, phase ``NONE``, no MAC); the contexts
+  then installed again by key-load and by key import and used.
 ``top_il_reset``
   Core reset twice with inline and look-aside traffic (TVALID and TREADY low in reset,
   CTRL, statistics, PN events and contexts cleared, no frame taken until INLINE_EN is set
@@ -1095,13 +1122,61 @@ Acceptance run
 ``dv/tests/accept_known_failures.txt``: ``top_accept_full``, the acceptance test of the
 requirement's look-aside use case with 10,000 random jobs per configuration (all queues,
 every key size of the configuration, IV lengths 1..64 bytes, AAD and payload 0..9 KiB,
-every tag length, both directions, SG lists), each matched against the reference model.
+every tag length, both directions, SG lists), each matched against the reference model,
+and 2,500 AES-CMAC jobs spread among them (``+CMAC_JOBS=2500``; added to the 10,000, so the
+GCM count stays the requirement's), which must span every key size in both directions,
+every MAC length 4..16, the empty message and one over 8 KiB, an SG source and a failing
+verify.
 
 What was run
 ------------
 
 Figures are from the runs named here; a test or target not named was not run for this
 section.
+
+CMAC verification (``cg_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, CMAC in ``top_accept``)
+  ``make test CONFIG=body-controller
+  TESTS='^(top_cmac|top_cmac_il|top_cmac_mix|top_cmac_err|top_accept|top_random)$' JOBS=2``
+  and ``TESTS='^top_cmac_rekey$'`` on the same build: 7 passed, 0 failed. ``top_cmac_il`` 84
+  CMAC jobs beside 3,211 GCM frames (3,078 submitted while CMAC jobs were outstanding), 244
+  frames on a CMAC context ``POLICY_DENIED``, all while its CMAC jobs ran, 24 bypass frames
+  passed; ``top_cmac_rekey``: of the jobs queued before an install, 10 read their message
+  before the acceptance (old key; 4 of them completed after it), 6 completed before it, 5
+  queued before it and read after it used the new key, 39 rung during an install used the
+  new key, 12 after the responses; imports 9 jobs before and 9 after in ring order, 24 on
+  other queues; zeroize 4 chains killed in flight (``CTX_INVALID``, phase ``NONE``), 26 jobs
+  ``CTX_INVALID`` at dispatch, 475 background jobs; ``top_accept`` 60 GCM and 15 CMAC jobs
+  (4 key size x direction pairs, 8 MAC lengths, one failing verify). ``make test
+  CONFIG=zonal-gateway
+  TESTS='^(top_cmac_il|top_cmac_rekey|top_accept|top_cmac|top_cmac_mix|top_cmac_err|top_random)$'
+  JOBS=2``: 7 passed, 0 failed (``top_cmac_il`` 332 CMAC jobs, 3,794 GCM frames, 244
+  refused frames; ``top_cmac_rekey`` 25 jobs read before an install's acceptance, 19 of them
+  completed after it with the old key, 27 queued before it used the new key, 32 rung during
+  the installs; zeroize 6 clean, 8 killed in flight, 31 at dispatch; ``top_accept`` 15 CMAC
+  jobs, 2 failing verifies). These runs of ``top_accept`` were on the builds before its span
+  check counted the forged GCM decryptions apart from the failing CMAC verifies (a change
+  of that check's count only); with it, ``top_accept`` passed at body-controller in the
+  coverage run below and was not run again at zonal-gateway. ``top_accept_full``
+  (``make accept``) was not run. ``make lint``: pass (both configurations). Each new test
+  was run against planted faults on a copy of the tree (never in the product), at
+  body-controller (``make test TESTS='^(top_cmac_il|top_cmac_rekey|top_accept)$'`` in the
+  copy): 0 passed, 3 failed, each by its own fault. With the usage term removed from the
+  inline check's policy refusal (``jice_stream_check``, ``pol_bad``), ``top_cmac_il``
+  passes its first part and fails on the frames of the CMAC context (egress with
+  ciphertext where zeros are expected); with no hold set for a key-load INSTALL
+  (``jice_ctx_keyport``, ``hold_set`` of ``KCMD_INSTALL``), ``top_cmac_rekey`` fails with
+  jobs rung after the acceptance run under the old key; with the acceptance test's CMAC
+  predictions made under a key with one bit flipped (an expectation flipped in the copy's
+  test), ``top_accept`` fails with MAC bytes and verify statuses that do not match.
+  ``make coverage CONFIG=body-controller
+  TESTS='^(top_cmac|top_cmac_il|top_cmac_rekey|top_accept)$' JOBS=2``, a partial run (the
+  four tests passed in the coverage build; the run fails as a partial run must, on the line
+  and branch figures and the cover points those four tests do not reach): every
+  ``cg_cmac`` line hit at body-controller (``x_ks_dir`` AES-128 both directions 541 hits,
+  AES-256 224; ``cp_tl`` 4 of 4 bins, ``cp_len`` 7 of 7, ``cp_ver`` 2 of 2, ``cp_src_sg`` 2
+  of 2; 765 samples); of the CMAC ``JICE_COVER`` lines, all but the error, abort and SG
+  mismatch points (``top_cmac_err``, not in that run) and ``jice_fmt_chain.c_cm_res_two``
+  hit. The coverage build of zonal-gateway (AES-192 lines of ``cg_cmac``) was not run.
 
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
