@@ -370,8 +370,10 @@ Software zeroes the ring, then polls the entry at its consumer index until PHASE
 expected value (1 on the first lap, 0 on the second, and so on).
 
 Completion of a key import: COOKIE, STATUS (``OK``, ``UNWRAP_FAIL``, ``DESC_MALFORMED``,
-``CTX_INVALID``, ``POLICY_DENIED``, ``RD_SLVERR``, ``RD_DECERR``, ``ABORTED``), ERR_PHASE
-(``NONE``, ``BLOB``, ``DISPATCH``), QUEUE, CTX (the KEK context of the descriptor), PHASE as
+``CTX_INVALID``, ``POLICY_DENIED``, ``RD_SLVERR``, ``RD_DECERR``, ``ABORTED``; with the
+safety mechanisms, specified and not yet built in RTL, also ``ECC_ERR`` and
+``CTX_FAULT``), ERR_PHASE (``NONE``, ``BLOB``, ``DISPATCH``; also ``CTX`` and ``BUF``),
+QUEUE, CTX (the KEK context of the descriptor), PHASE as
 for every record, BYTES zero (an import writes no destination byte). The target context is
 the one of the descriptor; the cookie identifies the import to software.
 
@@ -402,7 +404,19 @@ Code  Name             Meaning
 14    KEY_REFUSED      key import: the unwrap passed but the install refused the key
                        (an XTS key pair with Key1 equal to Key2, as the key-load port's
                        ``BAD_KEY2``); the target context is untouched
+15    ECC_ERR          an uncorrectable ECC error in a word the job needed (specified;
+                       not yet built in RTL): in a context word (ERR_PHASE ``CTX``)
+                       nothing was written and the context is in FAULT; in a data buffer
+                       (``BUF``, or the field's phase for the read reorder storage) the
+                       bytes written before the error stay, no tag was written
+16    CTX_FAULT        the context is in FAULT after an uncorrectable error in one of its
+                       words, until its install or zeroize (specified; not yet built in
+                       RTL); nothing read or written
 ====  ===============  ==============================================================
+
+Codes 15 and 16 belong to the safety mechanisms (:doc:`units/safety`, "Error handling:
+context words", "Error handling: data buffers", "FAULT state"). ``ECC_ERR`` and
+``CTX_FAULT`` are also inline egress statuses and key import completion statuses.
 
 Error phases (``phase_e``)
 --------------------------
@@ -422,7 +436,19 @@ Code  Name        Where
 9     CPL_WR      writing a completion (the queue halts)
 10    DISPATCH    checks at dispatch: descriptor, context, policy
 11    BLOB        reading the wrapped blob of a key import
+12    CTX         the job's context words (status ``ECC_ERR``; specified; not yet
+                  built in RTL)
+13    BUF         an engine buffer after the read DMA: descriptor
+                  prefetch, job record, AES companion FIFO, output
+                  buffer, job-slot H powers, CMAC message buffer,
+                  tag result (status ``ECC_ERR``; specified; not yet
+                  built in RTL)
 ====  ==========  ================================================
+
+An uncorrectable error in the read reorder storage is reported with the phase of the field
+it was read for (``SG``, ``IV``, ``AAD``, ``PLD``, ``ETAG``, ``BLOB``), as a read error of
+that beat would be; in a descriptor beat it halts the queue with halt phase ``DESC``.
+``CTX_FAULT`` is found at dispatch (``DISPATCH``).
 
 A job reports its first error. A read error ends the job at once (the formatter's NULL token);
 data already written stays. A write error is recorded and the job runs to its end.
@@ -519,8 +545,28 @@ Response code   Meaning
                 release, which refuses every XTS install with ``BAD_USAGE``
 ==============  =====================================================================
 
-The response code (``krsp_e``) is 3 bits wide with ``BAD_USAGE`` and ``BAD_KEY2``; 6 and 7
-are not used.
+The response code (``krsp_e``) is 3 bits wide with ``BAD_USAGE`` and ``BAD_KEY2``. The
+safety mechanisms (:doc:`units/safety`; specified; not yet built in RTL) take the two
+remaining codes:
+
+==============  =====================================================================
+Response code   Meaning
+==============  =====================================================================
+6 BAD_PARITY    INSTALL with a key-load port parity error (``KEY_PARITY`` = 1): a
+                byte the command stores (key, Key2, SSCI or salt) with even parity
+                and its parity bit; nothing changed (checked after ``BAD_USAGE``,
+                before ``BAD_KEY2``)
+7 ECC_ERR       INSTALL ended by an uncorrectable ECC error: in the context's state
+                word read for the merge (nothing written), or in the companion word
+                of its HKEY token (key, state and salt written, H powers not; the
+                context is in FAULT until an install or zeroize of it succeeds)
+==============  =====================================================================
+
+Parity (with ``KEY_PARITY`` = 1, both shipped configurations): one odd-parity bit per byte
+of each key word, ``key_par`` (32 bits, bit *i* for key bits ``[8i+7:8i]``), ``key2_par``
+(32), ``ssci_par`` (4) and ``salt_par`` (12), on the pins of :doc:`interfaces`, "Next
+release: safety mechanisms"; a byte with its parity bit has an odd number of ones. Only
+the bytes the command stores are checked.
 
 Install of context *c*: new jobs of *c* are held from acceptance; jobs of *c* already
 dispatched finish with the old key; then the key, size, policy, XPN flag, SSCI and salt are
@@ -563,7 +609,8 @@ AAD_LEN header bytes; with offset, A also covers the CONF_OFS bytes after the he
 rest. Transmit appends the 16-byte ICV; receive strips the last 16 bytes as the ICV.
 
 Egress status (``il_egress_t``, egress tuser of the last beat): [7:0] status code (OK,
-AUTH_FAIL, CTX_INVALID, POLICY_DENIED, PN_INVALID, REPLAY), [15:8] context index, [95:16]
+AUTH_FAIL, CTX_INVALID, POLICY_DENIED, PN_INVALID, REPLAY; with the safety mechanisms,
+specified and not yet built in RTL, also ECC_ERR and CTX_FAULT), [15:8] context index, [95:16]
 zero; ``tuser`` is zero on every other beat. A frame that fails a check made before
 encryption leaves with every byte after the AAD_LEN header zeroed and, on transmit, a zero
 ICV.

@@ -28,6 +28,7 @@ registers, configured by parameters (zonal-gateway and body-controller configura
    units/ctx
    units/regs
    units/stream
+   units/safety
    model
    verification
    testplan

@@ -695,3 +695,77 @@ CMAC's ``tag_cmac_t`` and ``tag_cmac_mac_t`` are in the list above; the CMAC res
 ``chain_res_t`` (no ``tag_cmac_res_t``). The internal records ``fmt_copen_t`` (with ``aux``,
 ``tag_len``, ``sg``, ``sg_cnt``) and ``xopen_t`` are in ``jice_fmt_pkg`` (:doc:`units/cmac`,
 "Opening a CMAC chain"; :doc:`units/xts`, "Tweak chains").
+
+Next release: safety mechanisms
+-------------------------------
+
+Specified; not yet built in RTL (:doc:`units/safety`). Ports and definitions that the
+safety mechanisms add; the built ports above are unchanged until then.
+
+Top-level pins of ``jice_top`` (with the key-load port and ``irq_o``):
+
+.. code-block:: systemverilog
+
+     // key-load port: odd parity per byte of each key word (KEY_PARITY; ignored without it)
+     input  logic [      KEY_W/8-1:0] key_req_key_par_i,   // bit i: key bits [8i+7:8i]
+     input  logic [      KEY_W/8-1:0] key_req_key2_par_i,  // bit i: Key2 bits [8i+7:8i]
+     input  logic [     SSCI_W/8-1:0] key_req_ssci_par_i,  // bit i: SSCI bits [8i+7:8i]
+     input  logic [     SALT_W/8-1:0] key_req_salt_par_i,  // bit i: salt bits [8i+7:8i]
+     // safety alarms (core clock domain, from flops)
+     output logic                     alarm_ce_o,          // high the cycle after a cycle
+                                                           // with a corrected error
+     output logic                     alarm_fatal_o        // IRQ_STATUS.ECC_FATAL
+
+Parameter ``KEY_PARITY`` (bit) of ``jice_top``, 1 in both shipped configurations (a new
+line ``KEY_PARITY=1`` in each ``cfg/`` file, and in every bench that takes the
+configuration's parameters), passed to ``jice_ctx``.
+
+Internal ports:
+
+=====================  ======================================================================
+Unit                   Added ports
+=====================  ======================================================================
+``jice_ram_1p``,       ``flip_i`` (stored width): XOR mask on the stored word of this cycle's
+``jice_ram_1r1w``      write, after the encoder; 0 in every other cycle and with ``ECC = 0``
+``jice_fifo``          parameters ``ECC``, ``OUT_REG``; ``flip_i`` (stored width) applied to
+                       the pushed word
+every owner of a       ``ecc_evt_o`` (``ecc_evt_t``, one per class it owns, from a register);
+class (ctx, rdma,      ``ecc_inj_i`` (``ecc_inj_t``, from ``jice_regs``); ``ecc_inj_done_o``
+sched, aes, outseq,    (one bit per class it owns, a one-cycle pulse in the cycle after the
+ghash, fmt, stream,    flipped write)
+tag)
+``jice_regs``          ``ecc_evt_i[ECC_CLASSES]``, ``ecc_inj_o``,
+                       ``ecc_inj_done_i[ECC_CLASSES]``, ``alarm_ce_o``, ``alarm_fatal_o``;
+                       CTX_STATUS.FAULT from ``attr_rsp_fault_i``
+``jice_ctx``           ``kreq_i`` gains the four parity fields; ``ctx_fault_o[NUM_CTX]`` (to
+                       the scheduler, the formatter and the inline unit, from flops);
+                       ``attr_rsp_fault_o``; ``h_err_i`` (the HKEY token's companion word
+                       was uncorrectable, from the route stage, with ``h_valid_i``);
+                       ``rd_rsp_o`` gains ``ue`` (an uncorrectable word in the answer) and
+                       ``fault``
+``jice_sched``         ``ctx_fault_i[NUM_CTX]`` (dispatch check ``CTX_FAULT``)
+``jice_route``         ``kill_i`` (slot killed by GHASH, class ``SLOT_KEY``), ``h_err_o``
+``jice_ghash``         ``kill_o`` (valid and slot)
+=====================  ======================================================================
+
+Shared definitions to add to ``jice_pkg`` (the integrator fixes them from this list):
+
+============================  ================================================================
+Definition                    Content
+============================  ================================================================
+``ECC_CLASSES``               14
+``ecc_class_e``               4 bits: 0 ``EC_CTX_KEY`` .. 13 ``EC_TAGRES`` (:doc:`units/safety`,
+                              "Array classes")
+``ecc_evt_t``                 ``ce`` (2 bits), ``ue``, ``ce_addr`` (16), ``ue_addr`` (16)
+``ecc_inj_t``                 ``armed``, ``cls`` (``ecc_class_e``), ``dbl``, ``pos0`` (10),
+                              ``pos1`` (10), ``lock``
+``status_e``                  ``ST_ECC_ERR`` = 15, ``ST_CTX_FAULT`` = 16
+``phase_e``                   ``PH_CTX`` = 12, ``PH_BUF`` = 13
+``krsp_e``                    ``KRSP_BAD_PARITY`` = 6, ``KRSP_ECC_ERR`` = 7
+``kreq_t``                    ``key_par`` (32), ``key2_par`` (32), ``ssci_par`` (4),
+                              ``salt_par`` (12)
+``comp_t``, ``obuf_t``        unchanged; the control copies hold their fields but ``data``
+============================  ================================================================
+
+``jice_ram_macro_pkg`` (common cells) gains ``ram_rd_lat(depth, width, ecc)``
+(:doc:`units/safety`, "Read latency").

@@ -43,7 +43,9 @@ Offset   Name           Access  Fields
 0x030    IRQ_STATUS     RW1C    [7:0] queue q completion interrupt (after coalescing);
                                 [15:8] queue q halted; [16] PN threshold event FIFO not
                                 empty (clears only when the FIFO is empty); [17] a queue
-                                flush finished; [18] a key-load command finished
+                                flush finished; [18] a key-load command finished;
+                                [19] ECC_CE, [20] ECC_FATAL (`Safety registers`_;
+                                specified; not yet built in RTL)
 0x034    IRQ_ENABLE     RW      same bits; ``irq_o`` = OR of IRQ_STATUS AND IRQ_ENABLE
 0x040    PN_EVT         RO      a read pops one event: [31] VALID (an event was returned),
                                 [7:0] context index whose transmit PN crossed its threshold
@@ -294,7 +296,8 @@ Offset   Name           Access  Added fields
                                 after a zeroize)
 =======  =============  ======  ==============================================================
 
-CTX_STATUS bit 7 is taken by RX_EXH; bits [15:10] and [3:2] stay zero. No register returns
+CTX_STATUS bit 7 is taken by RX_EXH; bits [15:10] and [3:2] stay zero, except [10] FAULT
+of the safety mechanisms (`Safety registers`_; specified; not yet built in RTL). No register returns
 an inverse-cipher key, a Key2, an unwrapped key or a KEK: the attribute window reads the
 state word only (:doc:`units/ctx`).
 
@@ -305,3 +308,68 @@ Per queue, each completion written with the descriptor IRQ bit set (after its B 
 increments a pending count. The queue's IRQ_STATUS bit is set when the count reaches
 Q_COAL_CNT, or when Q_COAL_TIMER is not zero and that many core cycles have passed since the
 first pending completion; either clears the count and stops the timer.
+
+Safety registers
+----------------
+
+Specified; not yet built in RTL (:doc:`units/safety`). The block of the safety mechanisms
+is at 0x600 .. 0x6AC, unused by every other register: ECC counts and addresses per array
+class, the scrubber's interval, the error injection and its lock. Reset values are 0 unless
+given. Array classes *c* (``ECC_CLASSES`` = 14): 0 CTX_KEY, 1 CTX_HPOW, 2 CTX_STATE, 3
+CTX_SALT, 4 ROB, 5 DESC, 6 JOB, 7 COMP, 8 OBUF_LA, 9 OBUF_IL, 10 SLOT_KEY, 11 CMSG, 12
+FRAME, 13 TAGRES (:doc:`units/safety`, "Array classes"). Addresses 0x614 .. 0x63C and
+0x6B0 .. 0x6FC are unmapped (PSLVERR, as every unmapped address).
+
+=============  ============  ======  ==========================================================
+Offset         Name          Access  Fields
+=============  ============  ======  ==========================================================
+0x600          ECC_CTRL      RW      [15:0] SCRUB_INTERVAL: core cycles between two scrub
+                                     reads of the context store; 0 (reset) turns the scrubber
+                                     off; [31:16] read 0
+0x604          ECC_SCRUB     RO      [7:0] the next context index of the scrubber's walk;
+                                     [31:16] walks completed since reset (wrapping)
+0x608          ECC_INJ       RW      [3:0] CLASS; [4] DOUBLE (0 one flip at POS0, 1 flips at
+                                     POS0 and POS1); [8] ARM: write 1 to arm (PSLVERR and no
+                                     effect while LOCK is set), 0 to disarm; reads 1 until
+                                     the flip has been applied to the next word written to
+                                     the class; [9] DONE (RO): 1 once the armed flip was
+                                     applied, 0 from the next arm; [31] LOCKED (RO): ECC_LOCK
+                                     .LOCK; other bits read 0
+0x60C          ECC_INJ_POS   RW      [9:0] POS0, [25:16] POS1: stored-bit positions in the
+                                     class's stored word (code word *w* at bits
+                                     ``[72w +: ...]``); a position at or above the stored
+                                     width flips nothing
+0x610          ECC_LOCK      RW      [0] LOCK: write-once, a write of 1 sets it until core
+                                     reset and disarms an armed injection; a write of 0 has
+                                     no effect
+0x640 + 8*c    ECC_CNT_c     RW1C    [15:0] CE_COUNT: reads corrected in class *c*,
+                                     saturating at 0xFFFF; [16] UE: an uncorrectable error in
+                                     class *c* since the last clear; write: [16] = 1 clears
+                                     UE, [31] = 1 clears CE_COUNT, other bits ignored
+0x644 + 8*c    ECC_ADDR_c    RO      [15:0] CE_ADDR, [31:16] UE_ADDR: address of the last
+                                     correctable and of the last uncorrectable error of the
+                                     class ([15:12] array select, [11:0] word index,
+                                     :doc:`units/safety`, "Array classes"); 0 until the
+                                     first error of each kind
+=============  ============  ======  ==========================================================
+
+Added bits in existing registers:
+
+=======  =============  ======  ==============================================================
+Offset   Name           Access  Added fields
+=======  =============  ======  ==============================================================
+0x030    IRQ_STATUS     RW1C    [19] ECC_CE: a correctable error was corrected in some class;
+                                [20] ECC_FATAL: an uncorrectable error in some class;
+                                ``alarm_fatal_o`` is this bit, high until software writes 1
+                                to it, whatever IRQ_ENABLE holds
+0x034    IRQ_ENABLE     RW      [19], [20]: enables of the two into ``irq_o``
+0x408    CTX_STATUS     RO      after READ: [10] FAULT: the context is in FAULT (its jobs
+                                and frames end with CTX_FAULT until its install or
+                                zeroize)
+=======  =============  ======  ==============================================================
+
+No safety register returns a key, H, salt or data bit: counts, flags and word addresses
+only; ECC_INJ and ECC_INJ_POS read back what software wrote. ``alarm_ce_o`` has no register:
+it is high in the cycle after each cycle with a correction (:doc:`units/safety`, "Error
+reporting"). The names and offsets go into ``jice_reg_pkg`` with the feature, and
+``sw/jice_regs.h`` is regenerated from it by ``sw/gen_regs_h.py``.
