@@ -28,6 +28,8 @@ File                           Content
 ``jice_clk_gate.sv``           integrated clock gate wrapper
 ``jice_ram_1p.sv``             single-port RAM wrapper
 ``jice_ram_1r1w.sv``           one-read one-write RAM wrapper
+``jice_ram_ecc.sv``            the wrappers' code and output stage: encoder, decoder, the
+                               pass-through without ECC, ``OUT_REG`` register
 ``jice_ram_macro_pkg.sv``      ASAP7 macro table and the macro choice (constant functions)
 ``jice_secded_pkg.sv``         SECDED code: word split, widths, parity check matrix
                                (constant functions)
@@ -494,6 +496,29 @@ Both wrappers take two more parameters, of type ``bit``:
 0 or 1     1          2 cycles, from a register           as above
 =========  =========  ==================================  ====================
 
+Shared stage ``jice_ram_ecc #(WIDTH, ECC, OUT_REG)``. Both wrappers instantiate it as
+``u_ecc`` between their ports and their storage, so the code option and the output stage
+exist once:
+
+* write side: ``wdata_i`` in, ``st_wdata_o`` out, the stored word (``jice_secded_enc`` with
+  ``ECC = 1``, else ``wdata_i``), ``SW`` bits (``ecc_code_w(WIDTH)`` or ``WIDTH``, a local
+  parameter computed as in the wrappers);
+* read side: ``rd_i`` (a read request to the storage in this cycle: ``req_i && !we_i`` of
+  ``jice_ram_1p``, ``re_i`` of ``jice_ram_1r1w``), ``st_rdata_i`` (the storage's read word,
+  the cycle after the request) in; ``rdata_o``, ``ecc_ce_o``, ``ecc_ue_o``,
+  ``ecc_syndrome_o`` out, through ``jice_secded_dec`` with ``ECC = 1`` (else the word as
+  stored and zero flags), with ``OUT_REG = 1`` from the registers loaded in the cycle after
+  ``rd_i``;
+* no reset (as the wrappers); the assertion that ``rd_i`` is known from the first clock
+  edge on; ``clk_i`` and ``rd_i`` are used only with ``OUT_REG = 1``.
+
+The wrappers keep their ports, parameters, latencies and storage instance names; their
+behavior is that of the two copies the stage replaces. With ``ECC = 0`` the stage
+instantiates neither code cell, so a file list that reads a wrapper without the code cells
+(the FIFO proof, the M08 mutant proof) needs ``jice_ram_ecc.sv`` and
+``jice_ram_macro_pkg.sv`` only. ``make lint`` (``lint-common``) elaborates the stage alone
+with and without ``ECC`` and ``OUT_REG``.
+
 Outputs, in the cycles ``rdata_o`` holds a read's data, decoded from that read:
 
 * ``ecc_ce_o``: a correctable error was corrected (``ce_o`` of the decoder);
@@ -515,7 +540,8 @@ to ``ECC = 1`` by the integration of the safety mechanisms, which also sets each
 ``OUT_REG`` with the read latency the unit is built for, and adds the error handling per
 array class, the counters, registers and alarm pins, the write-back and scrubbing of the
 context arrays, and the error injection (an XOR mask on the code word at the write, which
-needs a new input of the wrappers). None of that is built.
+needs a new input of the wrappers). None of that is built; it is specified in
+:doc:`safety`.
 
 FIFO and skid buffer
 --------------------
