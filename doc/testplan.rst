@@ -789,6 +789,16 @@ them):
   and in ``RUN``; a kill with a token in flight; an early end after ``exp_in``
   (``top_cmac_err``).
 
+Next release: safety mechanisms
+-------------------------------
+
+Specified; not yet built in RTL. The rows are in :doc:`units/safety`, "Test plan":
+``top_ecc_ctx`` (context words: single errors bit-exact with counts, pulse, write-back and
+the scrubber's repair; double errors ``ECC_ERR``, FAULT until reinstall, other contexts
+unaffected), ``top_ecc_buf`` (each data buffer class under traffic on all queues and the
+inline port), ``top_ecc_inj``, ``top_ecc_regs``, ``top_key_parity``, the target tests with
+ECC on, and the common-cell checks. Status of every row: not built.
+
 Configurations
 --------------
 

@@ -326,9 +326,11 @@ parameter, checked at elaboration against the wrapper's ``OUT_REG``. Exceptions:
    * - companion FIFO
      - +1
      - +1
-     - ``OUT_REG``; the FIFO word is read three cycles before its token leaves the cipher
-       (now two), so the token's latency is unchanged; the control copy (flops) is read
-       with it and delayed by one register to match
+     - ``OUT_REG``; unrolled pipeline: the FIFO word is read three cycles before its token
+       leaves (now two), so the token's latency is unchanged; iterative unit: the release
+       of the oldest token is decided three cycles ahead (now two, from the stage-2
+       register), and a bypass token's latency grows from 3 to 4 cycles; the control copy
+       (flops) is read with the word and delayed by one register to match
    * - output buffers
      - +1
      - 0
@@ -537,8 +539,11 @@ the GHASH unit's own end of the slot for class 10).
        the job's later tokens are dropped at the route stage (no output, no GHASH, no tag
        unit input) except its last token, which writes the job-end marker. No tag is
        written; the completion has ``ECC_ERR``, ``BUF``. A return or chain token: the
-       chain ends with ``ECC_ERR`` (:doc:`chain`, "Ends of a chain"). An HKEY token: the
-       install's H pass fails (context words, above). A flush token: counted, no effect.
+       chain ends with ``ECC_ERR`` (:doc:`chain`, "Ends of a chain"). An HKEY token (its
+       flush flag is in the data word, so install and flush cannot be told apart from it):
+       the route stage gives ``h_err_o`` with the H; the H-power unit, which knows whether
+       it waits for an install's H or runs a flush (one key command at a time), fails the
+       install's H pass (context words, above) or ignores it during a flush.
      - As for look-aside, except that the frame's later TEXT and AAD tokens are not
        dropped but write zero blocks (same byte counts) into the inline output buffer, so
        the frame leaves with its length, its payload zeroed from the error on, a zero ICV
@@ -824,7 +829,9 @@ words, syndromes and corrected data come from the SECDED bench's own model
      - ``top_ecc_buf``: single and double injections into each class 4 to 13 while random
        look-aside jobs run on every queue and frames on the inline port
      - single errors invisible (every job and frame as the model, counts exact); each
-       double error ends exactly the one job or frame that owns the word, with the status
+       double error ends exactly the one job or frame that owns the word (or none, when
+       the flipped word is one that no job reads, such as a cleared job-slot entry: then
+       the count, UE flag and ECC_FATAL only), with the status
        and phase of the table (descriptor beat: the queue halts, ``ECC_ERR``, ``DESC``);
        its written bytes a prefix of the model's output, inline payload a prefix of the
        model's output followed by zeros, no tag; afterwards STATUS idle and new jobs on
