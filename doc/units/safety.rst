@@ -343,9 +343,9 @@ parameter, checked at elaboration against the wrapper's ``OUT_REG``. Exceptions:
    * - CMAC message buffer
      - +1
      - 0
-     - ``OUT_REG``; the chain's next input one cycle later (a chain's round trip stays
-       within the return path's 4 cycles beyond the AES latency only if the buffer read is
-       issued one cycle ahead, which the chain unit does from its block count)
+     - ``OUT_REG``; the chain unit issues the buffer read one cycle earlier (the next
+       block of a chain is known from its block count), so a round trip stays within the
+       return path's bound of the AES latency plus 4 cycles
    * - frame records, tag result FIFOs
      - 0
      - 0
@@ -439,7 +439,9 @@ output, a register or a write.
        key-load response is ``ECC_ERR`` (code 7); an import completes with ``ECC_ERR``,
        phase ``CTX``, target untouched. The attributes of an uncorrectable state word
        cannot be merged: software zeroizes the context (which writes the code word of zero
-       and clears the FAULT) and installs again.
+       and clears the FAULT) and installs again. Only the state word decides here: another
+       word of the context uncorrectable in the same access is counted and sets FAULT,
+       which the install's successful end clears, since it rewrites that word.
    * - H pass of an install (the HKEY token's companion word uncorrectable, class 7)
      - The install has written key, state and salt; H cannot be computed. The install ends
        without the HPOW write: ``fault[c]`` set, ``hold[c]`` released, key-load response
@@ -652,8 +654,8 @@ ECC_INJ_POS, ECC_LOCK in "Registers"):
   width) for it, XORed into the storage's write data; 0 in every other write.
 * Done: in the cycle after the write, ARM reads 0 and DONE 1 (DONE stays 1 until the next
   arm). The owning unit reports the write with a one-cycle ``ecc_inj_done`` of the class.
-  A class whose arrays the configuration lacks never completes: ARM stays 1 (software
-  disarms with a write of ARM = 0).
+  A reserved class (14, 15) never completes: ARM stays 1 (software disarms with a write of
+  ARM = 0).
 * A single flip in one code word is corrected at every read of the word until it is
   rewritten; two flips in one code word make it uncorrectable; two in two code words are
   two corrections. The injection does not choose the word: under traffic, the word is
