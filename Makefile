@@ -57,7 +57,8 @@ COMMON_CELLS := jice_sync jice_sync:-GWIDTH=4:-GSTAGES=3 jice_rst_sync jice_hs_c
     jice_secded_dec:-GDATA_W=$(w)) \
   jice_ram_1p:-GECC=1 jice_ram_1p:-GDEPTH=5:-GWIDTH=3:-GECC=1:-GOUT_REG=1 \
   jice_ram_1p:-GOUT_REG=1 jice_ram_1r1w:-GECC=1:-GWIDTH=130 jice_ram_1r1w:-GOUT_REG=1 \
-  jice_ram_1r1w:-GECC=1:-GOUT_REG=1
+  jice_ram_1r1w:-GECC=1:-GOUT_REG=1 jice_ram_ecc jice_ram_ecc:-GECC=1:-GWIDTH=130 \
+  jice_ram_ecc:-GECC=1:-GOUT_REG=1:-GWIDTH=72 jice_ram_ecc:-GOUT_REG=1
 # Wrappers checked again as tiled from the ASAP7 macro models.
 COMMON_ASAP7 := jice_ram_1p:-GDEPTH=256:-GWIDTH=512 jice_ram_1p:-GDEPTH=300:-GWIDTH=40 \
   jice_ram_1r1w:-GDEPTH=256:-GWIDTH=130 jice_ram_1r1w:-GDEPTH=96:-GWIDTH=130 \

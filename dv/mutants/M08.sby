@@ -21,9 +21,9 @@ prove: abc pdr
 cover: smtbmc
 
 [script]
-gold64: read_slang -D SYNTHESIS -I . jice_pkg.sv jice_ram_macro_pkg.sv jice_ram_1r1w_macro.sv jice_ram_1r1w.sv jice_fifo.sv jice_rdma_pkg.sv gold_desc.sv fv_m08.sv --top fv_m08 -G AXI_DATA_W=64 -G AXI_ADDR_W=32
-gate64: read_slang -D SYNTHESIS -I . jice_pkg.sv jice_ram_macro_pkg.sv jice_ram_1r1w_macro.sv jice_ram_1r1w.sv jice_fifo.sv jice_rdma_pkg.sv gate_desc.sv fv_m08.sv --top fv_m08 -G AXI_DATA_W=64 -G AXI_ADDR_W=32
-cover64: read_slang -D SYNTHESIS -I . jice_pkg.sv jice_ram_macro_pkg.sv jice_ram_1r1w_macro.sv jice_ram_1r1w.sv jice_fifo.sv jice_rdma_pkg.sv gate_desc.sv fv_m08.sv --top fv_m08 -G AXI_DATA_W=64 -G AXI_ADDR_W=32
+gold64: read_slang -D SYNTHESIS -I . jice_pkg.sv jice_ram_macro_pkg.sv jice_ram_1r1w_macro.sv jice_ram_ecc.sv jice_ram_1r1w.sv jice_fifo.sv jice_rdma_pkg.sv gold_desc.sv fv_m08.sv --top fv_m08 -G AXI_DATA_W=64 -G AXI_ADDR_W=32
+gate64: read_slang -D SYNTHESIS -I . jice_pkg.sv jice_ram_macro_pkg.sv jice_ram_1r1w_macro.sv jice_ram_ecc.sv jice_ram_1r1w.sv jice_fifo.sv jice_rdma_pkg.sv gate_desc.sv fv_m08.sv --top fv_m08 -G AXI_DATA_W=64 -G AXI_ADDR_W=32
+cover64: read_slang -D SYNTHESIS -I . jice_pkg.sv jice_ram_macro_pkg.sv jice_ram_1r1w_macro.sv jice_ram_ecc.sv jice_ram_1r1w.sv jice_fifo.sv jice_rdma_pkg.sv gate_desc.sv fv_m08.sv --top fv_m08 -G AXI_DATA_W=64 -G AXI_ADDR_W=32
 prep -top fv_m08
 
 [files]
@@ -31,6 +31,7 @@ rtl/common/jice_assert.svh
 rtl/pkg/jice_pkg.sv
 rtl/common/jice_ram_macro_pkg.sv
 rtl/common/jice_ram_1r1w_macro.sv
+rtl/common/jice_ram_ecc.sv
 rtl/common/jice_ram_1r1w.sv
 rtl/common/jice_fifo.sv
 rtl/rdma/jice_rdma_pkg.sv

@@ -10,6 +10,7 @@ rtl/common/jice_ram_1p_macro.sv
 rtl/common/jice_ram_1r1w_macro.sv
 rtl/common/jice_secded_enc.sv
 rtl/common/jice_secded_dec.sv
+rtl/common/jice_ram_ecc.sv
 rtl/common/jice_ram_1p.sv
 rtl/common/jice_ram_1r1w.sv
 rtl/common/jice_fifo.sv

@@ -4,9 +4,9 @@
 //           storage is a behavioral array. With JICE_ASAP7 an array of more than 4,096 bits
 //           is tiled from the fakeram7_* macro of least area (jice_ram_macro_pkg): rows in
 //           depth selected by the upper address bits, columns in width; smaller arrays stay
-//           behavioral (flops). ECC: the SECDED code word is stored (jice_secded_enc at the
-//           write, jice_secded_dec after the read data); storage, macro choice and tiling
-//           take its width.
+//           behavioral (flops). ECC: the SECDED code word is stored (jice_ram_ecc: the
+//           encoder at the write, the decoder after the read data); storage, macro choice
+//           and tiling take its width.
 // Latency:  read data one cycle after the read request (the macro output, or its row select
 //           multiplexer when tiled in depth, then the decoder with ECC); OUT_REG: two cycles,
 //           from a register. Held until the next request (OUT_REG: until the next read's
@@ -53,45 +53,30 @@ module jice_ram_1p #(
   localparam bit USE_MACRO = ASAP7 && ((DEPTH * SW) > jice_ram_macro_pkg::flop_max_bits());
 
   // Stored words at the storage's write and read ports.
-  logic [   SW-1:0] st_wdata;
-  logic [   SW-1:0] st_rdata;
-  // Read data and its ECC result before the optional output register.
-  logic [WIDTH-1:0] rd_data;
-  logic             rd_ce;
-  logic             rd_ue;
-  logic [SYN_W-1:0] rd_syn;
+  logic [SW-1:0] st_wdata;
+  logic [SW-1:0] st_rdata;
+  // A read request to the storage in this cycle.
+  logic          st_rd;
 
-  if (ECC) begin : g_ecc
-    `JICE_STATIC_ASSERT(g_code_chk, (SW == jice_secded_pkg::code_w(WIDTH
-                        )) && (SYN_W == jice_secded_pkg::syn_w(WIDTH)),
-                        "jice_ram_1p: ECC widths differ from jice_secded_pkg")
+  assign st_rd = req_i && !we_i;
 
-    // Encoder before the storage's write data, decoder after its read data.
-    jice_secded_enc #(
-        .DATA_W(WIDTH)
-    ) u_enc (
-        .data_i(wdata_i),
-        .code_o(st_wdata)
-    );
-
-    jice_secded_dec #(
-        .DATA_W(WIDTH)
-    ) u_dec (
-        .code_i    (st_rdata),
-        .data_o    (rd_data),
-        .syndrome_o(rd_syn),
-        .word_ce_o (),
-        .word_ue_o (),
-        .ce_o      (rd_ce),
-        .ue_o      (rd_ue)
-    );
-  end else begin : g_no_ecc
-    assign st_wdata = wdata_i;
-    assign rd_data  = st_rdata;
-    assign rd_ce    = 1'b0;
-    assign rd_ue    = 1'b0;
-    assign rd_syn   = '0;
-  end
+  // Encoder before the storage's write data; decoder and optional output register after its
+  // read data (no ECC: the words as stored).
+  jice_ram_ecc #(
+      .WIDTH  (WIDTH),
+      .ECC    (ECC),
+      .OUT_REG(OUT_REG)
+  ) u_ecc (
+      .clk_i         (clk_i),
+      .wdata_i       (wdata_i),
+      .st_wdata_o    (st_wdata),
+      .rd_i          (st_rd),
+      .st_rdata_i    (st_rdata),
+      .rdata_o       (rdata_o),
+      .ecc_ce_o      (ecc_ce_o),
+      .ecc_ue_o      (ecc_ue_o),
+      .ecc_syndrome_o(ecc_syndrome_o)
+  );
 
   if (USE_MACRO) begin : g_macro
 `ifdef JICE_ASAP7
@@ -167,40 +152,6 @@ module jice_ram_1p #(
     end
 
     assign st_rdata = rdata_q;
-  end
-
-  if (OUT_REG) begin : g_out_reg
-    // A read's data is at rd_data in the cycle after the request; the output registers take
-    // it then and hold it until the next read's data (writes do not change them). rd_q has
-    // no reset: it only enables registers whose content is undefined until the first read.
-    logic             rd_q;
-    logic [WIDTH-1:0] rdata_q;
-    logic             ce_q;
-    logic             ue_q;
-    logic [SYN_W-1:0] syn_q;
-
-    always_ff @(posedge clk_i) begin
-      rd_q <= req_i && !we_i;
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (rd_q) begin
-        rdata_q <= rd_data;
-        ce_q    <= rd_ce;
-        ue_q    <= rd_ue;
-        syn_q   <= rd_syn;
-      end
-    end
-
-    assign rdata_o        = rdata_q;
-    assign ecc_ce_o       = ce_q;
-    assign ecc_ue_o       = ue_q;
-    assign ecc_syndrome_o = syn_q;
-  end else begin : g_out_comb
-    assign rdata_o        = rd_data;
-    assign ecc_ce_o       = rd_ce;
-    assign ecc_ue_o       = rd_ue;
-    assign ecc_syndrome_o = rd_syn;
   end
 
   // The wrapper has no reset. Its users' controls come from flops with an asynchronous reset,
