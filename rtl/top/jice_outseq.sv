@@ -153,5 +153,7 @@ module jice_outseq
   `JICE_ASSERT(marker_la_a, wr_valid_i && (CHAN != CH_LA) |-> !wr_i.det && !wr_i.sres)
   `JICE_ASSERT(det_out_a, out_valid_o && out_o.det |-> out_o.job_end && (out_o.nbytes == '0))
   `JICE_COVER(det_out_c, load && head.det)
+  // An XTS end marker taken as its job's end record with its own status and phase.
+  `JICE_COVER(sres_out_c, load && head_self && head.sres)
 
 endmodule : jice_outseq

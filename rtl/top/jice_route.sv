@@ -7,9 +7,13 @@
 //           gives H to the H-power unit unless it is a flush token, and every HKEY token
 //           (flush included) loads its inverse-cipher key into h_ikey_o; FILL goes nowhere.
 //           A token with comp.last writes a job-end marker into its channel's output buffer
-//           (det set for a chain-end marker, FILL with cend). A return token (comp.ret, a
-//           TEXT token of the chain unit) gives only {chain, AES output XOR data} on ret_o;
-//           a CMAC MAC token (comp.mac) gives only {slot, AES output} on cmac_mac_o.
+//           (det set for a chain-end marker, FILL with cend; sres set with the status and
+//           phase of data[11:0] for an XTS end marker, FILL with sres). A return token
+//           (comp.ret, a TEXT token of the chain unit or an XTS stealing return) gives only
+//           {chain, AES output XOR data} on ret_o; a CMAC MAC token (comp.mac) gives only
+//           {slot, AES output} on cmac_mac_o. XTS (comp.xts): a TEXT token writes AES output
+//           XOR data (the tweak) to the look-aside buffer, a FILL without last (the stealing
+//           tail) writes data masked to nbytes; neither goes to GHASH.
 // Latency:  one cycle (registered outputs).
 // Handshakes: none: every input token is taken and every output is a one-cycle valid that
 //           its consumer takes (output buffer room is the formatter's credits).
@@ -57,6 +61,9 @@ module jice_route
     return m;
   endfunction
 
+  // Status [7:0] and phase [11:8] of an XTS end marker: the only bits of its data kept.
+  localparam logic [BLK_W-1:0] SRES_MASK = BLK_W'(12'hFFF);
+
   comp_t                c;
   logic                 is_text;
   logic                 is_aad;
@@ -65,9 +72,13 @@ module jice_route
   logic                 is_j0;
   logic                 is_tag;
   logic                 is_hkey;
+  logic                 is_fill;
   logic                 is_ret;  // return token: its output goes to the chain unit only
   logic                 is_mac;  // CMAC MAC token: its output goes to the tag unit only
-  logic                 is_ptext;  // TEXT with a plain result (output buffer and GHASH)
+  logic                 is_ptext;  // TEXT with a plain result (output buffer; GHASH unless XTS)
+  logic                 is_xtext;  // XTS TEXT token: output buffer only
+  logic                 is_xtail;  // XTS stealing tail (FILL, not last): output buffer only
+  logic                 is_sres;  // XTS end marker (FILL, last, sres): job end with its status
   logic                 gh_bound;
   logic                 side_used;
   logic                 masked_kind;  // the kind's data is cut to nbytes
@@ -87,27 +98,33 @@ module jice_route
   assign is_j0 = (c.kind == TOK_J0);
   assign is_tag = (c.kind == TOK_TAG);
   assign is_hkey = (c.kind == TOK_HKEY);
+  assign is_fill = (c.kind == TOK_FILL);
   assign is_ret = c.ret;
   assign is_mac = c.mac;
   assign is_ptext = is_text && !is_ret && !is_mac;
+  assign is_xtext = is_ptext && c.xts;
+  assign is_xtail = is_fill && c.xts && !c.last;
+  assign is_sres = is_fill && c.sres;
 
-  assign gh_bound = is_ptext || is_aad || is_len || is_null;
-  assign side_used = is_text || is_aad || is_j0 || is_tag || is_hkey;
+  // XTS tokens have no GHASH input: their jobs have no tag.
+  assign gh_bound = (is_ptext && !is_xtext) || is_aad || is_len || is_null;
+  assign side_used = is_text || is_aad || is_j0 || is_tag || is_hkey || is_xtail || is_sres;
   // A return block is the whole AES output XOR data, not cut to a byte count; a MAC token's
-  // C_n is the AES output itself.
-  assign masked_kind = is_ptext || is_aad || is_tag;
+  // C_n is the AES output itself; an XTS end marker's data is its status and phase.
+  assign masked_kind = is_ptext || is_aad || is_tag || is_xtail;
 
   // ---------------------------------------------------------------------------------------
   // Data path: XOR, mask, selection
   // ---------------------------------------------------------------------------------------
-  assign mask = masked_kind ? byte_mask(c.nbytes) : '1;
+  assign mask = masked_kind ? byte_mask(c.nbytes) : (is_sres ? SRES_MASK : '1);
   assign data_m = c.data & mask;
   assign text_out = (c.data ^ aes_block_i) & mask;
 
   // GHASH takes the ciphertext: the output when encrypting, the input when decrypting.
   assign gh_data_d = (is_text && (c.dir == DIR_ENC)) ? text_out : data_m;
-  // One side result per token: output text, a return block, C_n of a MAC token, inline AAD,
-  // E(K,J0), H or the expected tag.
+  // One side result per token: output text (XTS: AES output XOR tweak), a return block, C_n
+  // of a MAC token, inline AAD, E(K,J0), H, the expected tag, the masked XTS tail or the XTS
+  // end marker's status and phase.
   assign side_d = (is_text && !is_mac) ? text_out :
                   ((is_j0 || is_hkey || is_mac) ? aes_block_i : data_m);
 
@@ -120,11 +137,12 @@ module jice_route
     endcase
   end
 
-  // Output buffer entries: look-aside TEXT (not a return token), inline AAD and TEXT, and
-  // every job-end marker (the chain-end marker included).
+  // Output buffer entries: look-aside TEXT (not a return token; XTS TEXT included), the XTS
+  // tail, inline AAD and TEXT, and every job-end marker (chain-end and XTS end markers
+  // included).
   always_comb begin
     obuf_we_d        = '0;
-    obuf_we_d[CH_LA] = aes_valid_i && (c.chan == CH_LA) && (is_ptext || c.last);
+    obuf_we_d[CH_LA] = aes_valid_i && (c.chan == CH_LA) && (is_ptext || is_xtail || c.last);
     obuf_we_d[CH_IL] = aes_valid_i && (c.chan == CH_IL) && (is_text || is_aad || c.last);
   end
 
@@ -140,6 +158,7 @@ module jice_route
   logic     [   KEY_W-1:0] h_ikey_q;
   logic     [ CHAIN_W-1:0] chain_q;
   logic                    det_q;
+  logic                    sres_q;
   logic     [         1:0] obuf_we_q;
   logic     [   BLK_W-1:0] gh_data_q;
   logic     [   BLK_W-1:0] side_q;
@@ -183,6 +202,7 @@ module jice_route
       last_q    <= c.last;
       chain_q   <= c.chain;
       det_q     <= c.cend;
+      sres_q    <= is_sres;
     end
   end
 
@@ -253,31 +273,28 @@ module jice_route
 
   assign obuf_we_o = obuf_we_q;
   always_comb begin
-    obuf_o         = '0;  // sres: no self-result marker (XTS is not built)
     obuf_o.det     = det_q;
+    obuf_o.sres    = sres_q;
     obuf_o.job_end = last_q;
     obuf_o.slot    = slot_q;
     obuf_o.nbytes  = nbytes_q;
     obuf_o.data    = side_q;
   end
 
-  // Companion fields of XTS, which is not built: no token carries them.
-  logic unused_comp;
-  assign unused_comp = ^{c.xts, c.sres};
-
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
   `JICE_ASSERT_KNOWN(aes_valid_known_a, aes_valid_i)
-  `JICE_ASSERT_KNOWN(kind_known_a,
-                     aes_valid_i ? {c.kind, c.chan, c.last, c.ret, c.cend, c.mac} : '0)
+  `JICE_ASSERT_KNOWN(
+      kind_known_a,
+      aes_valid_i ? {c.kind, c.chan, c.last, c.ret, c.cend, c.mac, c.xts, c.sres} : '0)
   `JICE_ASSERT_KNOWN(out_valid_known_a, {gh_valid_o, ekj0_valid_o, exp_valid_o, h_valid_o,
                                          obuf_we_o, cmac_mac_valid_o})
-  // Only job-end kinds carry last (a FILL only as a chain-end marker); TEXT and AAD never
-  // do, so one entry per token.
+  // Only job-end kinds carry last (a FILL only as a chain-end or XTS end marker); TEXT and
+  // AAD never do, so one entry per token.
   `JICE_ASSERT(
       last_kind_a,
-      aes_valid_i && c.last |-> (is_len || is_tag || is_null || ((c.kind == TOK_FILL) && c.cend)))
+      aes_valid_i && c.last |-> (is_len || is_tag || is_null || (is_fill && (c.cend || c.sres))))
   `JICE_ASSERT_ONEHOT0(obuf_one_a, obuf_we_o)
   // Byte counts: data kinds 1..16, a tag 4..16.
   `JICE_ASSERT(
@@ -299,9 +316,20 @@ module jice_route
   `JICE_ASSERT(ret_kind_a, aes_valid_i && is_ret |-> is_text && (c.chan == CH_LA) && !c.last)
   `JICE_ASSERT(cend_kind_a,
                aes_valid_i && c.cend |-> (c.kind == TOK_FILL) && c.last && (c.chan == CH_LA))
-  `JICE_ASSERT(det_la_a, obuf_we_o[CH_IL] |-> !obuf_o.det)
-  // XTS tokens and self-result markers: not built, so never issued.
-  `JICE_ASSERT(no_xts_a, aes_valid_i |-> !c.xts && !c.sres)
+  `JICE_ASSERT(det_la_a, obuf_we_o[CH_IL] |-> !obuf_o.det && !obuf_o.sres)
+  // An XTS end marker (sres) is a look-aside FILL with last, never also a chain-end marker.
+  `JICE_ASSERT(sres_kind_a,
+               aes_valid_i && c.sres |-> is_fill && c.last && (c.chan == CH_LA) && !c.cend)
+  // XTS tokens: look-aside TEXT (data tokens and the stealing return) or FILL (the tail and
+  // the end marker), never a MAC token, a chain-end marker or a job's first GHASH token, and
+  // never GHASH-bound.
+  `JICE_ASSERT(xts_kind_a, aes_valid_i && c.xts |-> (is_text || is_fill) && (c.chan == CH_LA))
+  `JICE_ASSERT(xts_flags_a, aes_valid_i && c.xts |-> !c.mac && !c.cend && !c.first)
+  `JICE_ASSERT(xts_no_gh_a, aes_valid_i && c.xts |-> !gh_bound)
+  // A data token of XTS is a full block; the stealing tail has 1..15 bytes.
+  `JICE_ASSERT(xts_text_bytes_a, aes_valid_i && is_xtext |-> (c.nbytes == NBYTES_W'(BLK_BYTES)))
+  `JICE_ASSERT(xts_tail_bytes_a,
+               aes_valid_i && is_xtail |-> (c.nbytes != '0) && (c.nbytes < NBYTES_W'(BLK_BYTES)))
   // h_ikey_o changes only with an HKEY token: an install's (with h_valid_o) or a flush token.
   `JICE_ASSERT(h_ikey_load_a, !$stable(h_ikey_o) |-> h_valid_o || $past
                               (aes_valid_i && is_hkey && c.data[0]))
@@ -310,5 +338,10 @@ module jice_route
   `JICE_COVER(ret_c, ret_valid_o)
   `JICE_COVER(mac_c, cmac_mac_valid_o)
   `JICE_COVER(cend_c, obuf_we_o[CH_LA] && obuf_o.det)
+  // XTS: a data token's output, the stealing return (T1 XOR-ed in), the tail, an end marker.
+  `JICE_COVER(xts_text_c, aes_valid_i && is_xtext)
+  `JICE_COVER(xts_ret_c, aes_valid_i && is_ret && c.xts)
+  `JICE_COVER(xts_tail_c, aes_valid_i && is_xtail)
+  `JICE_COVER(sres_c, obuf_we_o[CH_LA] && obuf_o.sres)
 
 endmodule : jice_route
