@@ -30,11 +30,9 @@ class jice_tb_cfg;
   int unsigned           job_slots;
   int unsigned           inline_frames;
   int unsigned           axi_bytes;
-  // Algorithms built (jice_top parameters KWRAP_EN, CMAC_EN and CHAINS, set by tb_top; XTS_EN
-  // is not a parameter of this release's jice_top: it reads 0 unless tb_top passes XTS_EN to
-  // set_algs()). The XTS tests, the XTS
-  // jobs of the generator and the XTS installs of the key driver are behind xts_en: an XTS
-  // test run with xts_en 0 fails.
+  // Algorithms built (jice_top parameters KWRAP_EN, CMAC_EN, XTS_EN and CHAINS, set by
+  // tb_top). The XTS tests, the XTS jobs of the generator and the XTS installs of the key
+  // driver are behind xts_en: an XTS test run with xts_en 0 fails.
   bit                    kwrap_en;
   bit                    cmac_en;
   bit                    xts_en;

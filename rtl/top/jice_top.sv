@@ -21,6 +21,7 @@ module jice_top
     parameter int unsigned AES_INV_EN         = 1,    // 1: the AES inverse cipher is built
     parameter int unsigned KWRAP_EN           = 1,    // 1: key import by AES key wrap built
     parameter int unsigned CMAC_EN            = 1,    // 1: AES-CMAC built
+    parameter int unsigned XTS_EN             = 0,    // 1: AES-XTS built
     parameter int unsigned CHAINS             = 16,   // chains of the chain unit, 2..16
     parameter int unsigned GHASH_LANES        = 4,    // q
     parameter int unsigned GF_MUL_STAGES      = 2,
@@ -133,6 +134,9 @@ module jice_top
   localparam bit AES_INV_BUILT = (AES_INV_EN != 0);
   localparam int unsigned LA_OBUF_DEPTH = UNROLLED ? 64 : 16;
   localparam int unsigned IL_OBUF_DEPTH = UNROLLED ? 64 : 16;
+  // Key sizes of XTS (AES_KS_MASK bits): XTS-AES-128 and XTS-AES-256.
+  localparam logic [2:0] KS_XTS = 3'b101;
+  localparam bit CHAIN_ALGS = (KWRAP_EN != 0) || (CMAC_EN != 0) || (XTS_EN != 0);
 
   `JICE_STATIC_ASSERT(g_chk_axi_w, (AXI_DATA_W == 64) || (AXI_DATA_W == 128),
                       "AXI_DATA_W must be 64 or 128")
@@ -168,11 +172,19 @@ module jice_top
   `JICE_STATIC_ASSERT(g_chk_kwrap_inv, (KWRAP_EN == 0) || (AES_INV_EN == 1),
                       "KWRAP_EN needs the AES inverse cipher (AES_INV_EN = 1)")
   `JICE_STATIC_ASSERT(g_chk_cmac_en, CMAC_EN < 2, "CMAC_EN must be 0 or 1")
-  // The chain unit serves key import and AES-CMAC: CHAINS is checked when either is built.
-  `JICE_STATIC_ASSERT(
-      g_chk_chains,
-      ((KWRAP_EN == 0) && (CMAC_EN == 0)) || ((CHAINS >= 2) && (CHAINS <= MAX_CHAINS)),
-      "CHAINS must be 2..16 with KWRAP_EN or CMAC_EN")
+  `JICE_STATIC_ASSERT(g_chk_xts_en, XTS_EN < 2, "XTS_EN must be 0 or 1")
+  // XTS keeps Key2 in the context's H-power word (256 bits: two lanes), decrypts with the
+  // inverse cipher and has the key sizes 128 and 256 only.
+  `JICE_STATIC_ASSERT(g_chk_xts_lanes, (XTS_EN == 0) || (GHASH_LANES >= 2),
+                      "XTS_EN needs GHASH_LANES >= 2 (Key2 in the H-power word)")
+  `JICE_STATIC_ASSERT(g_chk_xts_inv, (XTS_EN == 0) || (AES_INV_EN == 1),
+                      "XTS_EN needs the AES inverse cipher (AES_INV_EN = 1)")
+  `JICE_STATIC_ASSERT(g_chk_xts_ks, (XTS_EN == 0) || ((KS_MASK & KS_XTS) != '0),
+                      "XTS_EN needs AES_KS_MASK with AES-128 or AES-256")
+  // The chain unit serves key import, AES-CMAC and AES-XTS: CHAINS is checked when any of
+  // them is built.
+  `JICE_STATIC_ASSERT(g_chk_chains, !CHAIN_ALGS || ((CHAINS >= 2) && (CHAINS <= MAX_CHAINS)),
+                      "CHAINS must be 2..16 with KWRAP_EN, CMAC_EN or XTS_EN")
 
   // Configuration readback (CFG0..CFG2)
   localparam logic [31:0] CFG0_VALUE = {
@@ -185,10 +197,9 @@ module jice_top
     AXI_DATA_W[10:3]
   };
   localparam logic [31:0] CFG1_VALUE = {RD_MAX_OUTSTANDING[7:0], JOB_SLOTS[7:0], NUM_CTX[15:0]};
-  // CFG2: AES-XTS is not built in any configuration (XTS_EN reads 0); CHAINS reads 0 when
-  // none of the three chain-unit algorithms is built.
+  // CFG2: the three chain-unit algorithms; CHAINS reads 0 when none of them is built.
   localparam logic CFG2_CMAC_EN = (CMAC_EN != 0);
-  localparam logic CFG2_XTS_EN = 1'b0;
+  localparam logic CFG2_XTS_EN = (XTS_EN != 0);
   localparam logic CFG2_KWRAP_EN = (KWRAP_EN != 0);
   localparam logic [jice_reg_pkg::CFG2_CHAINS_W-1:0] CFG2_CHAINS =
       (CFG2_KWRAP_EN || CFG2_CMAC_EN || CFG2_XTS_EN) ? jice_reg_pkg::CFG2_CHAINS_W'(CHAINS) : '0;
@@ -203,7 +214,8 @@ module jice_top
     INLINE_FRAMES[7:0]
   };
   localparam logic CFG2_KW_OK = (CFG2_VALUE[jice_reg_pkg::CFG2_KWRAP_EN_BIT] == CFG2_KWRAP_EN) &&
-                               (CFG2_VALUE[jice_reg_pkg::CFG2_CMAC_EN_BIT] == CFG2_CMAC_EN);
+                               (CFG2_VALUE[jice_reg_pkg::CFG2_CMAC_EN_BIT] == CFG2_CMAC_EN) &&
+                               (CFG2_VALUE[jice_reg_pkg::CFG2_XTS_EN_BIT] == CFG2_XTS_EN);
   localparam logic CFG2_CH_OK =
       (CFG2_VALUE[jice_reg_pkg::CFG2_CHAINS_LSB+:jice_reg_pkg::CFG2_CHAINS_W] == CFG2_CHAINS);
   `JICE_STATIC_ASSERT(g_chk_cfg2, CFG2_KW_OK && CFG2_CH_OK,
@@ -518,8 +530,8 @@ module jice_top
   // Queue scheduler and job table
   // ---------------------------------------------------------------------------------------
 
-  // XTS is not built: its jobs end DESC_MALFORMED at dispatch. Without CMAC_EN so do
-  // ALG_CMAC descriptors.
+  // Without XTS_EN, ALG_XTS descriptors end DESC_MALFORMED at dispatch; without CMAC_EN so
+  // do ALG_CMAC descriptors.
   jice_sched #(
       .NUM_QUEUES(NUM_QUEUES),
       .JOB_SLOTS (JOB_SLOTS),
@@ -528,7 +540,7 @@ module jice_top
       .KS_MASK   (KS_MASK),
       .KWRAP_EN  (KWRAP_EN != 0),
       .CMAC_EN   (CMAC_EN != 0),
-      .XTS_EN    (1'b0)
+      .XTS_EN    (XTS_EN != 0)
   ) u_sched (
       .clk_i            (clk_i),
       .rst_ni           (rst_core_n),
