@@ -288,6 +288,78 @@ int jice_import_post(struct jice_dev *dev, unsigned q, const struct jice_import 
   return ring_push(dev, q, d);
 }
 
+/* CTRL[7:6]: the XTS data-unit size; CTRL[22:16]: the IV length, 16 for XTS (the tweak). */
+#define CTRL_DU_LSB     6u
+#define CTRL_IVLEN_LSB  16u
+#define XTS_TWEAK_BYTES 16u
+#define XTS_MIN_BYTES   16u
+#define PLDLEN_MAX      0xFFFFFFu
+#define SG_CNT_MAX      0x3FFu
+
+int jice_xts_post(struct jice_dev *dev, unsigned q, const struct jice_xts_job *job)
+{
+  uint8_t d[JICE_DESC_BYTES];
+  struct jice_algs algs;
+  uint32_t ctrl;
+  uint32_t sgcnt;
+  uint32_t last;
+  unsigned i;
+
+  if (dev == NULL || job == NULL || q >= dev->num_queues || dev->q[q].dr == NULL ||
+      job->ctx >= dev->num_ctx || job->du_size > JICE_DU_4K || job->len < XTS_MIN_BYTES ||
+      job->len > PLDLEN_MAX || job->src_sg_cnt > SG_CNT_MAX || job->dst_sg_cnt > SG_CNT_MAX ||
+      (job->src_sg && job->src_sg_cnt == 0u) || (job->dst_sg && job->dst_sg_cnt == 0u)) {
+    return JICE_EINVAL;
+  }
+  /* Every data unit has at least 16 bytes: only the last one may be shorter than the unit. */
+  last = job->len;
+  if (job->du_size == JICE_DU_512) {
+    last = job->len & 0x1FFu;
+  } else if (job->du_size == JICE_DU_4K) {
+    last = job->len & 0xFFFu;
+  }
+  if (last != 0u && last < XTS_MIN_BYTES) {
+    return JICE_EINVAL;
+  }
+  if (jice_algs_get(dev, &algs) != JICE_OK || !algs.xts) {
+    return JICE_EINVAL;
+  }
+  for (i = 0; i < JICE_DESC_BYTES; i++) {
+    d[i] = 0;
+  }
+  /* DIR, IV_INLINE = 1, SRC_SG, DST_SG, IRQ, DU_SIZE, ALG 2, IV_LEN 16, CTX; AAD_SG and
+     TAG_LEN zero. */
+  ctrl = ((uint32_t)(job->decrypt & 1u) << 0) | (1u << 1) |
+         ((uint32_t)(job->src_sg & 1u) << 3) | ((uint32_t)(job->dst_sg & 1u) << 4) |
+         ((uint32_t)(job->irq & 1u) << 5) | ((uint32_t)(job->du_size & 3u) << CTRL_DU_LSB) |
+         ((uint32_t)JICE_ALG_XTS << CTRL_ALG_LSB) | (XTS_TWEAK_BYTES << CTRL_IVLEN_LSB) |
+         ((uint32_t)job->ctx << 24);
+  sgcnt = ((uint32_t)job->src_sg_cnt << 10) | ((uint32_t)job->dst_sg_cnt << 20);
+  put_le(&d[0], ctrl, 4);
+  put_le(&d[4], sgcnt, 4);
+  put_le(&d[8], job->cookie, 8);
+  put_le(&d[20], job->len, 4);
+  /* TWEAK, bytes 24..39: the standard's little-endian byte array, its byte 0 first. */
+  for (i = 0; i < XTS_TWEAK_BYTES; i++) {
+    d[24 + i] = job->tweak[i];
+  }
+  put_le(&d[48], job->src, 8);
+  put_le(&d[56], job->dst, 8);
+  return ring_push(dev, q, d);
+}
+
+void jice_xts_tweak_add(uint8_t out[16], const uint8_t tweak[16], uint32_t u)
+{
+  uint64_t carry = u;
+  unsigned i;
+
+  for (i = 0; i < XTS_TWEAK_BYTES; i++) {
+    carry += tweak[i];
+    out[i] = (uint8_t)carry;
+    carry >>= 8;
+  }
+}
+
 int jice_cpl_poll(struct jice_dev *dev, unsigned q, struct jice_cpl *cpl)
 {
   struct jice_ring *r;

@@ -1,7 +1,8 @@
 /* jice_drv.h: small bare-metal driver of the Jerez-ICE look-aside rings.
  *
- * Covers ring setup, descriptor post, completion poll, interrupt acknowledge, queue stop and
- * flush, the PN event FIFO, the context attribute window and the receive next PN raise.
+ * Covers ring setup, descriptor post (GCM, AES-XTS and key import), completion poll,
+ * interrupt acknowledge, queue stop and flush, the PN event FIFO, the context attribute
+ * window and the receive next PN raise.
  * Record layouts are those of the specification, section "Memory and record formats";
  * register offsets come from jice_regs.h (generated from rtl/pkg/jice_reg_pkg.sv).
  *
@@ -57,7 +58,8 @@ enum jice_status {
   JICE_ST_ABORTED = 10,
   JICE_ST_PN_INVALID = 11,  /* inline frames */
   JICE_ST_REPLAY = 12,      /* inline frames */
-  JICE_ST_UNWRAP_FAIL = 13  /* key import: the blob failed its integrity, length or pad */
+  JICE_ST_UNWRAP_FAIL = 13, /* key import: the blob failed its integrity, length or pad */
+  JICE_ST_KEY_REFUSED = 14  /* key import: the install was refused (XTS Key1 equal to Key2) */
 };
 
 /* Completion error phase of a key import's blob read (the other phases: "Completion record"). */
@@ -72,6 +74,9 @@ enum jice_alg {
   JICE_ALG_KWP_IMPORT = 4
 };
 enum jice_usage { JICE_USE_GCM = 0, JICE_USE_CMAC = 1, JICE_USE_XTS = 2, JICE_USE_KEK = 3 };
+
+/* XTS data-unit size (CTRL[7:6]). */
+enum jice_du_size { JICE_DU_WHOLE = 0, JICE_DU_512 = 1, JICE_DU_4K = 2 };
 
 /* One look-aside job, serialized by jice_desc_post into the 64-byte descriptor. */
 struct jice_job {
@@ -143,6 +148,23 @@ struct jice_import {
   uint32_t blob_len; /* jice_import_blob_len() of the attributes */
 };
 
+/* One AES-XTS job (ALG 2), serialized by jice_xts_post into the 64-byte descriptor. The
+ * payload is cut into data units of du_size bytes (or one unit); unit u takes the tweak value
+ * tweak + u. The output has the input's length (no tag). */
+struct jice_xts_job {
+  uint8_t ctx;          /* an XTS context (usage JICE_USE_XTS) */
+  uint8_t decrypt;      /* 0 encrypt, 1 decrypt */
+  uint8_t du_size;      /* enum jice_du_size */
+  uint8_t irq;          /* completion counts toward the queue interrupt */
+  uint8_t tweak[16];    /* tweak value of the first data unit, little-endian bytes (byte 0
+                           the least significant), as IEEE Std 1619-2018 gives it */
+  uint64_t cookie;
+  uint64_t src, dst;    /* payload addresses, or SG lists with src_sg, dst_sg */
+  uint32_t len;         /* PLDLEN, 16 .. 2^24 - 1; the last unit at least 16 bytes */
+  uint8_t src_sg, dst_sg;
+  uint16_t src_sg_cnt, dst_sg_cnt;  /* SG entry counts, 0..1023 */
+};
+
 /* Algorithms of the configuration, from CFG2. */
 struct jice_algs {
   uint8_t cmac;
@@ -199,6 +221,16 @@ uint32_t jice_import_blob_len(uint8_t padded, uint8_t key_size, uint8_t usage, u
    length are not allowed, JICE_EFULL when the ring is full. The key never passes here: the
    blob is wrapped under a KEK that the HSM installed. */
 int jice_import_post(struct jice_dev *dev, unsigned q, const struct jice_import *imp);
+
+/* Posts an AES-XTS job to queue q; JICE_EINVAL when a field breaks the descriptor rules (a
+   length or last data unit below 16 bytes, a reserved data-unit size, an SG flag without
+   entries) or the configuration has no XTS (CFG2.XTS_EN), JICE_EFULL when the ring is full.
+   The key pair is not passed here: it comes from the HSM over the key-load port (an XTS
+   INSTALL carries Key2) or by a key import. */
+int jice_xts_post(struct jice_dev *dev, unsigned q, const struct jice_xts_job *job);
+/* The tweak value of data unit u of a job: tweak + u modulo 2^128 on the little-endian
+   value, as the engine counts. */
+void jice_xts_tweak_add(uint8_t out[16], const uint8_t tweak[16], uint32_t u);
 
 /* Interrupt enable mask (IRQ_ENABLE) and acknowledge: reads IRQ_STATUS, clears the bits
  * read, and returns them. */
