@@ -2,11 +2,16 @@ Integration guide
 =================
 
 Of the section "Next release: algorithms and key import", key import and AES-CMAC are
-built in RTL in both shipped configurations; AES-XTS is specified; not yet built in RTL.
-``sw/`` has the key import's driver functions (``jice_algs_get``, ``jice_import_blob_len``,
+built in RTL in both shipped configurations; AES-XTS is specified, and of it only the
+``jice_top`` parameter ``XTS_EN`` (its elaboration checks, CFG2 readback and the
+scheduler's enable), the route stage's and output sequencer's XTS rows and the driver's
+functions are built: ``XTS_EN`` = 1 does not elaborate yet (the scheduler's descriptor
+checks refuse it), so both shipped configurations set ``XTS_EN`` = 0. ``sw/`` has the key
+import's driver functions (``jice_algs_get``, ``jice_import_blob_len``,
 ``jice_import_post``, the ``alg`` field of ``struct jice_job`` and the ``usage`` field of
-``struct jice_ctx_info``; compiled by ``make lint``, not run by a test: the top-level tests
-build their descriptors in the testbench), none for CMAC or XTS. The other sections
+``struct jice_ctx_info``) and the XTS ones (``jice_xts_post``, ``jice_xts_tweak_add``);
+they are compiled by ``make lint`` (``lint-sw``) and not run by a test (the top-level tests
+build their descriptors in the testbench); there are none for CMAC. The other sections
 describe the built block.
 
 .. contents::
@@ -35,7 +40,11 @@ AES_INV_EN            1 builds the AES inverse cipher (key import's      0, 1
 KWRAP_EN              1 builds key import by AES key wrap (KW, KWP);     0, 1
                       needs AES_INV_EN = 1
 CHAINS                chains of the chain unit (:doc:`units/chain`)      2..16, checked
-                                                                         with KWRAP_EN = 1
+                                                                         with KWRAP_EN,
+                                                                         CMAC_EN or XTS_EN
+XTS_EN                1 builds AES-XTS (descriptor ALG 2); needs         0, 1
+                      GHASH_LANES >= 2, AES_INV_EN = 1 and AES-128 or
+                      AES-256 in AES_KS_MASK
 GHASH_LANES           q, GHASH lanes                                     2..4
 GF_MUL_STAGES         GF(2^128) multiplier pipeline stages               1..GHASH_LANES
 NUM_CTX               key contexts                                       2..256
@@ -74,6 +83,7 @@ AES_KS_MASK           3'b111          3'b101
 AES_INV_EN            1               1
 KWRAP_EN              1               1
 CHAINS                16              4
+XTS_EN                0               0
 GHASH_LANES           4               2
 GF_MUL_STAGES         2               2
 NUM_CTX               256             16
@@ -175,13 +185,14 @@ bits), ``key_req_key2_i`` (256 bits) and ``key_rsp_status_o`` (3 bits): an INSTA
 usage GCM, KEK or (with ``CMAC_EN``) CMAC is carried out, one with usage XTS (and XPN with
 usage other than GCM, XTS with AES-192) is answered ``BAD_USAGE`` (4); ``key_req_key2_i``
 is ignored and ``BAD_KEY2`` (5) is never given. Specified; not yet built in RTL: AES-XTS
-(``XTS_EN`` is not a parameter of ``jice_top``; CFG2 reads XTS_EN 0; its descriptors end
-with ``DESC_MALFORMED``) and the usage field of CTX_STATUS. Not in ``sw/``: every driver
-declaration below; ``sw/jice_regs.h`` has the CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``,
-``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS bits), and ``sw/jice_drv.h``'s ``enum
-jice_status`` ends at ``JICE_ST_ABORTED``. The driver posts GCM descriptors only
-(``jice_desc_post`` writes ALG 0), so it cannot post an import or a CMAC job; its
-completions are read by ``jice_cpl_poll`` like every other.
+(``XTS_EN`` is a parameter of ``jice_top``, read back in CFG2 and given to the scheduler,
+but ``XTS_EN`` = 1 does not elaborate yet and both shipped configurations set 0, so CFG2
+reads XTS_EN 0 and XTS descriptors end with ``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
+CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``, ``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS
+bits). ``sw/jice_drv.h`` has the declarations below except the CMAC ones
+(``struct jice_cmac_job``, ``jice_cmac_post``); ``jice_desc_post`` posts the GCM jobs
+(and any ``alg`` its caller sets), ``jice_import_post`` imports and ``jice_xts_post`` XTS
+jobs, and every completion is read by ``jice_cpl_poll``.
 
 Parameters of ``jice_top`` added (checked at elaboration):
 
@@ -198,7 +209,17 @@ CHAINS                chains of the chain unit (:doc:`units/chain`)      2..16 w
 
 Shipped values: zonal-gateway CMAC_EN 1, XTS_EN 1, KWRAP_EN 1, CHAINS 16; body-controller
 CMAC_EN 1, XTS_EN 0, KWRAP_EN 1, CHAINS 4. CFG2 reads them back (:doc:`registers`). As
-built, ``KWRAP_EN`` and ``CHAINS`` take these values and CMAC_EN and XTS_EN read 0.
+built, ``KWRAP_EN``, ``CMAC_EN`` and ``CHAINS`` take these values and zonal-gateway sets
+``XTS_EN`` 0 until XTS is built, so CFG2 reads XTS_EN 0 in both configurations.
+
+What an integrator sets for XTS: ``XTS_EN`` = 1 with ``AES_INV_EN`` = 1 (decryption runs
+the inverse cipher under Key1's inverse-cipher key), ``GHASH_LANES`` >= 2 (Key2 is kept in
+the context's H-power word, 256 bits), ``AES_KS_MASK`` with AES-128 or AES-256 (XTS-AES-128
+and XTS-AES-256; an XTS install with AES-192 is answered ``BAD_USAGE``) and ``CHAINS`` 2 ..
+16 (each XTS job in flight holds one chain for its tweaks); a configuration that breaks one
+of these does not elaborate. Software reads CFG2.XTS_EN (``jice_algs_get``) before it posts
+an XTS job; ``jice_xts_post`` refuses the job (``JICE_EINVAL``) when CFG2.XTS_EN is 0. With
+``XTS_EN`` = 0 an ALG 2 descriptor ends with ``DESC_MALFORMED``.
 
 Key-load port: ``kreq_t`` gains ``usage`` (2 bits) and ``key2`` (256 bits) and ``krsp_t``'s
 status becomes 3 bits (``BAD_USAGE`` = 4) (:doc:`formats`, "Key-load port"). An HSM written

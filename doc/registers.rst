@@ -268,7 +268,7 @@ built: read-only, from the ``jice_top`` parameters through ``CFG2_VALUE``:
 Bits       Name        Value
 =========  ==========  ===========================================================
 [16]       CMAC_EN     the ``jice_top`` parameter ``CMAC_EN``: AES-CMAC
-[17]       XTS_EN      AES-XTS built: 0 (no configuration of this release builds it)
+[17]       XTS_EN      the ``jice_top`` parameter ``XTS_EN``: AES-XTS
 [18]       KWRAP_EN    the ``jice_top`` parameter ``KWRAP_EN``: key import by AES key
                        wrap
 [28:24]    CHAINS      the ``jice_top`` parameter ``CHAINS`` (chains of the chain
@@ -276,10 +276,10 @@ Bits       Name        Value
 =========  ==========  ===========================================================
 
 Bits [23:19] and [31:29] read 0. Both shipped configurations build key import and AES-CMAC
-(``KWRAP_EN`` = 1 and ``CMAC_EN`` = 1 in their ``cfg/`` files) and not XTS, so
-zonal-gateway reads CFG2[18:16] = 3'b101 and CHAINS = 16, body-controller 3'b101 and
-CHAINS = 4 (``jice_top`` sets XTS_EN to 0 in ``CFG2_VALUE``; ``top_regs`` expects the
-fields from the configuration). Software checks these bits before it posts a CMAC, XTS or
+(``KWRAP_EN`` = 1 and ``CMAC_EN`` = 1 in their ``cfg/`` files) and not XTS (``XTS_EN`` = 0
+in both: XTS is not yet built), so zonal-gateway reads CFG2[18:16] = 3'b101 and CHAINS =
+16, body-controller 3'b101 and CHAINS = 4 (``jice_top`` forms ``CFG2_VALUE`` from the
+parameters; ``top_regs`` expects the fields from the configuration). Software checks these bits before it posts a CMAC, XTS or
 import descriptor: a
 descriptor of an algorithm the configuration leaves out ends with ``DESC_MALFORMED``
 (:doc:`formats`, "Descriptor", the algorithm table).

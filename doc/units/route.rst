@@ -7,10 +7,12 @@ blocks, then its end record with the tag unit's result. Ports: :doc:`../interfac
 sections "Route stage" and "Output sequencer".
 
 Of the section "Next release: return path", the route stage's return path, chain-end
-marker, inverse-cipher key register and CMAC MAC output are built in RTL (the key import
-tests exercise the return path and the marker; the top-level CMAC tests the MAC token);
-its XTS rows are not built, since this release does not build XTS, and the output
-sequencer's part is stated in that section. The other sections describe the built stage.
+marker, inverse-cipher key register, CMAC MAC output and XTS rows (the TEXT output XOR
+T_j, the stealing return, the tail and the XTS end marker) are built in RTL, as is the
+output sequencer's part (detached and self-result markers). The key import tests exercise
+the return path and the marker, the top-level CMAC tests the MAC token; no test of this
+commit runs an XTS token through the stage (the token generator's XTS states are not yet
+built, :doc:`xts`). The other sections describe the built stage.
 
 .. contents::
    :local:
@@ -38,7 +40,8 @@ TAG        tag unit: ``tag_exp_t`` {chan, slot, tag = ``data`` masked to ``nbyte
 HKEY       H-power unit: ``h_valid_o``, ``h_o`` = ``aes_block_i``, ``h_ikey_o`` =
            ``aes_ikey_i``; a flush token (``data[0]`` set) gives no ``h_valid_o`` and loads
            ``h_ikey_o`` only (with the zero key's inverse-cipher key).
-FILL       nothing (a chain-end marker: "Next release: return path").
+FILL       nothing, unless it is a chain-end marker, an XTS tail or an XTS end marker ("Next
+           release: return path").
 =========  ==================================================================================
 
 ``gh_o.first`` is the token's ``first``. A token with ``last`` (LEN, TAG or NULL) also writes
@@ -107,10 +110,9 @@ output XOR with T_j from the companion word (:doc:`xts`). Built in ``jice_route`
 ``ret`` row (``ret_valid_o``, ``ret_o``), the chain-end marker row (``obuf.det``), the
 HKEY row (``h_ikey_o``, with ``aes_ikey_i`` from the AES unit's ``out_ikey_o``) and the
 ``mac`` row with the CMAC MAC port (``cmac_mac_valid_o``, ``cmac_mac_o``, to the tag unit
-at ``jice_top``), with the added assertions below. Not built: the ``xts`` rows and the
-``sres`` row (the XTS end marker, built with XTS); an assertion checks that no token
-carries ``xts`` or ``sres``, and ``obuf.sres`` is 0. At ``jice_top`` ``ret_valid`` and
-``ret`` go to the formatter's chain unit, ``h_ikey`` to the context store.
+at ``jice_top``), the ``xts`` rows and the ``sres`` row (``obuf.sres``), with the added
+assertions below. At ``jice_top`` ``ret_valid`` and ``ret`` go to the formatter's chain
+unit, ``h_ikey`` to the context store.
 
 Companion fields added to ``comp_t`` (``jice_pkg``; ``COMP_W`` grows from 145 to 154 bits,
 so the AES companion FIFO is 64 x 154, still three ``fakeregfile_64x64`` columns):
@@ -157,7 +159,8 @@ Rows added to the table of "Route stage (``jice_route``)"; ``ret`` is decided fi
      - look-aside output buffer: a job-end marker with ``obuf.det`` = 1. Nothing to GHASH.
    * - FILL with ``sres`` = 1 and ``last`` = 1 (XTS end marker)
      - look-aside output buffer: a job-end marker with ``obuf.sres`` = 1 and the status and
-       phase (``data[11:0]``) in its ``data``. Nothing to GHASH.
+       phase (``data[11:0]``) in its ``data``, bits [127:12] zero (the only bits kept).
+       Nothing to GHASH. The marker may carry ``xts`` or not: ``sres`` decides.
    * - HKEY (a flush token included)
      - also ``h_ikey_o`` = the AES unit's ``out_ikey_o`` (256 bits, the key's
        inverse-cipher key), registered with ``h_o`` (a flush token gives no ``h_valid_o``)
@@ -170,7 +173,9 @@ a context's), so the zeroize flush clears it of every installed key. The added t
 2:1 multiplexer in front of the side register. The XTS output and the return block use
 the TEXT path's XOR of ``aes_block_i`` with ``data``; the XTS tail uses the AAD path's mask
 of ``data``; the CMAC MAC output is the side register (a MAC token has no other result):
-no new logic follows the AES output register beyond a select.
+no new logic follows the AES output register beyond a select. The XTS decisions (``xts``
+and ``sres`` with the kind and ``last``) come from the companion word, not from the AES
+output, and only change the mask, the select and the write and valid flags.
 
 Output sequencer, look-aside instance: a job-end marker with ``det`` set is emitted at
 once as the end record {``job_end``, ``det`` = 1, slot, ``nbytes`` 0, ``data`` 0,
@@ -186,10 +191,19 @@ and never has ``last``; ``cend`` and ``sres`` only on a FILL with ``last``, neve
 ``gh_valid_o``, ``obuf_we_o`` and the tag outputs per token; ``h_ikey_o`` loaded only with
 ``h_valid_o`` or a flush token. Built: a ``ret`` token is a TEXT token of the look-aside channel without ``last``; a
 ``mac`` token is a TEXT token of the look-aside channel without ``last`` and without
-``ret``; ``cend`` only on a look-aside FILL with ``last`` (and ``last`` on a FILL only with
-``cend``); no token carries ``xts`` or ``sres`` (not built); ``ret_valid_o`` and
+``ret``; ``cend`` only on a look-aside FILL with ``last``; ``sres`` only on a look-aside
+FILL with ``last`` and without ``cend`` (``sres_kind_a``); ``last`` on a FILL only with
+``cend`` or ``sres``; an ``xts`` token is a look-aside TEXT or FILL (``xts_kind_a``),
+never a MAC token, a chain-end marker or a ``first`` token (``xts_flags_a``), and never
+GHASH-bound (``xts_no_gh_a``); an XTS TEXT token (not a return) has ``nbytes`` 16 and the
+XTS tail 1 .. 15 (``xts_text_bytes_a``, ``xts_tail_bytes_a``); ``ret_valid_o`` and
 ``cmac_mac_valid_o`` one-hot with ``gh_valid_o``, the tag outputs and ``h_valid_o``, and
-never with an output-buffer write; ``cmac_mac_o`` known while valid; no ``det`` marker in
-the inline buffer; ``h_ikey_o`` changes only with ``h_valid_o`` or after a flush token, and
-is known with ``h_valid_o``. Cover points: a return output, a MAC output (``mac_c``), a
-chain-end marker written.
+never with an output-buffer write; ``cmac_mac_o`` known while valid; no ``det`` or
+``sres`` marker in the inline buffer; ``h_ikey_o`` changes only with ``h_valid_o`` or
+after a flush token, and is known with ``h_valid_o``. Cover points: a return output, a MAC
+output (``mac_c``), a chain-end marker written (``cend_c``); XTS: a TEXT token's output
+(``xts_text_c``), the stealing return with T1 (``xts_ret_c``), the tail (``xts_tail_c``),
+an XTS end marker written (``sres_c``); in the output sequencer, an XTS end record
+emitted (``sres_out_c``). The XTS cover points are not in the coverage plan
+(``dv/coverage/cover_points.txt``): no test of the suite reaches them until the token
+generator issues XTS tokens.

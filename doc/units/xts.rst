@@ -1,7 +1,14 @@
 AES-XTS: tweak chains and ciphertext stealing
 =============================================
 
-Specified; not yet built in RTL.
+Specified; not yet built in RTL, except these parts: the route stage's XTS rows and
+assertions ("Route stage for XTS tokens" below; :doc:`route`, "Next release: return
+path"), the output sequencer's end record of an ``sres`` marker, the ``jice_top`` parameter
+``XTS_EN`` with its elaboration checks and CFG2 readback (given to ``jice_sched``; not yet
+to ``jice_fmt`` and ``jice_ctx``, which do not have it), and the driver's
+``jice_xts_post`` (:doc:`../integration`). The chain unit's tweak chains, the token
+generator's XTS states, the J0 stage's open and the context store's XTS install are not
+built.
 
 AES-XTS jobs (descriptor ALG 2, ``ALG_XTS``) encrypt or decrypt a payload of one or more
 data units with XTS-AES-128 or XTS-AES-256 as IEEE Std 1619-2018, "IEEE Standard for
@@ -211,12 +218,14 @@ policy opens no chain and ends with its NULL token like every NULL job. XTS toke
 GHASH-bound: an XTS job has no ``comp.first`` token, and the GHASH spacing tracker takes
 its end marker as no job's last token (:doc:`fmt`, "GHASH spacing rule").
 
-Route stage for XTS tokens (:doc:`route`, "Next release: return path"): an XTS TEXT token's
-output is AES output XOR ``comp.data`` (T_j), 16 bytes, to the look-aside output buffer,
-nothing to GHASH; the XC1 return token's returned block is AES output XOR ``comp.data``;
-the tail token writes ``comp.data`` masked to ``nbytes``; the end marker writes a job-end
-marker with ``sres`` = 1, whose end record the output sequencer emits at once with the
-marker's status and phase (no tag unit result).
+Route stage for XTS tokens (:doc:`route`, "Next release: return path"; built): an XTS
+TEXT token's output is AES output XOR ``comp.data`` (T_j), 16 bytes, to the look-aside
+output buffer, nothing to GHASH; the XC1 return token's returned block is AES output XOR
+``comp.data``; the tail token writes ``comp.data`` masked to ``nbytes``; the end marker
+writes a job-end marker with ``sres`` = 1 (its data: status and phase, bits [11:0], the
+rest zero), whose end record the output sequencer emits at once with the marker's status
+and phase, ``nbytes`` 0 and ``data`` 0 (no tag unit result, no tag write: the write DMA's
+packer writes a tag only with ``nbytes`` above 0).
 
 Tweak pipeline cycle table
 --------------------------
@@ -366,7 +375,9 @@ Assertions
   2; the stolen token only after the return; XTS TEXT tokens carry ``nbytes`` = 16 and
   ``comp.data`` = the tweak XOR-ed into the block (the block XOR the item equals
   ``comp.data``).
-* ``comp.xts`` tokens never GHASH-bound; ``sres`` only on a FILL with ``last``.
+* ``comp.xts`` tokens never GHASH-bound; ``sres`` only on a FILL with ``last`` (built in
+  ``jice_route``: ``xts_no_gh_a``, ``sres_kind_a``, with ``xts_kind_a``, ``xts_flags_a``,
+  ``xts_text_bytes_a`` and ``xts_tail_bytes_a``, :doc:`route`).
 
 Cover points
 ------------
@@ -379,6 +390,11 @@ Cover points
 * A job waiting in XT0; a unit boundary waiting for its tweak; the J0 stage waiting for a
   tweak buffer.
 * A read error in XDATA and in XC2; an abort in XT0, XDATA, XC2 and (ignored) XC3.
+* Route stage (``JICE_COVER`` of ``jice_route``, built): an XTS TEXT token's output
+  (``xts_text_c``), the XC1 return with T1 (``xts_ret_c``), a tail (``xts_tail_c``), an XTS
+  end marker written (``sres_c``); of ``jice_outseq``: its end record emitted
+  (``sres_out_c``). Not yet in the coverage plan (no test reaches them before the token
+  generator's XTS states are built).
 
 Known limitations
 -----------------
