@@ -1,7 +1,9 @@
 // jice_ctx: context store of Jerez-ICE: key, inverse-cipher key, H-power, state and salt
 //           arrays in single-port SRAM, per-context valid and install-pending flops, the
 //           key-load port of the HSM (install, zeroize, zeroize-all), the install of key
-//           imports, the H-power unit and the attribute window.
+//           imports, the H-power unit and the attribute window. With XTS_EN an XTS context
+//           holds Key1 in the key word, its inverse-cipher key in ikey and Key2 in the
+//           H-power word [255:0].
 // Latency:  context read (formatter or inline unit): answer two cycles after the accepting
 //           cycle, one read per cycle back to back; inline PN update: il_upd_done_o five
 //           cycles after the take without conflicts (jice_ctx_store). Key commands: see
@@ -22,7 +24,8 @@ module jice_ctx #(
     parameter int unsigned LANES = 4,
     parameter logic [2:0] KS_MASK = 3'b111,
     parameter int unsigned KWRAP_EN = 1,  // 1: key import built (usage KEK installable)
-    parameter int unsigned CMAC_EN = 0  // 1: AES-CMAC built (usage CMAC installable)
+    parameter int unsigned CMAC_EN = 0,  // 1: AES-CMAC built (usage CMAC installable)
+    parameter int unsigned XTS_EN = 0  // 1: AES-XTS built (usage XTS installable)
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -114,6 +117,10 @@ module jice_ctx #(
   `JICE_STATIC_ASSERT(g_ks_chk, (KS_MASK != 3'b000), "jice_ctx: KS_MASK is empty")
   `JICE_STATIC_ASSERT(g_kwrap_chk, KWRAP_EN < 2, "jice_ctx: KWRAP_EN must be 0 or 1")
   `JICE_STATIC_ASSERT(g_cmac_chk, CMAC_EN < 2, "jice_ctx: CMAC_EN must be 0 or 1")
+  `JICE_STATIC_ASSERT(g_xts_chk, XTS_EN < 2, "jice_ctx: XTS_EN must be 0 or 1")
+  // The H-power word of an XTS context holds Key2 (256 bits).
+  `JICE_STATIC_ASSERT(g_xts_lanes_chk, (XTS_EN == 0) || (LANES >= 2),
+                      "jice_ctx: XTS_EN needs LANES >= 2")
 
   // Key operations between the sequencer and the store
   logic                      kop_ins;
@@ -130,6 +137,8 @@ module jice_ctx #(
   ctx_salt_t                 kop_salt;
   usage_e                    kop_usage;
   logic      [    KEY_W-1:0] kop_ikey;
+  logic      [    KEY_W-1:0] kop_key2;
+  logic                      hp_xts;  // the install in progress has usage XTS
   // H-power unit commands
   logic                      hp_install;
   logic                      hp_flush;
@@ -145,7 +154,8 @@ module jice_ctx #(
       .NUM_CTX (NUM_CTX),
       .KS_MASK (KS_MASK),
       .KWRAP_EN(KWRAP_EN),
-      .CMAC_EN (CMAC_EN)
+      .CMAC_EN (CMAC_EN),
+      .XTS_EN  (XTS_EN)
   ) u_keyport (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -172,6 +182,7 @@ module jice_ctx #(
       .kop_xpn_o      (kop_xpn),
       .kop_salt_o     (kop_salt),
       .kop_usage_o    (kop_usage),
+      .kop_key2_o     (kop_key2),
       .hp_install_o   (hp_install),
       .hp_flush_o     (hp_flush),
       .hp_ready_i     (hp_ready),
@@ -186,6 +197,7 @@ module jice_ctx #(
       .imp_res_ready_o(imp_res_ready_o),
       .imp_res_i      (imp_res_i),
       .imp_done_o     (imp_done_o),
+      .imp_refused_o  (imp_refused_o),
       .kill_valid_o   (kill_valid_o),
       .kill_all_o     (kill_all_o),
       .kill_ctx_o     (kill_ctx_o),
@@ -246,9 +258,12 @@ module jice_ctx #(
       .kop_ikey_i          (kop_ikey)
   );
 
+  assign hp_xts = (kop_usage == USE_XTS);
+
   jice_ctx_hpow #(
       .LANES  (LANES),
-      .KS_MASK(KS_MASK)
+      .KS_MASK(KS_MASK),
+      .XTS_EN (XTS_EN)
   ) u_hpow (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -259,6 +274,8 @@ module jice_ctx #(
       .clear_i        (hp_clear),
       .key_i          (kop_key),
       .key_size_i     (kop_key_size),
+      .xts_i          (hp_xts),
+      .key2_i         (kop_key2),
       .hpow_o         (hpow),
       .ikey_o         (kop_ikey),
       .hkey_valid_o   (hkey_valid_o),
@@ -276,10 +293,6 @@ module jice_ctx #(
       .mul_rsp_valid_i(mul_rsp_valid_i),
       .mul_rsp_i      (mul_rsp_i)
   );
-
-  // An import's install is refused only for an XTS key pair with Key1 equal to Key2; XTS is
-  // not built (an install with usage XTS is refused with BAD_USAGE), so never.
-  assign imp_refused_o = 1'b0;
 
   // The lock is observed only by the assertion below.
   logic unused_lock;

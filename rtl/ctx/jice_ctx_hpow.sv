@@ -2,10 +2,13 @@
 //           (E(K, 0^128)) to the formatter's token arbiter, captures H and the key's
 //           inverse-cipher key from the route stage and computes H^2..H^LANES on the GHASH
 //           multiplier side port: H^2 = H*H, then H^3 = H^2*H and H^4 = H^2*H^2 back to
-//           back. For a zeroize (and a failed import) it sends FLUSH_TOKENS zero-key flush
-//           tokens and waits FLUSH_WAIT cycles.
+//           back. An XTS install (XTS_EN, xts_i) keeps only the inverse-cipher key of its
+//           HKEY token (Key1's), requests no product, and gives Key2 as the H-power word
+//           (bits [255:0], zero above). For a zeroize (and a failed or refused import) it
+//           sends FLUSH_TOKENS zero-key flush tokens (with XTS_EN at least the AES companion
+//           FIFO's depth) and waits FLUSH_WAIT cycles.
 // Latency:  install: HKEY arbitration, the AES latency, then two multiplier round trips
-//           (one for LANES = 2, none for LANES = 1). Flush: FLUSH_TOKENS accepted tokens
+//           (one for LANES = 2, none for LANES = 1 or XTS). Flush: FLUSH_TOKENS accepted tokens
 //           plus FLUSH_WAIT cycles.
 // Handshakes: install_i/flush_i are requests taken when ready_o is high; done_o pulses at the
 //           end. hkey_valid_o/hkey_ready_i and mul_valid_o/mul_ready_i are valid/ready with
@@ -16,7 +19,8 @@
 
 module jice_ctx_hpow #(
     parameter int unsigned LANES = 4,
-    parameter logic [2:0] KS_MASK = 3'b111
+    parameter logic [2:0] KS_MASK = 3'b111,
+    parameter int unsigned XTS_EN = 0  // 1: AES-XTS built (XTS installs, deeper flush)
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -28,6 +32,8 @@ module jice_ctx_hpow #(
     input  logic                                      clear_i,          // zero H, operands
     input  logic                [jice_pkg::KEY_W-1:0] key_i,
     input  jice_pkg::key_size_e                       key_size_i,
+    input  logic                                      xts_i,            // install of Key1/Key2
+    input  logic                [jice_pkg::KEY_W-1:0] key2_i,           // XTS install: Key2
     output logic                [      LANES*128-1:0] hpow_o,           // H^1 at [127:0]
     output logic                [jice_pkg::KEY_W-1:0] ikey_o,           // inverse-cipher key
     // HKEY tokens through the formatter, H back from the route stage
@@ -50,9 +56,16 @@ module jice_ctx_hpow #(
 
   import jice_pkg::*;
 
-  localparam int unsigned FLUSH_TOKENS = AES_UNROLLED_LAT;
+  // The AES unit's companion FIFO depth (specification, "AES unit", "Companion FIFO": 64
+  // entries in both AES variants). XTS tokens carry their tweaks in the companion field, so
+  // with XTS the flush writes every entry of that FIFO with a flush token's companion.
+  localparam int unsigned AES_COMP_DEPTH = 64;
+  localparam int unsigned FLUSH_TOKENS = ((XTS_EN != 0) && (AES_COMP_DEPTH > AES_UNROLLED_LAT)) ?
+      AES_COMP_DEPTH : AES_UNROLLED_LAT;
   localparam int unsigned FLUSH_WAIT = AES_UNROLLED_LAT + 4;
-  localparam int unsigned CW = $clog2(FLUSH_WAIT + 1);
+  localparam int unsigned CW = $clog2(
+      ((FLUSH_WAIT > FLUSH_TOKENS) ? FLUSH_WAIT : FLUSH_TOKENS) + 1
+  );
   localparam logic [CW-1:0] TOKENS_LAST = CW'(FLUSH_TOKENS - 1);
   localparam logic [CW-1:0] WAIT_LAST = CW'(FLUSH_WAIT - 1);
   localparam int unsigned PW = 3;  // power index, 2..LANES+1
@@ -66,6 +79,10 @@ module jice_ctx_hpow #(
   `JICE_STATIC_ASSERT(g_lanes_chk, (LANES >= 1) && (LANES <= MAX_LANES),
                       "jice_ctx_hpow: LANES must be 1..4")
   `JICE_STATIC_ASSERT(g_ks_chk, KS_MASK != 3'b000, "jice_ctx_hpow: KS_MASK is empty")
+  `JICE_STATIC_ASSERT(g_xts_chk, XTS_EN < 2, "jice_ctx_hpow: XTS_EN must be 0 or 1")
+  // The H-power word of an XTS context holds Key2 in bits [255:0].
+  `JICE_STATIC_ASSERT(g_xts_lanes_chk, (XTS_EN == 0) || (LANES >= 2),
+                      "jice_ctx_hpow: XTS_EN needs LANES >= 2")
 
   typedef enum logic [2:0] {
     HS_IDLE  = 3'd0,
@@ -93,11 +110,13 @@ module jice_ctx_hpow #(
   logic                  mul_hs;
   logic                  h_take;
   logic      [KEY_W-1:0] ikey_q;
+  logic                  xts;  // the install in progress is an XTS install
 
   assign ready_o = (state_q == HS_IDLE);
   assign done_o  = (state_q == HS_DONE);
   assign h_take  = (state_q == HS_HWAIT) && h_valid_i;
   assign mul_hs  = mul_vld_q && mul_ready_i;
+  assign xts     = (XTS_EN != 0) && xts_i;
 
   // ---------------------------------------------------------------------------------------
   // Sequencer
@@ -113,7 +132,7 @@ module jice_ctx_hpow #(
         end
       end
       HS_HKEY:  if (hkey_ready_i) state_d = HS_HWAIT;
-      HS_HWAIT: if (h_valid_i) state_d = (LANES > 1) ? HS_POW : HS_DONE;
+      HS_HWAIT: if (h_valid_i) state_d = ((LANES > 1) && !xts) ? HS_POW : HS_DONE;
       HS_POW:   if (rsp_p_q == P_END) state_d = HS_DONE;
       HS_FLUSH: if (hkey_ready_i && (cnt_q == TOKENS_LAST)) state_d = HS_FWAIT;
       HS_FWAIT: if (cnt_q == WAIT_LAST) state_d = HS_DONE;
@@ -194,11 +213,21 @@ module jice_ctx_hpow #(
   assign mul_a_o     = mul_a_q;
   assign mul_b_o     = mul_b_q;
 
-  // H registers: H from the route stage, H^k from the k-1-th product; zeroed on clear.
+  // H registers: H from the route stage, H^k from the k-1-th product; zeroed on clear. An
+  // XTS install loads Key2 instead when its HKEY token returns (Key2 bits [127:0] into the
+  // first, [255:128] into the second, zeros above) and drops H = E(Key1, 0^128).
   for (genvar k = 0; k < LANES; k++) begin : g_hp
+    logic [BLK_W-1:0] xts_word;
+    if (k < KEY_W / BLK_W) begin : g_key2_word
+      assign xts_word = key2_i[k*BLK_W+:BLK_W];
+    end else begin : g_zero_word
+      assign xts_word = '0;
+    end
     always_ff @(posedge clk_i) begin
       if (clear_i) begin
         hp_q[k] <= '0;
+      end else if (h_take && xts) begin
+        hp_q[k] <= xts_word;
       end else if ((k == 0) && h_take) begin
         hp_q[k] <= h_i;
       end else if ((k > 0) && mul_rsp_valid_i && (rsp_p_q == PW'(k + 1))) begin
@@ -206,6 +235,11 @@ module jice_ctx_hpow #(
       end
     end
     assign hpow_o[k*BLK_W+:BLK_W] = hp_q[k];
+  end
+
+  if (XTS_EN == 0) begin : g_no_xts
+    logic unused_xts;
+    assign unused_xts = ^{xts_i, key2_i};
   end
 
   // The install key's inverse-cipher key, captured with H, zeroed on clear like H.
@@ -240,5 +274,17 @@ module jice_ctx_hpow #(
   `JICE_ASSERT(clear_zero_a,
                clear_i |=> (mul_a_q == '0) && (mul_b_q == '0) && (hpow_o == '0) && (ikey_o == '0))
   `JICE_ASSERT(h_ikey_known_a, h_take |-> !$isunknown(h_ikey_i))
+  // XTS: no product requested; the H-power word is Key2, zero above bit 255.
+  `JICE_ASSERT(xts_no_mul_a, xts && (state_q == HS_HWAIT) |=> !mul_vld_q && (state_q != HS_POW))
+  if (LANES > 2) begin : g_xts_hi_a
+    `JICE_ASSERT(xts_hpow_a,
+                 h_take && xts |=> (hpow_o[LANES*BLK_W-1:KEY_W] == '0) &&
+                 (hpow_o[KEY_W-1:0] == $past(
+                     key2_i
+                 )))
+  end else begin : g_xts_lo_a
+    `JICE_ASSERT(xts_hpow_a,
+                 h_take && xts |=> (hpow_o[LANES*BLK_W-1:0] == $past(key2_i[LANES*BLK_W-1:0])))
+  end
 
 endmodule : jice_ctx_hpow

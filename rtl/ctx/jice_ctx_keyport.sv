@@ -3,7 +3,9 @@
 //           zeroize-all walk, reset initialization, responses, and the install of a key
 //           import (reservation for the scheduler, the unwrapped key taken from the chain
 //           unit, the install sequence or the AES flush alone). Every zeroize ends with a scrub
-//           of the RAM output registers, the zero-key AES flush and the GHASH scrub.
+//           of the RAM output registers, the zero-key AES flush and the GHASH scrub. With
+//           XTS_EN an XTS install carries Key2 (refused with BAD_KEY2, or an import refused,
+//           when it equals Key1 over the key size).
 // Latency:  a command is checked the cycle after acceptance (an import the cycle after its
 //           result is taken); hold (and valid for zeroize) change at the next edge, kill_*
 //           pulse in the first cycle valid is low. Drain: DRAIN_SETTLE cycles, then
@@ -24,7 +26,8 @@ module jice_ctx_keyport #(
     parameter int unsigned NUM_CTX = 256,
     parameter logic [2:0] KS_MASK = 3'b111,
     parameter int unsigned KWRAP_EN = 1,  // 1: key import built (usage KEK installable)
-    parameter int unsigned CMAC_EN = 0  // 1: AES-CMAC built (usage CMAC installable)
+    parameter int unsigned CMAC_EN = 0,  // 1: AES-CMAC built (usage CMAC installable)
+    parameter int unsigned XTS_EN = 0  // 1: AES-XTS built (usage XTS installable)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -54,6 +57,7 @@ module jice_ctx_keyport #(
     output logic kop_xpn_o,
     output jice_pkg::ctx_salt_t kop_salt_o,
     output jice_pkg::usage_e kop_usage_o,
+    output logic [jice_pkg::KEY_W-1:0] kop_key2_o,  // XTS install: Key2, else zero
     // H-power unit commands
     output logic hp_install_o,
     output logic hp_flush_o,
@@ -71,6 +75,7 @@ module jice_ctx_keyport #(
     output logic imp_res_ready_o,
     input jice_pkg::imp_res_t imp_res_i,
     output logic imp_done_o,  // pulse: the import's install or flush has ended
+    output logic imp_refused_o,  // with imp_done_o: the install was refused (Key1 = Key2)
     // Zeroize: pulse in the first cycle the context (or every context) is invalid
     output logic kill_valid_o,
     output logic kill_all_o,
@@ -96,6 +101,7 @@ module jice_ctx_keyport #(
   `JICE_STATIC_ASSERT(g_ks_chk, KS_MASK != 3'b000, "jice_ctx_keyport: KS_MASK is empty")
   `JICE_STATIC_ASSERT(g_kwrap_chk, KWRAP_EN < 2, "jice_ctx_keyport: KWRAP_EN must be 0 or 1")
   `JICE_STATIC_ASSERT(g_cmac_chk, CMAC_EN < 2, "jice_ctx_keyport: CMAC_EN must be 0 or 1")
+  `JICE_STATIC_ASSERT(g_xts_chk, XTS_EN < 2, "jice_ctx_keyport: XTS_EN must be 0 or 1")
 
   typedef enum logic [3:0] {
     KS_IDLE  = 4'd0,   // ready for a command
@@ -129,6 +135,8 @@ module jice_ctx_keyport #(
   logic                    xpn_q;  // install with extended packet numbers
   ctx_salt_t               salt_q;  // SSCI and salt of an XPN install, else zero
   usage_e                  usage_q;  // usage of an install, else USE_GCM
+  logic      [  KEY_W-1:0] key2_q;  // Key2 of an XTS install, else zero
+  logic                    refused_q;  // the import's install was refused (Key1 = Key2)
   logic                    imp_q;  // the command in progress is an import's install or flush
   logic                    imp_last_q;  // the last tie between import and command: import
   logic                    kill_q;
@@ -163,6 +171,9 @@ module jice_ctx_keyport #(
   logic                    req_xpn;
   logic                    init_end;
   logic                    usage_bad;
+  logic                    key2_bad;  // XTS install with Key1 equal to Key2
+  logic                    key2_eq;  // the command's key and Key2 registers are equal
+  logic                    req_xts;  // the command is an install of usage XTS
   logic                    imp_sel;  // command registers load from the import result
   logic                    imp_take_res;
   logic                    imp_first;  // in idle, an import goes before a command
@@ -177,6 +188,7 @@ module jice_ctx_keyport #(
   logic                    c_xpn;
   ctx_salt_t               c_salt;
   usage_e                  c_usage;
+  logic      [  KEY_W-1:0] c_key2;
 
   // In idle an import waiting at a queue head and a key-load request alternate: the one
   // that did not go last goes first, so neither starves the other.
@@ -218,6 +230,7 @@ module jice_ctx_keyport #(
       c_xpn    = imp_res_i.xpn;
       c_salt   = imp_res_i.salt;
       c_usage  = imp_res_i.usage;
+      c_key2   = imp_res_i.key2;
       req_ins  = imp_res_i.install;
     end else begin
       c_cmd    = kreq_i.cmd;
@@ -228,6 +241,7 @@ module jice_ctx_keyport #(
       c_xpn    = kreq_i.xpn;
       c_salt   = kreq_i.salt;
       c_usage  = kreq_i.usage;
+      c_key2   = kreq_i.key2;
       req_ins  = (kreq_i.cmd == KCMD_INSTALL);
     end
   end
@@ -273,6 +287,22 @@ module jice_ctx_keyport #(
     end
   end
 
+  // Key2 of an XTS install (key-load or import), masked to the key size like the key and
+  // cleared with it; zero for every other command and usage. Not built without XTS.
+  if (XTS_EN != 0) begin : g_key2
+    always_ff @(posedge clk_i) begin
+      if (accept || imp_take_res) begin
+        key2_q <= (req_ins && (c_usage == USE_XTS)) ? (c_key2 & key_mask) : '0;
+      end else if (cmd_clr) begin
+        key2_q <= '0;
+      end
+    end
+  end else begin : g_no_key2
+    assign key2_q = '0;
+    logic unused_key2;
+    assign unused_key2 = ^c_key2;
+  end
+
   // ---------------------------------------------------------------------------------------
   // Checks (registered command)
   // ---------------------------------------------------------------------------------------
@@ -291,17 +321,24 @@ module jice_ctx_keyport #(
     endcase
   end
 
-  // Usage: GCM always; KEK with the key import built; CMAC with AES-CMAC built; XTS is not
-  // built in this release, so an install of it is a usage the configuration lacks. Extended
-  // packet numbers only with usage GCM.
+  // Usage: GCM always; KEK with the key import built; CMAC with AES-CMAC built; XTS with
+  // AES-XTS built and a 128- or 256-bit key. Extended packet numbers only with usage GCM.
   always_comb begin
     case (usage_q)
       USE_GCM:  usage_bad = 1'b0;
       USE_KEK:  usage_bad = (KWRAP_EN == 0) || xpn_q;
       USE_CMAC: usage_bad = (CMAC_EN == 0) || xpn_q;
+      USE_XTS:  usage_bad = (XTS_EN == 0) || xpn_q || (ks_q == KS_192);
       default:  usage_bad = 1'b1;
     endcase
   end
+
+  // IEEE Std 1619-2018 requires the two XTS keys to differ. Both registers are masked to the
+  // key size at their load, so the compare is one 256-bit equality of two registers: an XOR
+  // and an OR-reduction tree in the check cycle (key2_q is zero for every other usage).
+  assign key2_eq  = (key_q == key2_q);
+  assign req_xts  = (usage_q == USE_XTS);
+  assign key2_bad = (XTS_EN != 0) && req_xts && key2_eq;
 
   always_comb begin
     chk_fail = 1'b1;
@@ -314,6 +351,8 @@ module jice_ctx_keyport #(
       chk_code = KRSP_BAD_KEY_SIZE;
     end else if ((cmd_q == KCMD_INSTALL) && usage_bad) begin
       chk_code = KRSP_BAD_USAGE;
+    end else if ((cmd_q == KCMD_INSTALL) && key2_bad) begin
+      chk_code = KRSP_BAD_KEY2;
     end else begin
       chk_fail = 1'b0;
     end
@@ -370,6 +409,7 @@ module jice_ctx_keyport #(
   assign kop_xpn_o = xpn_q;
   assign kop_salt_o = salt_q;
   assign kop_usage_o = usage_q;
+  assign kop_key2_o = key2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,8 +434,10 @@ module jice_ctx_keyport #(
           state_d = KS_IRSV;
         end
       end
-      // An import that failed the checks (never: the scheduler checks its attributes at
-      // dispatch, asserted below) is not installed; its key has passed the AES, so flush.
+      // An import that fails the checks is not installed; its key has passed the AES, so
+      // flush. The scheduler checks the attributes at dispatch (asserted below), so the only
+      // failure is an XTS key pair with Key1 equal to Key2, which the unwrap alone decides:
+      // the import is refused (imp_refused_o with imp_done_o) and the target is untouched.
       KS_CHECK: begin
         if (!chk_fail) begin
           state_d = KS_DRAIN;
@@ -584,10 +626,19 @@ module jice_ctx_keyport #(
   assign kill_all_o   = (cmd_q == KCMD_ZEROIZE_ALL);
   assign kill_ctx_o   = req_ctx_q;
 
-  // Key2 (XTS install, also from an import) is not used: XTS is not built, and an install
-  // with usage XTS is refused with BAD_USAGE.
-  logic unused_key2;
-  assign unused_key2 = ^{kreq_i.key2, imp_res_i.key2};
+  // Import refused: set in the check cycle of an import whose install fails (Key1 = Key2),
+  // given with imp_done_o after the AES flush, cleared with imp_done_o.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+    end else if (state_q == KS_IDONE) begin
+      refused_q <= 1'b0;
+    end else if ((state_q == KS_CHECK) && imp_q && chk_fail) begin
+      refused_q <= 1'b1;
+    end
+  end
+
+  assign imp_refused_o = imp_done_o && refused_q;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -648,7 +699,8 @@ module jice_ctx_keyport #(
   `JICE_ASSERT(imp_done_a, imp_done_o |-> imp_q)
   // The scheduler checked the attributes at dispatch: an import install passes the
   // INSTALL checks.
-  `JICE_ASSERT(imp_chk_a, (state_q == KS_CHECK) && imp_q |-> !chk_fail)
+  `JICE_ASSERT(imp_chk_a,
+               (state_q == KS_CHECK) && imp_q |-> !chk_fail || (chk_code == KRSP_BAD_KEY2))
   // No response for an import; its command registers hold key material only while its
   // install runs (zero in the reservation, the run, the flush alone and imp_done_o).
   `JICE_ASSERT(imp_no_rsp_a, imp_q |-> !enter_resp)
@@ -666,5 +718,28 @@ module jice_ctx_keyport #(
   `JICE_COVER(imp_drop_c, (state_q == KS_IRSV) && !imp_req_i && !imp_take_i)
   `JICE_COVER(imp_tie_c, (state_q == KS_IDLE) && imp_req_i && kreq_valid_i)
   `JICE_COVER(kill_c, kill_valid_o)
+
+  // XTS: Key2 only in the command register of an XTS install, zero between commands;
+  // BAD_KEY2 only for an XTS install with equal keys; an import refused only for that cause,
+  // after its AES flush, and only with imp_done_o.
+  `JICE_ASSERT(key2_clear_a,
+               (state_q inside {KS_IDLE, KS_RESP, KS_IRSV, KS_IRUN, KS_IDONE}) |-> (key2_q == '0))
+  `JICE_ASSERT(key2_usage_a,
+               !init_q && (key2_q != '0) |-> (usage_q == USE_XTS) && (cmd_q == KCMD_INSTALL))
+  `JICE_ASSERT(bad_key2_a,
+               (chk_code == KRSP_BAD_KEY2) |-> req_xts && (cmd_q == KCMD_INSTALL) && key2_eq)
+  `JICE_ASSERT(bad_key2_order_a, (chk_code == KRSP_BAD_KEY2) |-> !usage_bad && !ks_bad)
+  `JICE_ASSERT(key2_ins_a, (state_q == KS_KEYWR) && (usage_q == USE_XTS) |-> (key_q != key2_q))
+  `JICE_ASSERT(
+      imp_refused_cause_a,
+      (state_q == KS_CHECK) && imp_q && chk_fail |-> (usage_q == USE_XTS) && (key_q == key2_q))
+  `JICE_ASSERT(imp_refused_done_a, imp_refused_o |-> imp_done_o && $past(state_q == KS_FLUSH))
+  `JICE_ASSERT(refused_flush_a, refused_q |-> imp_q && (state_q inside {KS_FLUSH, KS_IDONE}))
+  if (XTS_EN != 0) begin : g_xts_c
+    `JICE_COVER(xts_install_c, (state_q == KS_KEYWR) && (usage_q == USE_XTS) && !imp_q)
+    `JICE_COVER(bad_key2_c, enter_resp && (state_q == KS_CHECK) && (chk_code == KRSP_BAD_KEY2))
+    `JICE_COVER(xts_imp_install_c, (state_q == KS_KEYWR) && (usage_q == USE_XTS) && imp_q)
+    `JICE_COVER(xts_imp_refused_c, imp_refused_o)
+  end
 
 endmodule : jice_ctx_keyport

@@ -687,5 +687,14 @@ module jice_ctx_store #(
                (rsp_valid_q || il_rsp_valid_q) && !rsp_st_q.has_key |-> (rsp_key_q == '0))
   `JICE_ASSERT(rsp_nokey_ikey_a,
                (rsp_valid_q || il_rsp_valid_q) && !rsp_st_q.has_key |-> (rsp_ikey_q == '0))
+  // XTS: the H-power word an XTS install writes holds Key2 in bits [255:0] and zeros above,
+  // and an answer of an XTS context carries zeros above bit 255 of the H-power word.
+  if (HW > KEY_W) begin : g_xts_hpow_a
+    `JICE_ASSERT(hp_wr_xts_a,
+                 hp_we && !op_zero_q && (kop_usage_i == USE_XTS) |-> (hp_wdata[HW-1:KEY_W] == '0))
+    `JICE_ASSERT(rsp_xts_hpow_a,
+                 (rsp_valid_q || il_rsp_valid_q) && (rsp_st_q.usage == USE_XTS) |->
+                 (rsp_hpow_q[HW-1:KEY_W] == '0))
+  end
 
 endmodule : jice_ctx_store

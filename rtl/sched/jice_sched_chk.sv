@@ -5,9 +5,11 @@
 //           a non-zero total, pointer bits at or above AXI_ADDR_W; for a key import the
 //           import checks: fields that must be zero, target, key size, usage, XPN, SSCI and
 //           the blob length of the table; for CMAC its checks: no IV, AAD or destination
-//           list, MAC length 4..16, no destination on verify), parses the descriptor into a
-//           job_t (inline IV in
-//           internal block order; an import's attributes as they are), and sets the status:
+//           list, MAC length 4..16, no destination on verify; for XTS its checks: inline
+//           16-byte tweak, no tag or AAD, DU_SIZE not reserved, every data unit at least 16
+//           bytes), parses the descriptor into a job_t (inline IV in internal block order,
+//           an XTS job's data-unit size; an import's attributes as they are), and sets the
+//           status:
 //           ST_DESC_MALFORMED, else ST_CTX_INVALID when the context was not valid at the
 //           take, else ST_OK. A job that fails carries zero lengths, zero SG counts and no
 //           SG flags.
@@ -62,15 +64,13 @@ module jice_sched_chk
   `JICE_STATIC_ASSERT(g_chk_slots, JOB_SLOTS >= 2 && JOB_SLOTS <= MAX_SLOTS,
                       "jice_sched_chk: JOB_SLOTS must be 2..MAX_SLOTS")
   `JICE_STATIC_ASSERT(g_chk_ks, KS_MASK != '0, "jice_sched_chk: KS_MASK must name a key size")
-  // The field checks of XTS descriptors are not in this unit: a configuration with XTS
-  // would dispatch its jobs unchecked.
-  `JICE_STATIC_ASSERT(g_chk_alg, !XTS_EN, "jice_sched_chk: XTS descriptor checks are not built")
 
   // Check flags of one descriptor.
   typedef struct packed {
     logic alg;      // ALG reserved or not enabled, DU_SIZE set outside XTS
     logic imp;      // a key import check failed (pointer and context checks apart)
     logic cm;       // a CMAC check failed (pointer, SG and context checks apart)
+    logic xts;      // an XTS check failed (pointer, SG and context checks apart)
     logic rsvd;     // a reserved bit set
     logic tag_len;  // tag length not allowed
     logic iv_len;   // IV length 0 or above 64
@@ -113,6 +113,8 @@ module jice_sched_chk
   logic                    is_imp;  // ALG 3 or 4 (with KWRAP_EN)
   logic                    is_cm;  // ALG 1 (with CMAC_EN)
   logic                    cm_bad;
+  logic                    is_xts;  // ALG 2 (with XTS_EN)
+  logic                    xts_bad;
   logic                    gcm_fields;  // the GCM IV and tag checks apply
   imp_attr_t               attr;
   logic                    imp_bad;
@@ -169,7 +171,8 @@ module jice_sched_chk
   assign is_imp = KWRAP_EN && ((d_desc_q.ctrl.alg == ALG_KW_IMPORT) ||
                                (d_desc_q.ctrl.alg == ALG_KWP_IMPORT));
   assign is_cm = CMAC_EN && (d_desc_q.ctrl.alg == ALG_CMAC);
-  assign gcm_fields = !is_imp && !is_cm;
+  assign is_xts = XTS_EN && (d_desc_q.ctrl.alg == ALG_XTS);
+  assign gcm_fields = !is_imp && !is_cm && !is_xts;
   assign attr = imp_attr_t'(d_desc_q.iv_field);
 
   // CMAC checks ("CMAC descriptor"): no IV, AAD or destination list; the MAC length 4 .. 16;
@@ -181,6 +184,21 @@ module jice_sched_chk
              || (d_desc_q.aad_ptr != '0)
              || (d_desc_q.ctrl.tag_len < TAGLEN_W'(4)) || (d_desc_q.ctrl.tag_len > TAGLEN_W'(16))
              || (d_desc_q.ctrl.dir && (d_desc_q.dst_ptr != '0));
+  end
+
+  // XTS checks ("XTS descriptor (ALG 2)"): the tweak inline (IV_LEN 16), no AAD, AAD list or
+  // tag; PLDLEN at least 16, and a last data unit of 512 bytes or 4 KiB units at least 16
+  // bytes long (PLDLEN[8:0] or PLDLEN[11:0] not in 1 .. 15). DU_SIZE 3 is an ALG check.
+  // Compares of fields with constants, no add.
+  always_comb begin : p_xts_checks
+    logic pld_tail;  // PLDLEN[3:0] not zero: the last unit is not a multiple of 16 bytes
+    pld_tail = d_desc_q.pld_len[3:0] != '0;
+    xts_bad = !d_desc_q.ctrl.iv_inline || d_desc_q.ctrl.aad_sg || (d_desc_q.ctrl.tag_len != '0)
+              || aad_nz || (d_desc_q.sgcnt.aad_cnt != '0) || (d_desc_q.aad_ptr != '0)
+              || (32'(d_desc_q.ctrl.iv_len) != BLK_BYTES)
+              || (d_desc_q.pld_len[LEN_W-1:4] == '0)
+              || ((d_desc_q.ctrl.du_size == DU_512) && (d_desc_q.pld_len[8:4] == '0) && pld_tail)
+              || ((d_desc_q.ctrl.du_size == DU_4K) && (d_desc_q.pld_len[11:4] == '0) && pld_tail);
   end
 
   // Import checks: every field a key import leaves zero, the target (not the KEK, below
@@ -211,6 +229,7 @@ module jice_sched_chk
     c_flags_d.alg = alg_bad(d_desc_q.ctrl.alg, d_desc_q.ctrl.du_size);
     c_flags_d.imp = is_imp && imp_bad;
     c_flags_d.cm = is_cm && cm_bad;
+    c_flags_d.xts = is_xts && xts_bad;
     c_flags_d.rsvd    = d_desc_q.ctrl.rsvd23 || (|sgc.rsvd)
                         || (|d_desc_q.aad_len[31:32-RSVD_LEN_W])
                         || (|d_desc_q.pld_len[31:32-RSVD_LEN_W])
@@ -236,7 +255,7 @@ module jice_sched_chk
   always_comb begin : p_parse
     c_job_d           = '0;
     c_job_d.alg       = alg_e'(d_desc_q.ctrl.alg);
-    c_job_d.du_size   = DU_WHOLE;
+    c_job_d.du_size   = is_xts ? du_size_e'(d_desc_q.ctrl.du_size) : DU_WHOLE;
     c_job_d.slot      = SLOT_W'(d_slot_q);
     c_job_d.qid       = QUEUE_W'(d_qid_q);
     c_job_d.ctx       = d_desc_q.ctrl.ctx;
@@ -370,9 +389,11 @@ module jice_sched_chk
   logic alg_ok;
   logic job_cm;
   logic cm_shape_ok;
+  logic job_xts;
 
   assign job_ok = job_valid_o && (job_o.status == ST_OK);
   assign job_cm = (job_o.alg == ALG_CMAC);
+  assign job_xts = (job_o.alg == ALG_XTS);
   assign cm_shape_ok = (job_o.tag_len >= TAGLEN_W'(4)) && (job_o.tag_len <= TAGLEN_W'(16))
                        && (job_o.iv_len == '0) && (job_o.aad_len == '0) && !job_o.iv_inline
                        && !job_o.aad_sg && !job_o.dst_sg && (job_o.iv == '0)
@@ -381,13 +402,39 @@ module jice_sched_chk
   assign imp_shape_ok = (job_o.dir == DIR_DEC) && (job_o.tag_len == '0) && (job_o.iv_len == '0)
                         && (job_o.aad_len == '0) && (job_o.dst_ptr == '0) && (job_o.iv_ptr == '0)
                         && (job_o.iv[CTX_W-1:0] != job_o.ctx) && (32'(job_o.ctx) < NUM_CTX);
-  assign alg_ok = ((job_o.alg == ALG_GCM) || job_imp || (job_cm && CMAC_EN)) &&
-                  (job_o.du_size == DU_WHOLE);
+  assign alg_ok = (((job_o.alg == ALG_GCM) || job_imp || (job_cm && CMAC_EN)) &&
+                   (job_o.du_size == DU_WHOLE)) || (job_xts && XTS_EN);
 `endif
 
   `JICE_ASSERT(a_ok_import, job_ok && job_imp |-> KWRAP_EN && imp_shape_ok)
   `JICE_ASSERT(a_ok_cmac, job_ok && job_cm |-> cm_shape_ok)
   `JICE_ASSERT(a_ok_alg, job_ok |-> alg_ok)
+  // An XTS job passes only with XTS_EN; without it every XTS descriptor ends DESC_MALFORMED.
+  if (XTS_EN) begin : g_xts_a
+`ifndef SYNTHESIS
+    logic xts_shape_ok;
+    logic [LEN_W-1:0] xts_unit_tail;
+    // An XTS job that passed: the 16-byte tweak inline, no tag or AAD, a data-unit size that
+    // is not reserved, at least 16 bytes, and no last unit shorter than 16 bytes.
+    always_comb begin
+      case (job_o.du_size)
+        DU_512:  xts_unit_tail = job_o.pld_len & LEN_W'(12'h1ff);
+        DU_4K:   xts_unit_tail = job_o.pld_len & LEN_W'(12'hfff);
+        default: xts_unit_tail = '0;
+      endcase
+    end
+    assign xts_shape_ok = job_o.iv_inline && (32'(job_o.iv_len) == BLK_BYTES) &&
+                        (job_o.tag_len == '0) && (job_o.aad_len == '0) && !job_o.aad_sg &&
+                        (job_o.aad_cnt == '0) && (job_o.iv_ptr == '0) &&
+                        (job_o.du_size != du_size_e'(2'd3)) && (32'(job_o.pld_len) >= 16) &&
+                        ((xts_unit_tail == '0) || (32'(xts_unit_tail) >= 16));
+`endif
+    `JICE_ASSERT(a_ok_xts, job_ok && job_xts |-> xts_shape_ok)
+    `JICE_COVER(c_xts_ok, job_valid_o && (job_o.status == ST_OK) && (job_o.alg == ALG_XTS))
+    `JICE_COVER(c_xts_malformed, job_valid_o && (job_o.alg == ALG_XTS) && c_flags_q.xts)
+  end else begin : g_no_xts_a
+    `JICE_ASSERT(a_no_xts, job_valid_o && job_xts |-> (job_o.status == ST_DESC_MALFORMED))
+  end
   `JICE_COVER(c_import_ok, job_valid_o && (job_o.status == ST_OK) && (job_o.alg != ALG_GCM))
   `JICE_COVER(c_cmac_ok, job_valid_o && (job_o.status == ST_OK) && (job_o.alg == ALG_CMAC))
   `JICE_COVER(c_malformed, job_valid_o && (job_o.status == ST_DESC_MALFORMED))
