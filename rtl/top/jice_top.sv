@@ -752,7 +752,8 @@ module jice_top
       .LANES   (GHASH_LANES),
       .KS_MASK (KS_MASK),
       .KWRAP_EN(KWRAP_EN),
-      .CMAC_EN (CMAC_EN)
+      .CMAC_EN (CMAC_EN),
+      .XTS_EN  (XTS_EN)
   ) u_ctx (
       .clk_i               (clk_i),
       .rst_ni              (rst_core_n),
