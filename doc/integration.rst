@@ -3,10 +3,10 @@ Integration guide
 
 Of the section "Next release: algorithms and key import", key import and AES-CMAC are
 built in RTL in both shipped configurations; AES-XTS is specified, and of it only the
-``jice_top`` parameter ``XTS_EN`` (its elaboration checks, CFG2 readback and the
-scheduler's enable), the route stage's and output sequencer's XTS rows and the driver's
-functions are built: ``XTS_EN`` = 1 does not elaborate yet (the scheduler's descriptor
-checks refuse it), so both shipped configurations set ``XTS_EN`` = 0. ``sw/`` has the key
+``jice_top`` parameter ``XTS_EN`` (its elaboration checks, CFG2 readback, the scheduler's
+and the context store's enable), the route stage's and output sequencer's XTS rows and the
+driver's functions are built: the formatter's XTS part (tweak chains, token generator
+states) is not, so both shipped configurations set ``XTS_EN`` = 0 until it is. ``sw/`` has the key
 import's driver functions (``jice_algs_get``, ``jice_import_blob_len``,
 ``jice_import_post``, the ``alg`` field of ``struct jice_job`` and the ``usage`` field of
 ``struct jice_ctx_info``) and the XTS ones (``jice_xts_post``, ``jice_xts_tweak_add``);
@@ -185,9 +185,10 @@ bits), ``key_req_key2_i`` (256 bits) and ``key_rsp_status_o`` (3 bits): an INSTA
 usage GCM, KEK or (with ``CMAC_EN``) CMAC is carried out, one with usage XTS (and XPN with
 usage other than GCM, XTS with AES-192) is answered ``BAD_USAGE`` (4); ``key_req_key2_i``
 is ignored and ``BAD_KEY2`` (5) is never given. Specified; not yet built in RTL: AES-XTS
-(``XTS_EN`` is a parameter of ``jice_top``, read back in CFG2 and given to the scheduler,
-but ``XTS_EN`` = 1 does not elaborate yet and both shipped configurations set 0, so CFG2
-reads XTS_EN 0 and XTS descriptors end with ``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
+(``XTS_EN`` is a parameter of ``jice_top``, read back in CFG2 and given to the scheduler
+and the context store, but the formatter's XTS part is not built and both shipped
+configurations set 0, so CFG2 reads XTS_EN 0 and XTS descriptors end with
+``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
 CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``, ``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS
 bits). ``sw/jice_drv.h`` has the declarations below except the CMAC ones
 (``struct jice_cmac_job``, ``jice_cmac_post``); ``jice_desc_post`` posts the GCM jobs

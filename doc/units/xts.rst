@@ -4,11 +4,11 @@ AES-XTS: tweak chains and ciphertext stealing
 Specified; not yet built in RTL, except these parts: the route stage's XTS rows and
 assertions ("Route stage for XTS tokens" below; :doc:`route`, "Next release: return
 path"), the output sequencer's end record of an ``sres`` marker, the ``jice_top`` parameter
-``XTS_EN`` with its elaboration checks and CFG2 readback (given to ``jice_sched``; not yet
-to ``jice_fmt`` and ``jice_ctx``, which do not have it), and the driver's
-``jice_xts_post`` (:doc:`../integration`). The chain unit's tweak chains, the token
-generator's XTS states, the J0 stage's open and the context store's XTS install are not
-built.
+``XTS_EN`` with its elaboration checks and CFG2 readback (given to ``jice_sched`` and
+``jice_ctx``; not yet to ``jice_fmt``, which does not have it), the context store's XTS
+install and the scheduler's XTS descriptor checks, and the driver's ``jice_xts_post``
+(:doc:`../integration`). The chain unit's tweak chains, the token generator's XTS states
+and the J0 stage's open are not built, so no configuration sets ``XTS_EN`` = 1 yet.
 
 AES-XTS jobs (descriptor ALG 2, ``ALG_XTS``) encrypt or decrypt a payload of one or more
 data units with XTS-AES-128 or XTS-AES-256 as IEEE Std 1619-2018, "IEEE Standard for
