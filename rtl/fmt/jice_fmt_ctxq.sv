@@ -3,10 +3,10 @@
 // Function: an accepted ST_OK job enters the job FIFO and the request-tag FIFO and loads
 //           the context request register; answers pair with these jobs by order. An answer
 //           pops the request tag, writes the H powers of a GCM job into the job-slot RAM
-//           (hp_*, pass-through of the registered answer) and pushes the key (an import:
-//           the inverse-cipher key; a CMAC job also L = H), key size and the policy result
-//           (usage, direction,
-//           path, queue, key size) into the response FIFO. A job whose dispatch status is
+//           (hp_*, pass-through of the registered answer) and pushes the key (an import
+//           and an XTS decryption: the inverse-cipher key; a CMAC job also L = H, an XTS
+//           job also Key2 from the H-power word), key size and the policy result (usage,
+//           direction, path, queue, key size) into the response FIFO. A job whose dispatch status is
 //           not ST_OK reads no context: it is accepted only with no context read outstanding
 //           and pushes a zero answer itself, so it never sees key bits. The head job leaves
 //           with its answer. The response FIFO writes zeros into each word as it is popped,
@@ -25,7 +25,8 @@ module jice_fmt_ctxq
     parameter int unsigned       NUM_QUEUES = 8,
     parameter int unsigned       JOB_SLOTS  = 16,
     parameter logic        [2:0] KS_MASK    = 3'b111,
-    parameter int unsigned       DEPTH      = 2
+    parameter int unsigned       DEPTH      = 2,
+    parameter bit                XTS_EN     = 1'b0
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -90,6 +91,8 @@ module jice_fmt_ctxq
   logic                   local_push;  // zero answer of a job that reads no context
   fmt_ctx_t               rsp_in;
   logic                   rspq_pop;
+  logic                   rtag_xts;  // the answer belongs to an XTS job (XTS_EN)
+  logic                   rtag_xts_dec;  // an XTS decryption's answer
 
   // ---------------------------------------------------------------------------------------
   // Job accept and context request register
@@ -145,6 +148,7 @@ module jice_fmt_ctxq
     job_keep.src_cnt   = job_i.src_cnt;
     job_keep.axprot    = job_i.axprot;
     job_keep.axcache   = job_i.axcache;
+    job_keep.du_size   = XTS_EN ? job_i.du_size : DU_WHOLE;
     job_keep.status    = job_i.status;
   end
 
@@ -217,12 +221,22 @@ module jice_fmt_ctxq
              jice_aes_pkg::ks_supported(ctx_rsp_i.state.key_size, KS_MASK);
   end
 
-  // The tokens of an import run the inverse cipher: its key word is the KEK's
-  // inverse-cipher key; the other key word of the answer is not kept. A CMAC job keeps L =
-  // E(K, 0^128), the context's H, for its subkey; no other job keeps a word of H.
+  // The tokens of an import and of an XTS decryption run the inverse cipher: their key word
+  // is the inverse-cipher key (the KEK's, Key1's); the other key word of the answer is not
+  // kept. A CMAC job keeps L = E(K, 0^128), the context's H, for its subkey; an XTS job
+  // keeps Key2, which an XTS context holds in its H-power word (bits [255:0], the layout of
+  // a key), for its tweaks; no other job keeps a word of that array.
+  assign rtag_xts = XTS_EN && (rtag_head.alg == ALG_XTS);
+  assign rtag_xts_dec = rtag_xts && (rtag_head.dir == DIR_DEC);
+
   always_comb begin
-    rsp_keep.aux = (rtag_head.alg == ALG_CMAC) ? {ctx_rsp_i.hpow[BLK_W-1:0], {BLK_W{1'b0}}} : '0;
-    rsp_keep.key = alg_import(rtag_head.alg) ? ctx_rsp_i.ikey : ctx_rsp_i.key;
+    rsp_keep.aux = '0;
+    if (rtag_head.alg == ALG_CMAC) begin
+      rsp_keep.aux = {ctx_rsp_i.hpow[BLK_W-1:0], {BLK_W{1'b0}}};
+    end else if (rtag_xts) begin
+      rsp_keep.aux = ctx_rsp_i.hpow[KEY_W-1:0];
+    end
+    rsp_keep.key = (alg_import(rtag_head.alg) || rtag_xts_dec) ? ctx_rsp_i.ikey : ctx_rsp_i.key;
     rsp_keep.key_size = ctx_rsp_i.state.key_size;
     rsp_keep.pol_ok = pol_ok;
   end
@@ -273,7 +287,7 @@ module jice_fmt_ctxq
   logic unused_job;
   assign unused_job = ^{job_i.aad_sg, job_i.dst_sg, job_i.irq, job_i.aad_cnt,
                         job_i.dst_cnt, job_i.iv_ptr, job_i.aad_ptr,
-                        job_i.dst_ptr, job_i.du_size};
+                        job_i.dst_ptr, XTS_EN ? 2'b00 : job_i.du_size};
 
   // Signals that only the assertions read.
   logic unused_chk;
@@ -316,8 +330,13 @@ module jice_fmt_ctxq
   `JICE_ASSERT(hp_gcm_a, hp_we_o |-> (rtag_head.alg == ALG_GCM))
   `JICE_ASSERT(imp_usage_a, ctx_rsp_valid_i && alg_import(rtag_head.alg
                             ) && (ctx_rsp_i.state.usage != USE_KEK) |-> !pol_ok)
-  // L is kept only for a CMAC job.
-  `JICE_ASSERT(aux_cmac_a, ctx_rsp_valid_i && (rtag_head.alg != ALG_CMAC) |-> (rsp_keep.aux == '0))
+  // L is kept only for a CMAC job, Key2 only for an XTS job.
+  `JICE_ASSERT(aux_cmac_a,
+               ctx_rsp_valid_i && (rtag_head.alg != ALG_CMAC) && !rtag_xts |-> (rsp_keep.aux == '0))
+  // An XTS job keeps Key2 and, on decryption, Key1's inverse-cipher key.
+  `JICE_ASSERT(xts_key2_a,
+               ctx_rsp_valid_i && rtag_xts |-> (rsp_keep.aux == ctx_rsp_i.hpow[KEY_W-1:0]))
+  `JICE_ASSERT(xts_ikey_a, ctx_rsp_valid_i && rtag_xts_dec |-> (rsp_keep.key == ctx_rsp_i.ikey))
   `JICE_ASSERT(kek_usage_a, ctx_rsp_valid_i && !alg_import(rtag_head.alg
                             ) && (ctx_rsp_i.state.usage == USE_KEK) |-> !pol_ok)
 

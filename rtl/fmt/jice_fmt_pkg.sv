@@ -47,6 +47,7 @@ package jice_fmt_pkg;
     logic [SGCNT_W-1:0]  src_cnt;    // CMAC: its entries (SGCNT[19:10])
     logic [2:0]          axprot;     // chain job: the queue's AXI attributes
     logic [3:0]          axcache;
+    du_size_e            du_size;    // XTS: the data-unit size; DU_WHOLE otherwise
     status_e             status;     // status found at dispatch
   } fmt_job_t;
 
@@ -98,6 +99,9 @@ package jice_fmt_pkg;
     logic [SGCNT_W-1:0]  sg_cnt;       // CMAC: SGCNT[19:10]
     logic [2:0]          axprot;       // chain job: AXI attributes of its reads
     logic [3:0]          axcache;
+    du_size_e            du_size;      // XTS: the data-unit size
+    logic [CHAIN_W-1:0]  xchain;       // XTS: the job's XTS chain
+    logic                xbuf;         // XTS: the chain's tweak buffer
   } fmt_prep_t;
 
   // Chain open record: a chain job handed from the token generator to the chain unit
