@@ -9,41 +9,56 @@
 //           hash is still closed with its length block and its answer dropped. A chain
 //           job (an import, CMAC) needs no J0 and has no field items: it is ready at once,
 //           with its pointer, attributes, AXI attributes and (CMAC) the subkey K1 or K2
-//           from L in the prepared record.
+//           from L in the prepared record. An XTS job (XTS_EN) needs no J0: it opens its
+//           XTS chain over xopen_* (Key2, key size, the tweak i_0, its unit count) and
+//           takes the chain and tweak buffer into the prepared record.
 // Latency:  head to prepared 1 cycle without a hash; with a hash, the blocks at one per
-//           cycle, then the IV-hash latency, then 1 cycle.
+//           cycle, then the IV-hash latency, then 1 cycle; XTS: 1 cycle plus the wait for
+//           xopen_ready_i.
 // Handshakes: head, ivh_* and prep are valid/ready (ivh_* from flops); ivh_done_i is a pulse.
-//           At most one hash is in flight; ivh_slot_o is held for the whole hash.
+//           At most one hash is in flight; ivh_slot_o is held for the whole hash. xopen_o
+//           is a record of flops; xopen_valid_o is the open itself, a pulse in a cycle with
+//           xopen_ready_i and no chain open of the token generator (copen_valid_i: that
+//           open goes first, the J0 stage waits a cycle).
 `include "jice_assert.svh"
 
 module jice_fmt_iv
   import jice_pkg::*;
   import jice_fmt_pkg::*;
-(
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+#(
+    parameter bit XTS_EN = 1'b0
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // head job from the intake
-    input  logic                   head_valid_i,
-    output logic                   head_ready_o,
-    input  fmt_job_t               head_job_i,
-    input  fmt_ctx_t               head_ctx_i,
+    input  logic                    head_valid_i,
+    output logic                    head_ready_o,
+    input  fmt_job_t                head_job_i,
+    input  fmt_ctx_t                head_ctx_i,
     // field item head (shared with the token generator)
-    input  logic                   fld_valid_i,
-    input  fld_item_t              fld_i,
-    input  logic                   fld_allow_i,   // the current job has no field item left
-    output logic                   fld_take_o,
+    input  logic                    fld_valid_i,
+    input  fld_item_t               fld_i,
+    input  logic                    fld_allow_i,    // the current job has no field item left
+    output logic                    fld_take_o,
     // IV-hash port of GHASH
-    output logic                   ivh_valid_o,
-    input  logic                   ivh_ready_i,
-    output logic      [SLOT_W-1:0] ivh_slot_o,
-    output logic      [ BLK_W-1:0] ivh_data_o,
-    output logic                   ivh_last_o,
-    input  logic                   ivh_done_i,
-    input  logic      [ BLK_W-1:0] ivh_j0_i,
+    output logic                    ivh_valid_o,
+    input  logic                    ivh_ready_i,
+    output logic      [ SLOT_W-1:0] ivh_slot_o,
+    output logic      [  BLK_W-1:0] ivh_data_o,
+    output logic                    ivh_last_o,
+    input  logic                    ivh_done_i,
+    input  logic      [  BLK_W-1:0] ivh_j0_i,
     // prepared job to the token generator
-    output logic                   prep_valid_o,
-    input  logic                   prep_ready_i,
-    output fmt_prep_t              prep_o
+    output logic                    prep_valid_o,
+    input  logic                    prep_ready_i,
+    output fmt_prep_t               prep_o,
+    // XTS chain open (jice_fmt_chain); the token generator's chain open goes first
+    input  logic                    xopen_ready_i,  // a chain and a tweak buffer are free
+    input  logic      [CHAIN_W-1:0] xopen_chain_i,
+    input  logic                    xopen_buf_i,
+    output logic                    xopen_valid_o,
+    output xopen_t                  xopen_o,
+    input  logic                    copen_valid_i   // the token generator opens a chain
 );
 
   typedef enum logic [2:0] {
@@ -52,7 +67,8 @@ module jice_fmt_iv
     S_HASH_IV  = 3'd2,  // send the inline IV block
     S_ITEMS    = 3'd3,  // send each IV item as an IV block
     S_HASH_LEN = 3'd4,  // send the length block
-    S_WAIT     = 3'd5   // wait for J0 from the IV-hash port
+    S_WAIT     = 3'd5,  // wait for J0 from the IV-hash port
+    S_XOPEN    = 3'd6   // XTS: open the job's XTS chain
   } iv_state_e;
 
   iv_state_e               state_q;
@@ -75,6 +91,10 @@ module jice_fmt_iv
   logic                    item_err;
   logic                    items_after_iv;
   logic                    is_96;
+  logic                    is_xts;  // an XTS job (XTS_EN)
+  logic                    xopen_fire;  // the XTS chain is opened
+  xopen_t                  xopen_q;
+  xopen_t                  xopen_load;
 
   assign ivh_free = !ivh_valid_q || ivh_ready_i;
   assign head_ready_o = (state_q == S_EMPTY) || ((state_q == S_READY) && prep_ready_i);
@@ -87,6 +107,7 @@ module jice_fmt_iv
   // Preparation of an entering job
   // ---------------------------------------------------------------------------------------
   assign is_96 = (head_job_i.iv_len == IV_LEN_96);
+  assign is_xts = XTS_EN && (head_job_i.alg == ALG_XTS);
   assign items_after_iv = (head_job_i.aad_len != '0) || (head_job_i.pld_len != '0) ||
                           (head_job_i.dir == DIR_DEC);
 
@@ -139,6 +160,14 @@ module jice_fmt_iv
         prep_load.sg     = head_job_i.src_sg;
         prep_load.sg_cnt = head_job_i.src_cnt;
       end
+    end else if (is_xts) begin
+      // No J0 and no IV item (the tweak is inline): the job opens its XTS chain here, so
+      // that its first tweak is computed while the job ahead streams.
+      prep_load.j0_hi   = '0;
+      prep_load.j0_lo   = '0;
+      prep_load.ctr_lo  = '0;
+      prep_load.du_size = head_job_i.du_size;
+      state_load        = S_XOPEN;
     end else if (is_96) begin
       prep_load.j0_item = !head_job_i.iv_inline;
     end else if (head_job_i.iv_inline) begin
@@ -190,6 +219,11 @@ module jice_fmt_iv
           state_d = S_READY;
         end
       end
+      S_XOPEN: begin
+        if (xopen_fire) begin
+          state_d = S_READY;
+        end
+      end
       default: begin
         state_d = S_EMPTY;
       end
@@ -222,6 +256,9 @@ module jice_fmt_iv
       end else if (fld_i.fld_last) begin
         prep_q.items_due <= !fld_i.job_last;
       end
+    end else if (xopen_fire) begin
+      prep_q.xchain <= xopen_chain_i;
+      prep_q.xbuf   <= xopen_buf_i;
     end else if ((state_q == S_WAIT) && ivh_done_i && !prep_q.null_job) begin
       prep_q.j0_hi  <= ivh_j0_i[BLK_W-1:32];
       prep_q.j0_lo  <= ivh_j0_i[31:0];
@@ -240,6 +277,52 @@ module jice_fmt_iv
 
   assign prep_valid_o = (state_q == S_READY);
   assign prep_o       = prep_q;
+
+  // ---------------------------------------------------------------------------------------
+  // XTS chain open record: Key2, the key size, the tweak value i_0 (the inline IV field,
+  // internal block order) and the number of data units, from PLDLEN by the unit size
+  // (shifts and a carry-in, no divide), registered at the entry; Key2 is cleared at the
+  // open.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    xopen_load          = '0;
+    xopen_load.slot     = head_job_i.slot;
+    xopen_load.key      = head_ctx_i.aux;
+    xopen_load.key_size = head_ctx_i.key_size;
+    xopen_load.tweak    = head_job_i.iv;
+    case (head_job_i.du_size)
+      DU_512: begin
+        xopen_load.nunits = XUNITS_W'(head_job_i.pld_len[LEN_W-1:9]) +
+                            XUNITS_W'(head_job_i.pld_len[8:0] != '0);
+      end
+      DU_4K: begin
+        xopen_load.nunits = XUNITS_W'(head_job_i.pld_len[LEN_W-1:12]) +
+                            XUNITS_W'(head_job_i.pld_len[11:0] != '0);
+      end
+      default: begin
+        xopen_load.nunits = XUNITS_W'(1);
+      end
+    endcase
+  end
+
+  if (XTS_EN) begin : g_xopen
+    always_ff @(posedge clk_i) begin
+      if (load && (state_load == S_XOPEN)) begin
+        xopen_q <= xopen_load;
+      end else if (xopen_fire) begin
+        xopen_q.key <= '0;
+      end
+    end
+  end else begin : g_no_xopen
+    assign xopen_q = '0;
+
+    logic unused_xopen;
+    assign unused_xopen = ^{xopen_load, xopen_ready_i, xopen_chain_i, xopen_buf_i, copen_valid_i};
+  end
+
+  assign xopen_fire    = (state_q == S_XOPEN) && xopen_ready_i && !copen_valid_i;
+  assign xopen_valid_o = xopen_fire;
+  assign xopen_o       = xopen_q;
 
   // ---------------------------------------------------------------------------------------
   // IV-hash output register
@@ -316,6 +399,19 @@ module jice_fmt_iv
   `JICE_ASSERT(chain_no_items_a, prep_valid_o && prep_o.chain_job |-> !prep_o.items_due)
   // The CMAC subkey only for a CMAC job.
   `JICE_ASSERT(aux_cmac_a, prep_valid_o && (prep_o.alg != ALG_CMAC) |-> (prep_o.aux == '0))
-  `JICE_ASSERT(chain_no_hash_a, (state_q != S_EMPTY) && (state_q != S_READY) |-> !prep_q.chain_job)
+  `JICE_ASSERT(chain_no_hash_a,
+               (state_q inside {S_HASH_IV, S_ITEMS, S_HASH_LEN, S_WAIT}) |-> !prep_q.chain_job)
+  // XTS: only an XTS job of the configuration opens an XTS chain, with a unit count of at
+  // least one; the record stays until it is taken; the token generator's open goes first.
+  `JICE_ASSERT(xopen_xts_a,
+               (state_q == S_XOPEN) |-> XTS_EN && (prep_q.alg == ALG_XTS) && !prep_q.null_job)
+  `JICE_ASSERT(xopen_units_a, (state_q == S_XOPEN) |-> (xopen_o.nunits != '0))
+  `JICE_ASSERT(xopen_stable_a, (state_q == S_XOPEN) && !xopen_fire |=> $stable(xopen_o))
+  `JICE_ASSERT(xopen_copen_a, xopen_valid_o |-> xopen_ready_i && !copen_valid_i)
+  // An XTS job is handed on with its chain open; no prepared XTS job without one.
+  `JICE_ASSERT(xts_prep_a, (state_q == S_XOPEN) |-> !prep_valid_o)
+  `JICE_ASSERT(xts_no_items_a, (state_q == S_XOPEN) |-> !fld_take_o && !ivh_valid_o)
+  `JICE_COVER(c_xopen_wait, (state_q == S_XOPEN) && !xopen_ready_i)
+  `JICE_COVER(c_xopen_copen, (state_q == S_XOPEN) && xopen_ready_i && copen_valid_i)
 
 endmodule : jice_fmt_iv
