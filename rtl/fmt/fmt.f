@@ -4,6 +4,7 @@ rtl/fmt/jice_fmt_pkg.sv
 rtl/fmt/jice_fmt_gap.sv
 rtl/fmt/jice_fmt_ctxq.sv
 rtl/fmt/jice_fmt_iv.sv
+rtl/fmt/jice_fmt_la_xts.sv
 rtl/fmt/jice_fmt_la.sv
 rtl/fmt/jice_fmt_chain_kw.sv
 rtl/fmt/jice_fmt_chain_cmac.sv

@@ -9,47 +9,57 @@
 //           spacing rule holds back is replaced by a FILL. A chain job (import, CMAC) waits
 //           for a free chain, then issues its chain-end marker (FILL, last, cend, the
 //           chain) with a credit and opens the chain in the same cycle (copen_*); an import
-//           that ends as a NULL job pulses imp_nochain_o with its NULL. The next prepared
-//           job becomes current in the cycle the job ends.
+//           that ends as a NULL job pulses imp_nochain_o with its NULL. An XTS job (XTS_EN)
+//           runs the XTS states of jice_fmt_la_xts (tweaks from its tweak buffer, stealing,
+//           its end marker and the release of its XTS chain). The next prepared job
+//           becomes current in the cycle the job ends.
 // Latency:  one token per cycle; the next job's J0 in the cycle after the last token.
 // Handshakes: cand_valid_o/take_i: the candidate is issued in a cycle with take_i (the
 //           arbiter may take it only while cand_valid_o is high); prep is valid/ready; the
 //           field item head is taken with fld_take_o while items are due; copen_valid_o
 //           and imp_nochain_o are pulses in the cycle of take_i (copen only with
-//           copen_ready_i).
+//           copen_ready_i); xtw_pop_o only of a valid head, xrel_valid_o a pulse.
 `include "jice_assert.svh"
 
 module jice_fmt_la
   import jice_pkg::*;
   import jice_fmt_pkg::*;
-(
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+#(
+    parameter bit XTS_EN = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
     // prepared job from the J0 stage
-    input  logic                       prep_valid_i,
-    output logic                       prep_ready_o,
-    input  fmt_prep_t                  prep_i,
+    input logic prep_valid_i,
+    output logic prep_ready_o,
+    input fmt_prep_t prep_i,
     // field item head (shared with the J0 stage)
-    input  logic                       fld_valid_i,
-    input  fld_item_t                  fld_i,
-    output logic                       fld_take_o,
-    output logic                       items_due_o,     // the head item belongs to this stage
+    input logic fld_valid_i,
+    input fld_item_t fld_i,
+    output logic fld_take_o,
+    output logic items_due_o,  // the head item belongs to this stage
     // abort vector (registered)
-    input  logic       [MAX_SLOTS-1:0] abort_i,
+    input logic [MAX_SLOTS-1:0] abort_i,
     // issue conditions
-    input  logic                       credit_avail_i,  // look-aside output buffer credit
-    input  logic                       gap_ok_i,        // spacing rule met for a first token
+    input logic credit_avail_i,  // look-aside output buffer credit
+    input logic gap_ok_i,  // spacing rule met for a first token
     // token candidate
-    output logic                       cand_valid_o,
-    output tok_t                       cand_o,
-    output logic                       cand_credit_o,   // the candidate takes a credit
-    input  logic                       take_i,
+    output logic cand_valid_o,
+    output tok_t cand_o,
+    output logic cand_credit_o,  // the candidate takes a credit
+    input logic take_i,
     // chain open of a chain job (jice_fmt_chain)
-    input  logic                       copen_ready_i,   // a chain is free
-    input  logic       [  CHAIN_W-1:0] copen_chain_i,   // the lowest free chain
-    output logic                       copen_valid_o,
-    output fmt_copen_t                 copen_o,
-    output logic                       imp_nochain_o    // an import ended as a NULL job
+    input logic copen_ready_i,  // a chain is free
+    input logic [CHAIN_W-1:0] copen_chain_i,  // the lowest free chain
+    output logic copen_valid_o,
+    output fmt_copen_t copen_o,
+    output logic imp_nochain_o,  // an import ended as a NULL job
+    // XTS: tweak buffers and release of the job's XTS chain (jice_fmt_chain)
+    input logic [XTW_BUFS-1:0] xtw_valid_i,
+    input logic [BLK_W-1:0] xtw_i[XTW_BUFS],
+    output logic [XTW_BUFS-1:0] xtw_pop_o,
+    output logic xrel_valid_o,
+    output logic xrel_buf_o
 );
 
   typedef enum logic [3:0] {
@@ -61,7 +71,8 @@ module jice_fmt_la
     LA_NULL  = 4'd5,  // NULL token of a NULL job
     LA_DROP  = 4'd6,  // drop the remaining field items of an ended job
     LA_NDROP = 4'd7,  // drop the field items of a NULL job before its NULL token
-    LA_CHAIN = 4'd8   // chain job: chain-end marker and chain open
+    LA_CHAIN = 4'd8,  // chain job: chain-end marker and chain open
+    LA_XTS   = 4'd9   // XTS job: the states of jice_fmt_la_xts
   } la_state_e;
 
   // What the current cycle does.
@@ -110,6 +121,17 @@ module jice_fmt_la
   phase_e           null_phase;
   tok_kind_e        kind;
   logic             last;
+  logic             g_cand_valid;  // candidate of the GCM, NULL and chain-job states
+  tok_t             g_cand;
+  logic             g_cand_credit;
+  logic             in_xts;  // the current job is in the XTS states
+  logic             x_start;  // an XTS job becomes current
+  logic             x_cand_valid;
+  tok_t             x_cand;
+  logic             x_cand_credit;
+  logic             x_take;  // the XTS states take the head item
+  logic             x_end;  // the XTS end marker is taken
+  logic             x_item_end;  // the XTS states take the job's last item
 
   assign item_v   = fld_valid_i && items_due_q;
   assign item_err = (fld_i.err != ST_OK);
@@ -202,8 +224,8 @@ module jice_fmt_la
                     ((act == ACT_LEN) && (job_q.dir == DIR_ENC));
   assign needs_credit = !fill && (last || (act == ACT_TEXT));
 
-  assign cand_valid_o = is_token && (fill || !needs_credit || credit_avail_i);
-  assign cand_credit_o = needs_credit;
+  assign g_cand_valid = is_token && (fill || !needs_credit || credit_avail_i);
+  assign g_cand_credit = needs_credit;
 
   always_comb begin
     case (act)
@@ -222,52 +244,52 @@ module jice_fmt_la
 
   // AES input block: J0 (from the IV item when it carries J0), else the counter block.
   always_comb begin
-    cand_o.block = {job_q.j0_hi, ctr_lo_q};
+    g_cand.block = {job_q.j0_hi, ctr_lo_q};
     if (act == ACT_J0) begin
-      cand_o.block = job_q.j0_item ? {fld_i.data[BLK_W-1:32], 32'd1} : {job_q.j0_hi, job_q.j0_lo};
+      g_cand.block = job_q.j0_item ? {fld_i.data[BLK_W-1:32], 32'd1} : {job_q.j0_hi, job_q.j0_lo};
     end
   end
 
   // The chain-end marker bypasses the cipher: it carries no key.
-  assign cand_o.key      = (act == ACT_CHAIN) ? '0 : job_q.key;
-  assign cand_o.key_size = job_q.key_size;
-  assign cand_o.aes_dir  = AES_FWD;
+  assign g_cand.key      = (act == ACT_CHAIN) ? '0 : job_q.key;
+  assign g_cand.key_size = job_q.key_size;
+  assign g_cand.aes_dir  = AES_FWD;
 
   always_comb begin
-    cand_o.comp       = '0;
-    cand_o.comp.kind  = kind;
-    cand_o.comp.chan  = CH_LA;
-    cand_o.comp.slot  = job_q.slot;
-    cand_o.comp.dir   = job_q.dir;
-    cand_o.comp.first = is_first && !fill;
-    cand_o.comp.last  = last && !fill;
+    g_cand.comp       = '0;
+    g_cand.comp.kind  = kind;
+    g_cand.comp.chan  = CH_LA;
+    g_cand.comp.slot  = job_q.slot;
+    g_cand.comp.dir   = job_q.dir;
+    g_cand.comp.first = is_first && !fill;
+    g_cand.comp.last  = last && !fill;
     if (!fill) begin
       case (act)
         ACT_J0: begin
-          cand_o.comp.nbytes = job_q.tag_len;
+          g_cand.comp.nbytes = job_q.tag_len;
         end
         ACT_AAD, ACT_TEXT: begin
-          cand_o.comp.nbytes = fld_i.nbytes;
-          cand_o.comp.data   = fld_i.data;
+          g_cand.comp.nbytes = fld_i.nbytes;
+          g_cand.comp.data   = fld_i.data;
         end
         ACT_LEN: begin
-          cand_o.comp.nbytes = NBYTES_BLK;
-          cand_o.comp.data   = len_block(job_q.aad_len, job_q.pld_len);
+          g_cand.comp.nbytes = NBYTES_BLK;
+          g_cand.comp.data   = len_block(job_q.aad_len, job_q.pld_len);
         end
         ACT_TAG: begin
-          cand_o.comp.nbytes = job_q.tag_len;
-          cand_o.comp.data   = fld_i.data;
+          g_cand.comp.nbytes = job_q.tag_len;
+          g_cand.comp.data   = fld_i.data;
         end
         ACT_NULL_A, ACT_NULL_E, ACT_NULL_J: begin
-          cand_o.comp.data[7:0]  = null_status;
-          cand_o.comp.data[11:8] = null_phase;
+          g_cand.comp.data[7:0]  = null_status;
+          g_cand.comp.data[11:8] = null_phase;
         end
         ACT_CHAIN: begin
-          cand_o.comp.cend  = 1'b1;
-          cand_o.comp.chain = copen_chain_i;
+          g_cand.comp.cend  = 1'b1;
+          g_cand.comp.chain = copen_chain_i;
         end
         default: begin
-          cand_o.comp.nbytes = '0;
+          g_cand.comp.nbytes = '0;
         end
       endcase
     end
@@ -283,7 +305,7 @@ module jice_fmt_la
   assign item_take    = drop_fire ||
                         (tok_fire && ((act inside {ACT_AAD, ACT_TEXT, ACT_TAG, ACT_NULL_E}) ||
                                       j0_fire_item));
-  assign fld_take_o = item_take;
+  assign fld_take_o = item_take || x_take;
   assign items_due_o = items_due_q;
 
   always_comb begin
@@ -291,7 +313,20 @@ module jice_fmt_la
     items_due_d = items_due_q;
     first_d     = first_q;
     job_end     = 1'b0;
-    if (tok_fire) begin
+    if (in_xts) begin
+      // XTS: the items end with the job's last item or an error item; the end marker ends
+      // the job, or (after an abort) starts the drop of the remaining items.
+      if (x_item_end) begin
+        items_due_d = 1'b0;
+      end
+      if (x_end) begin
+        if (items_due_d) begin
+          state_d = LA_DROP;
+        end else begin
+          job_end = 1'b1;
+        end
+      end
+    end else if (tok_fire) begin
       if (gh_bound) begin
         first_d = 1'b0;
       end
@@ -351,6 +386,8 @@ module jice_fmt_la
           state_d = prep_i.items_due ? LA_NDROP : LA_NULL;
         end else if (prep_i.chain_job) begin
           state_d = LA_CHAIN;
+        end else if (XTS_EN && (prep_i.alg == ALG_XTS)) begin
+          state_d = LA_XTS;
         end else begin
           state_d = LA_J0;
         end
@@ -383,6 +420,62 @@ module jice_fmt_la
   // bits, a function of H) are cleared, so none stays here. A job dropping after an abort
   // or an error item may complete, and its context drain end, before the drop does.
   assign job_clr = job_end || (tok_fire && (state_d == LA_DROP));
+
+  // ---------------------------------------------------------------------------------------
+  // XTS states (jice_fmt_la_xts) and the candidate of the cycle
+  // ---------------------------------------------------------------------------------------
+  assign in_xts  = XTS_EN && (state_q == LA_XTS);
+  assign x_start = XTS_EN && job_load && !prep_i.null_job && (prep_i.alg == ALG_XTS);
+
+  if (XTS_EN) begin : g_xts
+    jice_fmt_la_xts u_xts (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .start_i       (x_start),
+        .start_len_i   (prep_i.pld_len),
+        .key_i         (job_q.key),
+        .key_size_i    (job_q.key_size),
+        .slot_i        (job_q.slot),
+        .dir_i         (job_q.dir),
+        .du_size_i     (job_q.du_size),
+        .len_i         (job_q.pld_len),
+        .chain_i       (job_q.xchain),
+        .xbuf_i        (job_q.xbuf),
+        .fld_valid_i   (item_v && in_xts),
+        .fld_i         (fld_i),
+        .fld_take_o    (x_take),
+        .abort_i       (abort && in_xts),
+        .credit_avail_i(credit_avail_i),
+        .cand_valid_o  (x_cand_valid),
+        .cand_o        (x_cand),
+        .cand_credit_o (x_cand_credit),
+        .take_i        (take_i && in_xts),
+        .end_o         (x_end),
+        .xtw_valid_i   (xtw_valid_i),
+        .xtw_i         (xtw_i),
+        .xtw_pop_o     (xtw_pop_o),
+        .xrel_valid_o  (xrel_valid_o),
+        .xrel_buf_o    (xrel_buf_o)
+    );
+  end else begin : g_no_xts
+    assign x_take        = 1'b0;
+    assign x_cand_valid  = 1'b0;
+    assign x_cand        = '0;
+    assign x_cand_credit = 1'b0;
+    assign x_end         = 1'b0;
+    assign xtw_pop_o     = '0;
+    assign xrel_valid_o  = 1'b0;
+    assign xrel_buf_o    = 1'b0;
+
+    logic unused_xtw;
+    assign unused_xtw = ^{xtw_valid_i, xtw_i[0], xtw_i[XTW_BUFS-1], x_start, job_q.du_size,
+                          job_q.xchain, job_q.xbuf};
+  end
+
+  assign x_item_end    = x_take && (fld_i.job_last || item_err);
+  assign cand_valid_o  = in_xts ? x_cand_valid : g_cand_valid;
+  assign cand_o        = in_xts ? x_cand : g_cand;
+  assign cand_credit_o = in_xts ? x_cand_credit : g_cand_credit;
 
   // Job registers: loaded with the job (a NULL job's without key and J0, which its NULL
   // does not use); J0 from the IV item when it carries J0.
@@ -499,6 +592,15 @@ module jice_fmt_la
   // The CMAC subkey and fields only in a CMAC open.
   `JICE_ASSERT(chain_cmac_a,
                copen_valid_o && (copen_o.alg != ALG_CMAC) |-> (copen_o.aux == '0) && !copen_o.sg)
+  // XTS: the states run only for an XTS job of the configuration; the release only with
+  // the end marker; no GCM token of an XTS job and no XTS token of another job.
+  `JICE_ASSERT(xts_alg_a, (state_q == LA_XTS) |-> XTS_EN && (job_q.alg == ALG_XTS))
+  `JICE_ASSERT(xts_rel_a, xrel_valid_o |-> (state_q == LA_XTS) && take_i && cand_o.comp.sres)
+  `JICE_ASSERT(xts_tok_a,
+               cand_valid_o && (state_q == LA_XTS) |-> cand_o.comp.xts || cand_o.comp.sres)
+  `JICE_ASSERT(xts_only_a,
+               cand_valid_o && (cand_o.comp.xts || cand_o.comp.sres) |-> (state_q == LA_XTS))
+  `JICE_ASSERT(xts_pop_a, (xtw_pop_o != '0) |-> (state_q == LA_XTS))
   `JICE_COVER(c_chain_wait, (state_q == LA_CHAIN) && !copen_ready_i)
   `JICE_COVER(c_imp_nochain, imp_nochain_o)
 
