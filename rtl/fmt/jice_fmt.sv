@@ -1,8 +1,8 @@
 // jice_fmt: job formatter and token arbiter.
 // Function: look-aside jobs and their field items become the token stream (jice_fmt_ctxq:
 //           context read, usage and policy, H powers; jice_fmt_iv: J0; jice_fmt_la: tokens
-//           of the current job, chain opens; jice_fmt_chain: chain jobs, key import and
-//           AES-CMAC). The
+//           of the current job, chain opens, XTS jobs; jice_fmt_chain: chain jobs, key
+//           import, AES-CMAC and the XTS tweak chains, which the J0 stage opens). The
 //           arbiter loads the output register, per cycle, with the inline token, else an
 //           HKEY request, else the chain unit's candidate, else the look-aside candidate.
 //           A token that writes an output-buffer entry (look-aside TEXT and last; inline
@@ -29,7 +29,8 @@ module jice_fmt
     parameter int unsigned       IL_OBUF_DEPTH = 64,
     parameter int unsigned       CHAINS        = 16,
     parameter bit                KWRAP_EN      = 1'b1,
-    parameter bit                CMAC_EN       = 1'b0
+    parameter bit                CMAC_EN       = 1'b0,
+    parameter bit                XTS_EN        = 1'b0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -180,7 +181,8 @@ module jice_fmt
       .NUM_QUEUES(NUM_QUEUES),
       .JOB_SLOTS (JOB_SLOTS),
       .KS_MASK   (KS_MASK),
-      .DEPTH     (2)
+      .DEPTH     (2),
+      .XTS_EN    (XTS_EN)
   ) u_ctxq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -201,39 +203,61 @@ module jice_fmt
       .head_ctx_o     (cq_ctx)
   );
 
-  jice_fmt_iv u_iv (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .head_valid_i(cq_valid),
-      .head_ready_o(cq_ready),
-      .head_job_i  (cq_job),
-      .head_ctx_i  (cq_ctx),
-      .fld_valid_i (head_valid),
-      .fld_i       (head_item),
-      .fld_allow_i (iv_fld_allow),
-      .fld_take_o  (iv_fld_take),
-      .ivh_valid_o (ivh_valid_o),
-      .ivh_ready_i (ivh_ready_i),
-      .ivh_slot_o  (ivh_slot_o),
-      .ivh_data_o  (ivh_data_o),
-      .ivh_last_o  (ivh_last_o),
-      .ivh_done_i  (ivh_done_i),
-      .ivh_j0_i    (ivh_j0_i),
-      .prep_valid_o(prep_valid),
-      .prep_ready_i(prep_ready),
-      .prep_o      (prep)
+  logic                      copen_ready;
+  logic       [ CHAIN_W-1:0] copen_chain;
+  logic                      copen_valid;
+  fmt_copen_t                copen;
+  logic                      imp_nochain;
+  logic                      ch_cand_valid;
+  logic                      ch_cand_ready;
+  tok_t                      ch_cand;
+  // XTS: the J0 stage's chain open, the tweak buffers and the release of a job's chain
+  logic                      xopen_ready;
+  logic       [ CHAIN_W-1:0] xopen_chain;
+  logic                      xopen_buf;
+  logic                      xopen_valid;
+  xopen_t                    xopen;
+  logic       [XTW_BUFS-1:0] xtw_valid;
+  logic       [   BLK_W-1:0] xtw           [XTW_BUFS];
+  logic       [XTW_BUFS-1:0] xtw_pop;
+  logic                      xrel_valid;
+  logic                      xrel_buf;
+
+  jice_fmt_iv #(
+      .XTS_EN(XTS_EN)
+  ) u_iv (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .head_valid_i (cq_valid),
+      .head_ready_o (cq_ready),
+      .head_job_i   (cq_job),
+      .head_ctx_i   (cq_ctx),
+      .fld_valid_i  (head_valid),
+      .fld_i        (head_item),
+      .fld_allow_i  (iv_fld_allow),
+      .fld_take_o   (iv_fld_take),
+      .ivh_valid_o  (ivh_valid_o),
+      .ivh_ready_i  (ivh_ready_i),
+      .ivh_slot_o   (ivh_slot_o),
+      .ivh_data_o   (ivh_data_o),
+      .ivh_last_o   (ivh_last_o),
+      .ivh_done_i   (ivh_done_i),
+      .ivh_j0_i     (ivh_j0_i),
+      .prep_valid_o (prep_valid),
+      .prep_ready_i (prep_ready),
+      .prep_o       (prep),
+      .xopen_ready_i(xopen_ready),
+      .xopen_chain_i(xopen_chain),
+      .xopen_buf_i  (xopen_buf),
+      .xopen_valid_o(xopen_valid),
+      .xopen_o      (xopen),
+      .copen_valid_i(copen_valid)
   );
 
-  logic                     copen_ready;
-  logic       [CHAIN_W-1:0] copen_chain;
-  logic                     copen_valid;
-  fmt_copen_t               copen;
-  logic                     imp_nochain;
-  logic                     ch_cand_valid;
-  logic                     ch_cand_ready;
-  tok_t                     ch_cand;
 
-  jice_fmt_la u_la (
+  jice_fmt_la #(
+      .XTS_EN(XTS_EN)
+  ) u_la (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .prep_valid_i  (prep_valid),
@@ -254,19 +278,25 @@ module jice_fmt
       .copen_chain_i (copen_chain),
       .copen_valid_o (copen_valid),
       .copen_o       (copen),
-      .imp_nochain_o (imp_nochain)
+      .imp_nochain_o (imp_nochain),
+      .xtw_valid_i   (xtw_valid),
+      .xtw_i         (xtw),
+      .xtw_pop_o     (xtw_pop),
+      .xrel_valid_o  (xrel_valid),
+      .xrel_buf_o    (xrel_buf)
   );
 
   // ---------------------------------------------------------------------------------------
-  // Chain unit: key import (with KWRAP_EN) and AES-CMAC (with CMAC_EN); without both no
-  // chain job reaches the formatter open (the scheduler ends them as malformed) and the
-  // ports are tied off.
+  // Chain unit: key import (with KWRAP_EN), AES-CMAC (with CMAC_EN) and the XTS tweak
+  // chains (with XTS_EN); without all three no chain job or XTS job reaches the formatter
+  // (the scheduler ends them as malformed) and the ports are tied off.
   // ---------------------------------------------------------------------------------------
-  if (KWRAP_EN || CMAC_EN) begin : g_chain
+  if (KWRAP_EN || CMAC_EN || XTS_EN) begin : g_chain
     jice_fmt_chain #(
         .CHAINS  (CHAINS),
         .KWRAP_EN(KWRAP_EN),
-        .CMAC_EN (CMAC_EN)
+        .CMAC_EN (CMAC_EN),
+        .XTS_EN  (XTS_EN)
     ) u_chain (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -299,7 +329,17 @@ module jice_fmt
         .cres_ready_i    (cres_ready_i),
         .cres_o          (cres_o),
         .cmac_set_valid_o(cmac_set_valid_o),
-        .cmac_set_o      (cmac_set_o)
+        .cmac_set_o      (cmac_set_o),
+        .xopen_ready_o   (xopen_ready),
+        .xopen_chain_o   (xopen_chain),
+        .xopen_buf_o     (xopen_buf),
+        .xopen_valid_i   (xopen_valid),
+        .xopen_i         (xopen),
+        .xtw_valid_o     (xtw_valid),
+        .xtw_o           (xtw),
+        .xtw_pop_i       (xtw_pop),
+        .xrel_valid_i    (xrel_valid),
+        .xrel_buf_i      (xrel_buf)
     );
   end else begin : g_no_chain
     assign copen_ready      = 1'b0;
@@ -314,12 +354,19 @@ module jice_fmt
     assign cres_o           = '0;
     assign cmac_set_valid_o = 1'b0;
     assign cmac_set_o       = '0;
+    assign xopen_ready      = 1'b0;
+    assign xopen_chain      = '0;
+    assign xopen_buf        = 1'b0;
+    assign xtw_valid        = '0;
+    for (genvar b = 0; b < XTW_BUFS; b++) begin : g_xtw_tie
+      assign xtw[b] = '0;
+    end
 
     logic unused_chain;
     assign unused_chain = ^{copen_valid, copen, imp_nochain, ch_cand_ready, ret_valid_i, ret_i,
                             crd_req_ready_i, crd_valid_i, crd_i, imp_res_ready_i, imp_done_i,
                             imp_refused_i, kill_valid_i, kill_all_i, kill_ctx_i, det_seen_i,
-                            cres_ready_i};
+                            cres_ready_i, xopen_valid, xopen, xtw_pop, xrel_valid, xrel_buf};
   end
 
   // ---------------------------------------------------------------------------------------
@@ -386,7 +433,8 @@ module jice_fmt
   assign ch_cand_ready  = ch_sel;
   assign la_take        = la_sel;
 
-  // Only chain tokens run the inverse cipher: every other source is forced forward.
+  // Only chain tokens and the look-aside XTS tokens (which set it themselves) run the
+  // inverse cipher: the inline and HKEY tokens are forced forward.
   always_comb begin
     tok_d = la_cand;
     if (il_sel) begin
@@ -396,7 +444,7 @@ module jice_fmt
     end else if (ch_sel) begin
       tok_d = ch_cand;
     end
-    if (!ch_sel) begin
+    if (il_sel || hk_sel) begin
       tok_d.aes_dir = AES_FWD;
     end
   end
@@ -421,9 +469,10 @@ module jice_fmt
   // ---------------------------------------------------------------------------------------
   // Credits and spacing trackers
   // ---------------------------------------------------------------------------------------
-  // The chain-end marker carries comp.last only to write the job-end marker: the chain job
-  // opens no GHASH slot, so it is no job end of the spacing rule.
-  assign la_last_issue  = la_sel && la_cand.comp.last && !la_cand.comp.cend;
+  // The chain-end marker and the XTS end marker carry comp.last only to write the job-end
+  // marker: their jobs open no GHASH slot, so they are no job end of the spacing rule (XTS
+  // tokens are never GHASH-bound and carry no comp.first either).
+  assign la_last_issue  = la_sel && la_cand.comp.last && !la_cand.comp.cend && !la_cand.comp.sres;
   assign il_last_issue  = il_sel && !il_hold && il_tok_i.comp.last;
   assign la_first_issue = la_sel && la_cand.comp.first;
   assign il_first_issue = il_sel && !il_hold && il_tok_i.comp.first;
@@ -486,8 +535,16 @@ module jice_fmt
   `JICE_ASSERT_HS(hkey_hs, hkey_valid_i, hkey_ready_o, {hkey_key_i, hkey_key_size_i, hkey_flush_i})
   // One token per cycle, one field item per cycle.
   `JICE_ASSERT_ONEHOT0(one_sel_a, {il_sel, hk_sel, ch_sel, la_sel})
-  // Only a chain token runs the inverse cipher; chain tokens take no credit.
-  `JICE_ASSERT(aes_dir_a, tok_valid_o && !tok_o.comp.ret |-> (tok_o.aes_dir == AES_FWD))
+  // Only a chain token or an XTS token runs the inverse cipher; chain tokens take no credit.
+  `JICE_ASSERT(aes_dir_a,
+               tok_valid_o && !tok_o.comp.ret && !tok_o.comp.xts |-> (tok_o.aes_dir == AES_FWD))
+  // XTS tokens: only with XTS_EN, never GHASH-bound, from the look-aside candidate; sres
+  // only on a look-aside FILL with last.
+  `JICE_ASSERT(xts_en_a, tok_valid_o |-> XTS_EN || (!tok_o.comp.xts && !tok_o.comp.sres))
+  `JICE_ASSERT(xts_gh_a, issue && tok_d.comp.xts |-> la_sel && !tok_d.comp.first)
+  `JICE_ASSERT(sres_a, issue && tok_d.comp.sres |-> la_sel && tok_d.comp.last)
+  `JICE_ASSERT(sres_fill_a,
+               issue && tok_d.comp.sres |-> (tok_d.comp.kind == TOK_FILL) && !tok_d.comp.cend)
   `JICE_ASSERT(ch_chan_a, ch_sel |-> (ch_cand.comp.chan == CH_LA) && !ch_cand.comp.last)
   `JICE_COVER(c_ch_wait_il, ch_cand_valid && il_sel)
   `JICE_ASSERT(one_item_a, !(la_fld_take && iv_fld_take))
@@ -519,7 +576,9 @@ module jice_fmt
   logic      [SLOT_W-1:0] la_slot_q;
 
   assign la_last_kind = la_cand.comp.kind inside {TOK_LEN, TOK_TAG, TOK_NULL};
-  assign la_job_tok   = la_sel && !(la_cand.comp.kind inside {TOK_FILL, TOK_HKEY});
+  // XTS tokens and the XTS end marker follow their own order (jice_fmt_la_xts).
+  assign la_job_tok   = la_sel && !(la_cand.comp.kind inside {TOK_FILL, TOK_HKEY}) &&
+                        !la_cand.comp.xts;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
