@@ -7,5 +7,7 @@ rtl/fmt/jice_fmt_iv.sv
 rtl/fmt/jice_fmt_la.sv
 rtl/fmt/jice_fmt_chain_kw.sv
 rtl/fmt/jice_fmt_chain_cmac.sv
+rtl/fmt/jice_fmt_chain_xts.sv
+rtl/fmt/jice_fmt_chain_res.sv
 rtl/fmt/jice_fmt_chain.sv
 rtl/fmt/jice_fmt.sv

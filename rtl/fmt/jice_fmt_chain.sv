@@ -1,23 +1,24 @@
 // jice_fmt_chain: chain unit of the formatter: chain table, ready FIFO, return path, reads
 //           tagged by chain, chain ends and results.
-// Function: a chain job opened by the token generator (copen) takes the lowest free chain.
-//           A key import (jice_fmt_chain_kw, with KWRAP_EN) reads its blob in one request
-//           and runs its unwrap steps; a CMAC job (jice_fmt_chain_cmac, with CMAC_EN) reads
-//           its message and folds it into the chain value. The table holds each chain's
-//           state, key, value and subkey, counts its tokens and reads in flight, and pushes
-//           each chain that becomes ready into the ready FIFO (a return first, then a fold,
-//           then an import's first step, then any other ready chain); the FIFO head is the
-//           candidate of the token arbiter. A CMAC chain's last token is its MAC token
-//           (comp.mac, no return): the chain is free in the next cycle. An early end (read
-//           error, SG total mismatch, abort, kill) waits for the chain's token and reads,
-//           then gives its result (an import first gives its imp_res) to the write DMA's
-//           detached intake (cres_*) once its slot's det_seen_i bit is set.
+// Function: a chain job opened by the token generator (copen) takes the lowest free chain:
+//           a key import (jice_fmt_chain_kw, KWRAP_EN) reads its blob and runs its unwrap
+//           steps; a CMAC job (jice_fmt_chain_cmac, CMAC_EN) reads and folds its message. An
+//           XTS job's tweak chain (jice_fmt_chain_xts, XTS_EN) is opened by the J0 stage
+//           (xopen), issues its tweak tokens and returns them into a tweak buffer (xtw).
+//           The table holds each chain's state, key, value and subkey, counts its tokens
+//           and reads in flight, and pushes each chain that becomes ready into the ready
+//           FIFO (a return, a fold, an import's first step, then any other ready chain);
+//           the FIFO head is the token arbiter's candidate. A CMAC chain is free the cycle
+//           after its MAC token, an XTS chain once drained after its release (xrel). An
+//           early end (read error, SG mismatch, abort, kill) waits for the chain's token and
+//           reads, then gives its result (jice_fmt_chain_res; an import first its imp_res).
 // Latency:  round trip AES latency + 4 cycles (return register, FIFO, arbiter); open to the
 //           blob request 1 cycle, to a CMAC chain's first request 3 cycles.
 // Handshakes: cand_*, crd_req_*, imp_res_*, cres_* valid/ready (outputs from flops;
 //           cand_o, crd_req_o and cres_o are selects of flops by registers); copen_valid_i
-//           only with copen_ready_o; ret_*, crd items, imp_done_i, kill_*, det_seen_i and
-//           cmac_set_* without ready.
+//           only with copen_ready_o, xopen_valid_i only with xopen_ready_o; ret_*, crd
+//           items, imp_done_i, kill_*, det_seen_i, cmac_set_*, xtw_pop_i and xrel_* without
+//           ready.
 `include "jice_assert.svh"
 
 module jice_fmt_chain
@@ -26,56 +27,69 @@ module jice_fmt_chain
 #(
     parameter int unsigned CHAINS   = 16,
     parameter bit          KWRAP_EN = 1'b1,
-    parameter bit          CMAC_EN  = 1'b1
+    parameter bit          CMAC_EN  = 1'b1,
+    parameter bit          XTS_EN   = 1'b0
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // chain open from the look-aside token generator (jice_fmt_la)
-    output logic                       copen_ready_o,     // a chain and the blob request
-                                                          // register are free
-    output logic       [  CHAIN_W-1:0] copen_chain_o,     // lowest free chain (flops)
-    input  logic                       copen_valid_i,
-    input  fmt_copen_t                 copen_i,
-    input  logic                       imp_nochain_i,     // pulse: an import ended as a NULL
-                                                          // job, opened no chain
-    input  logic       [MAX_SLOTS-1:0] abort_slot_i,      // registered copy of jice_fmt's
+    output logic copen_ready_o,  // a chain and the blob request
+                                 // register are free
+    output logic [CHAIN_W-1:0] copen_chain_o,  // lowest free chain (flops)
+    input logic copen_valid_i,
+    input fmt_copen_t copen_i,
+    input logic imp_nochain_i,  // pulse: an import ended as a NULL
+                                // job, opened no chain
+    input logic [MAX_SLOTS-1:0] abort_slot_i,  // registered copy of jice_fmt's
     // candidate to the token arbiter (third input)
-    output logic                       cand_valid_o,
-    input  logic                       cand_ready_i,
-    output tok_t                       cand_o,
+    output logic cand_valid_o,
+    input logic cand_ready_i,
+    output tok_t cand_o,
     // return path from the route stage (no backpressure)
-    input  logic                       ret_valid_i,
-    input  chain_ret_t                 ret_i,
+    input logic ret_valid_i,
+    input chain_ret_t ret_i,
     // reads tagged by chain (jice_rdma)
-    output logic                       crd_req_valid_o,
-    input  logic                       crd_req_ready_i,
-    output crd_req_t                   crd_req_o,
-    input  logic                       crd_valid_i,       // no backpressure
-    input  crd_item_t                  crd_i,
+    output logic crd_req_valid_o,
+    input logic crd_req_ready_i,
+    output crd_req_t crd_req_o,
+    input logic crd_valid_i,  // no backpressure
+    input crd_item_t crd_i,
     // import install (jice_ctx key-load sequencer)
-    output logic                       imp_res_valid_o,
-    input  logic                       imp_res_ready_i,
-    output imp_res_t                   imp_res_o,
-    input  logic                       imp_done_i,        // pulse
-    input  logic                       imp_refused_i,     // with imp_done_i: install refused
+    output logic imp_res_valid_o,
+    input logic imp_res_ready_i,
+    output imp_res_t imp_res_o,
+    input logic imp_done_i,  // pulse
+    input logic imp_refused_i,  // with imp_done_i: install refused
     // zeroize kill (jice_ctx)
-    input  logic                       kill_valid_i,      // pulse
-    input  logic                       kill_all_i,
-    input  logic       [    CTX_W-1:0] kill_ctx_i,
+    input logic kill_valid_i,  // pulse
+    input logic kill_all_i,
+    input logic [CTX_W-1:0] kill_ctx_i,
     // results of chain jobs to the write DMA's detached intake, any chain in DONE
-    input  logic       [MAX_SLOTS-1:0] det_seen_i,        // slot's in-order part passed
-    output logic                       cres_valid_o,
-    input  logic                       cres_ready_i,      // taken: the chain is freed
-    output chain_res_t                 cres_o,
+    input logic [MAX_SLOTS-1:0] det_seen_i,  // slot's in-order part passed
+    output logic cres_valid_o,
+    input logic cres_ready_i,  // taken: the chain is freed
+    output chain_res_t cres_o,
     // CMAC: the tag unit's slot registers (direction, tag length, expected MAC)
-    output logic                       cmac_set_valid_o,  // no backpressure
-    output tag_cmac_t                  cmac_set_o
+    output logic cmac_set_valid_o,  // no backpressure
+    output tag_cmac_t cmac_set_o,
+    // XTS: open from the J0 stage (jice_fmt_iv)
+    output logic xopen_ready_o,  // a chain and a buffer free
+    output logic [CHAIN_W-1:0] xopen_chain_o,  // flops
+    output logic xopen_buf_o,  // tweak buffer (flops)
+    input logic xopen_valid_i,
+    input xopen_t xopen_i,
+    // XTS: tweak buffers to the token generator (jice_fmt_la)
+    output logic [XTW_BUFS-1:0] xtw_valid_o,  // head word held
+    output logic [BLK_W-1:0] xtw_o[XTW_BUFS],
+    input logic [XTW_BUFS-1:0] xtw_pop_i,
+    input logic xrel_valid_i,  // pulse: the job ends
+    input logic xrel_buf_i  // its buffer (its chain)
 );
 
   `JICE_STATIC_ASSERT(g_chains_chk, (CHAINS >= 2) && (CHAINS <= MAX_CHAINS),
                       "jice_fmt_chain: CHAINS must be 2..MAX_CHAINS")
-  `JICE_STATIC_ASSERT(g_alg_chk, KWRAP_EN || CMAC_EN,
-                      "jice_fmt_chain: built only with KWRAP_EN or CMAC_EN (XTS is not built)")
+  `JICE_STATIC_ASSERT(g_alg_chk, KWRAP_EN || CMAC_EN || XTS_EN,
+                      "jice_fmt_chain: built only with KWRAP_EN, CMAC_EN or XTS_EN")
 
   localparam int unsigned CI_W = $clog2(CHAINS);  // index of the per-chain arrays
   localparam int unsigned CNT_W = 3;  // rd_out and tok_out counters
@@ -126,6 +140,12 @@ module jice_fmt_chain
   logic       [ CHAINS-1:0]             cres_take_c;
   logic       [ CHAINS-1:0]             is_cm;  // CMAC chain
   logic       [ CHAINS-1:0]             is_kw;  // import chain
+  logic       [ CHAINS-1:0]             is_xt;  // XTS chain
+  logic       [ CHAINS-1:0]             xo_c;  // XTS: opened by the J0 stage
+  logic       [ CHAINS-1:0]             xt_rdy_c;  // XTS: ready, not in the FIFO
+  logic       [ CHAINS-1:0]             xt_rel_c;  // XTS: released by the token generator
+  logic       [ CHAINS-1:0]             xt_freed_c;  // XTS: leaves ENDW for FREE
+  logic       [  BLK_W-1:0]             xt_hd_twk;  // XTS: tweak value of the FIFO head
 
   // Import engine (jice_fmt_chain_kw) and CMAC part (jice_fmt_chain_cmac).
   logic                                 kw_open;
@@ -176,6 +196,7 @@ module jice_fmt_chain
       open_c[c] = copen_valid_i && (copen_chain_q == CHAIN_W'(c));
       is_cm[c]  = CMAC_EN && (alg_q[c] == ALG_CMAC);
       is_kw[c]  = KWRAP_EN && alg_import(alg_q[c]);
+      is_xt[c]  = XTS_EN && (alg_q[c] == ALG_XTS);
     end
   end
 
@@ -261,7 +282,8 @@ module jice_fmt_chain
   // ---------------------------------------------------------------------------------------
   // Ready FIFO and candidate. One push per cycle: a chain made ready by its return, else
   // by a fold, else an import's first step, else the lowest CMAC chain that is ready but
-  // not in the FIFO (a fold or a MAC condition that met a busy push port).
+  // not in the FIFO (a fold or a MAC condition that met a busy push port) or XTS chain
+  // ready for a tweak token.
   // ---------------------------------------------------------------------------------------
   logic               rdy_out_valid;
   logic [CHAIN_W-1:0] rdy_head;
@@ -274,6 +296,7 @@ module jice_fmt_chain
   logic [ CHAINS-1:0] cm_rpush_c;  // a return makes the CMAC chain ready
   logic [ CHAINS-1:0] cm_fpush_c;  // a fold makes it ready
   logic [ CHAINS-1:0] cm_lvl_c;  // ready, not in the FIFO, no event
+  logic [ CHAINS-1:0] lvl_c;  // ... or an XTS chain ready
   logic               any_rpush;
   logic               any_fpush;
   logic               any_lvl;
@@ -291,6 +314,7 @@ module jice_fmt_chain
                       (tok_out_q[c] == '0) && cm_ok[c];
       cm_lvl_c[c]   = is_cm[c] && (st_q[c] == CS_RUN) && !end_c[c] && cm_mfold[c] &&
                       (tok_out_q[c] == '0) && !inq_q[c] && cm_ok[c];
+      lvl_c[c] = cm_lvl_c[c] || (is_xt[c] && xt_rdy_c[c]);
     end
   end
 
@@ -310,7 +334,7 @@ module jice_fmt_chain
         any_fpush = 1'b1;
         fpush_idx = CHAIN_W'(c);
       end
-      if (cm_lvl_c[c]) begin
+      if (lvl_c[c]) begin
         any_lvl = 1'b1;
         lvl_idx = CHAIN_W'(c);
       end
@@ -362,7 +386,7 @@ module jice_fmt_chain
 
   always_comb begin
     cand_o             = '0;
-    cand_o.block       = cval_q[hd_i];
+    cand_o.block       = is_xt[hd_i] ? xt_hd_twk : cval_q[hd_i];
     cand_o.key         = ckey_q[hd_i];
     cand_o.key_size    = ks_q[hd_i];
     cand_o.aes_dir     = adir_q[hd_i];
@@ -414,10 +438,11 @@ module jice_fmt_chain
 
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      sgm_c[c]     = is_cm[c] && cm_sgm[c];
+      sgm_c[c] = is_cm[c] && cm_sgm[c];
       // The MAC token's issue is the normal end: an end cause of the same cycle is too
-      // late (the job is past the point of abort).
-      end_c[c]     = live_c[c] && (err_c[c] || sgm_c[c] || abort_c[c] || kill_c[c]) && !mac_c[c];
+      // late (the job is past the point of abort). An XTS chain ends only at its release.
+      end_c[c]     = live_c[c] && !mac_c[c] &&
+                     (is_xt[c] ? xt_rel_c[c] : (err_c[c] || sgm_c[c] || abort_c[c] || kill_c[c]));
       drained_c[c] = (tok_out_q[c] == '0) && (rd_out_q[c] == '0) && !inq_q[c] && !cm_clr[c];
     end
   end
@@ -429,17 +454,14 @@ module jice_fmt_chain
     end
   end
 
-  // Counters: tokens between the arbiter and their return (the MAC token does not return),
-  // reads not yet ended by their last item (a CMAC request from its taking into the CMAC
-  // request register), the index in the ready FIFO.
+  // Counters: tokens between the arbiter and their return (the MAC token does not return;
+  // the XTS stealing return, with no token of the chain in flight, was issued by the token
+  // generator), reads not yet ended by their last item (a CMAC request from its taking into
+  // the CMAC request register), the index in the ready FIFO.
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      tok_out_d[c] = tok_out_q[c];
-      if (take_c[c] && !mac_c[c] && !ret_c[c]) begin
-        tok_out_d[c] = tok_out_q[c] + 1'b1;
-      end else if (ret_c[c] && !(take_c[c] && !mac_c[c])) begin
-        tok_out_d[c] = tok_out_q[c] - 1'b1;
-      end
+      tok_out_d[c] = tok_out_q[c] + CNT_W'(take_c[c] && !mac_c[c]) -
+                     CNT_W'(ret_c[c] && (tok_out_q[c] != '0));
       rd_out_d[c] = rd_out_q[c] + CNT_W'(cm_req_c[c]) - CNT_W'(item_c[c] && crd_i.last);
       if (open_c[c]) begin
         rd_out_d[c] = kw_open ? CNT_W'(1) : '0;
@@ -482,6 +504,10 @@ module jice_fmt_chain
             st_d[c]     = (cm_open && (copen_i.len == '0)) ? CS_RUN : CS_LOAD;
             res_st_d[c] = ST_OK;
             res_ph_d[c] = PH_NONE;
+          end else if (xo_c[c]) begin
+            st_d[c]     = CS_RUN;
+            res_st_d[c] = ST_OK;
+            res_ph_d[c] = PH_NONE;
           end
         end
         CS_LOAD, CS_RUN: begin
@@ -516,13 +542,13 @@ module jice_fmt_chain
         CS_ENDW: begin
           // An import gives its imp_res once drained (loaded at the verdict already when
           // it passed or failed its checks) and waits for imp_done_i in INST; any other
-          // chain job offers its result once drained.
+          // chain job offers its result once drained; an XTS chain gives none.
           if (is_kw[c]) begin
             if (imp_hs && imp_chain && (kw_c == CHAIN_W'(c))) begin
               st_d[c] = CS_INST;
             end
           end else if (drained_c[c]) begin
-            st_d[c] = CS_DONE;
+            st_d[c] = is_xt[c] ? CS_FREE : CS_DONE;
           end
         end
         CS_INST: begin
@@ -572,6 +598,14 @@ module jice_fmt_chain
         ks_q[c]   <= copen_i.key_size;
         adir_q[c] <= copen_i.aes_dir;
         dir_q[c]  <= copen_i.dir;
+      end else if (xo_c[c]) begin
+        // An XTS chain: forward cipher under Key2; xopen_t has no direction.
+        alg_q[c]  <= ALG_XTS;
+        slot_q[c] <= xopen_i.slot;
+        ctx_q[c]  <= '0;
+        ks_q[c]   <= xopen_i.key_size;
+        adir_q[c] <= AES_FWD;
+        dir_q[c]  <= DIR_ENC;
       end
       if (st_d[c] != st_q[c]) begin
         res_st_q[c] <= res_st_d[c];
@@ -594,9 +628,9 @@ module jice_fmt_chain
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
       clr[c] = end_c[c] || (kw_verdict && (kw_c == CHAIN_W'(c))) || mac_c[c];
-      ckey_we[c] = open_c[c] || clr[c];
+      ckey_we[c] = open_c[c] || xo_c[c] || clr[c];
       cm_xor[c] = is_cm[c] && live_c[c] && (fold_c[c] || ret_c[c]);
-      cval_we[c] = open_c[c] || clr[c] || take_c[c] || cm_xor[c] ||
+      cval_we[c] = open_c[c] || xo_c[c] || clr[c] || take_c[c] || cm_xor[c] ||
                    (kw_cval_we && (kw_c == CHAIN_W'(c)));
     end
   end
@@ -604,12 +638,12 @@ module jice_fmt_chain
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
       if (ckey_we[c]) begin
-        ckey_q[c] <= clr[c] ? '0 : copen_i.key;
+        ckey_q[c] <= clr[c] ? '0 : (xo_c[c] ? xopen_i.key : copen_i.key);
       end
       if (cval_we[c]) begin
         if (open_c[c]) begin
           cval_q[c] <= (cm_open && (copen_i.len == '0)) ? (PAD_EMPTY ^ copen_i.aux) : '0;
-        end else if (clr[c] || take_c[c]) begin
+        end else if (clr[c] || take_c[c] || xo_c[c]) begin
           cval_q[c] <= '0;
         end else if (cm_xor[c]) begin
           cval_q[c] <= cval_q[c] ^ (fold_c[c] ? fold_x : '0) ^ (ret_c[c] ? rret_q.block : '0);
@@ -623,7 +657,7 @@ module jice_fmt_chain
   if (CMAC_EN) begin : g_ctwk
     always_ff @(posedge clk_i) begin
       for (int unsigned c = 0; c < CHAINS; c++) begin
-        if (open_c[c] || clr[c]) begin
+        if (open_c[c] || xo_c[c] || clr[c]) begin
           ctwk_q[c] <= (open_c[c] && cm_open) ? copen_i.aux : '0;
         end
       end
@@ -762,82 +796,104 @@ module jice_fmt_chain
   end
 
   // ---------------------------------------------------------------------------------------
-  // Results to the write DMA: registered requests, registered round-robin pick
+  // AES-XTS tweak chains (XTS_EN)
   // ---------------------------------------------------------------------------------------
-  logic [ CHAINS-1:0] cres_req_q;
-  logic [ CHAINS-1:0] cres_req_d;
-  logic               cres_v_q;
-  logic [CHAIN_W-1:0] cres_idx_q;
-  logic [CHAIN_W-1:0] cres_ptr_q;  // last chain taken
-  logic               cres_free;
-  logic               cres_hs;
-  logic [ CHAINS-1:0] pick_req;
-  logic [ CHAINS-1:0] pick_hi;
-  logic               pick_any;
-  logic [CHAIN_W-1:0] pick_idx;
+  if (XTS_EN) begin : g_xts
+    logic [CHAINS-1:0] xt_free_nxt;
 
-  logic [   CI_W-1:0] cr_i;
+    always_comb begin
+      for (int unsigned c = 0; c < CHAINS; c++) begin
+        xt_free_nxt[c] = (st_d[c] == CS_FREE);
+        xt_freed_c[c]  = is_xt[c] && (st_q[c] == CS_ENDW) && (st_d[c] == CS_FREE);
+      end
+    end
 
-  assign cr_i = CI_W'(cres_idx_q);
-  assign cres_hs = cres_v_q && cres_ready_i;
-  assign cres_free = !cres_v_q || cres_ready_i;
+    jice_fmt_chain_xts #(
+        .CHAINS(CHAINS)
+    ) u_xts (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .free_i       (xt_free_nxt),
+        .xopen_ready_o(xopen_ready_o),
+        .xopen_chain_o(xopen_chain_o),
+        .xopen_buf_o  (xopen_buf_o),
+        .xopen_valid_i(xopen_valid_i),
+        .xopen_i      (xopen_i),
+        .open_o       (xo_c),
+        .inq_i        (inq_q),
+        .freed_i      (xt_freed_c),
+        .take_valid_i (cand_valid_o && cand_ready_i),
+        .take_chain_i (rdy_head),
+        .ret_valid_i  (rret_v_q),
+        .ret_i        (rret_q),
+        .hd_i         (rdy_head),
+        .rdy_o        (xt_rdy_c),
+        .rel_o        (xt_rel_c),
+        .hd_twk_o     (xt_hd_twk),
+        .xtw_valid_o  (xtw_valid_o),
+        .xtw_o        (xtw_o),
+        .xtw_pop_i    (xtw_pop_i),
+        .xrel_valid_i (xrel_valid_i),
+        .xrel_buf_i   (xrel_buf_i)
+    );
+  end else begin : g_no_xts
+    assign xopen_ready_o = 1'b0;
+    assign xopen_chain_o = '0;
+    assign xopen_buf_o   = 1'b0;
+    assign xo_c          = '0;
+    assign xt_rdy_c      = '0;
+    assign xt_rel_c      = '0;
+    assign xt_freed_c    = '0;
+    assign xt_hd_twk     = '0;
+    assign xtw_valid_o   = '0;
+    for (genvar x = 0; x < XTW_BUFS; x++) begin : g_tw
+      assign xtw_o[x] = '0;
+    end
+
+    logic unused_xt;
+    assign unused_xt = ^{xopen_valid_i, xopen_i, xtw_pop_i, xrel_valid_i, xrel_buf_i, xt_freed_c};
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Results to the write DMA (jice_fmt_chain_res)
+  // ---------------------------------------------------------------------------------------
+  logic [ CHAINS-1:0] done_c;
+  logic [CHAIN_W-1:0] cres_idx;
 
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
-      cres_take_c[c] = cres_hs && (cres_idx_q == CHAIN_W'(c));
-      cres_req_d[c]  = (st_q[c] == CS_DONE) && !cres_take_c[c] && det_seen_i[slot_q[c]];
-      // The offered and just-taken chain is not picked again.
-      pick_req[c]    = cres_req_q[c] && !cres_take_c[c];
-      pick_hi[c]     = pick_req[c] && (CHAIN_W'(c) > cres_ptr_q);
+      done_c[c] = (st_q[c] == CS_DONE);
     end
   end
 
-  // First requester after the last taken chain, wrapping around.
-  always_comb begin
-    pick_any = (pick_req != '0);
-    pick_idx = '0;
-    for (int c = CHAINS - 1; c >= 0; c--) begin
-      if (pick_req[c]) begin
-        pick_idx = CHAIN_W'(c);
-      end
-    end
-    if (pick_hi != '0) begin
-      for (int c = CHAINS - 1; c >= 0; c--) begin
-        if (pick_hi[c]) begin
-          pick_idx = CHAIN_W'(c);
-        end
-      end
-    end
-  end
+  jice_fmt_chain_res #(
+      .CHAINS(CHAINS)
+  ) u_res (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .done_i      (done_c),
+      .slot_i      (slot_q),
+      .res_st_i    (res_st_q),
+      .res_ph_i    (res_ph_q),
+      .det_seen_i  (det_seen_i),
+      .cres_valid_o(cres_valid_o),
+      .cres_ready_i(cres_ready_i),
+      .cres_o      (cres_o),
+      .take_o      (cres_take_c),
+      .idx_o       (cres_idx)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cres_req_q <= '0;
-      cres_v_q   <= 1'b0;
-      cres_idx_q <= '0;
-      cres_ptr_q <= CHAIN_W'(CHAINS - 1);
-    end else begin
-      cres_req_q <= cres_req_d;
-      if (cres_free) begin
-        cres_v_q <= pick_any;
-        if (pick_any) begin
-          cres_idx_q <= pick_idx;
-        end
-      end
-      if (cres_hs) begin
-        cres_ptr_q <= cres_idx_q;
-      end
-    end
-  end
+  // The offered chain's index is read by the assertions and cover points only.
+  logic unused_res;
+  assign unused_res = ^cres_idx;
 
-  always_comb begin
-    cres_o        = '0;
-    cres_o.slot   = slot_q[cr_i];
-    cres_o.status = res_st_q[cr_i];
-    cres_o.phase  = res_ph_q[cr_i];
-  end
+`ifndef SYNTHESIS
+  logic            cres_hs;
+  logic [CI_W-1:0] cr_i;
 
-  assign cres_valid_o = cres_v_q;
+  assign cr_i    = CI_W'(cres_idx);
+  assign cres_hs = cres_valid_o && cres_ready_i;
+`endif
 
   // The item's byte count is checked by the assertions only; the FIFO's room likewise.
   logic unused_in;
@@ -852,7 +908,6 @@ module jice_fmt_chain
                                          imp_res_valid_o, cres_valid_o, cmac_set_valid_o})
   `JICE_ASSERT(cand_known_a, cand_valid_o |-> !$isunknown(cand_o))
   `JICE_ASSERT_HS(crd_req_hs, crd_req_valid_o, crd_req_ready_i, crd_req_o)
-  `JICE_ASSERT_HS(cres_hs, cres_valid_o, cres_ready_i, cres_o)
   // The candidate stays, unchanged, until taken, unless its chain ends meanwhile.
   `JICE_ASSERT(cand_hold_a, cand_valid_o && !cand_ready_i && !end_c[hd_i] |=> cand_valid_o)
   `JICE_ASSERT(cand_stable_a, cand_valid_o && !cand_ready_i && !end_c[hd_i] |=> $stable(cand_o))
@@ -863,8 +918,34 @@ module jice_fmt_chain
   `JICE_ASSERT(copen_range_a, copen_ready_o |-> (32'(copen_chain_o) < CHAINS))
   `JICE_ASSERT(copen_alg_a, copen_valid_i |-> kw_open || cm_open)
   `JICE_ASSERT(copen_dir_a, cm_open |-> (copen_i.aes_dir == AES_FWD))
-  // Returns and read items only for a chain that has a token or a read outstanding.
-  `JICE_ASSERT(ret_out_a, rret_v_q |-> (tok_out_q[CI_W'(rret_q.chain)] != '0))
+  // XTS opens: the named chain is free and differs from the token generator's in a cycle
+  // with both opens.
+  `JICE_ASSERT(xopen_free_a, xopen_ready_o |-> (st_q[CI_W'(xopen_chain_o)] == CS_FREE))
+  `JICE_ASSERT(xopen_two_a, copen_valid_i && xopen_valid_i |-> (copen_chain_o != xopen_chain_o))
+  // At most XTW_BUFS XTS chains open; no read of an XTS chain.
+`ifndef SYNTHESIS
+  logic [CHAINS-1:0] xt_open_c;  // an XTS chain not FREE
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      xt_open_c[c] = is_xt[c] && (st_q[c] != CS_FREE);
+    end
+  end
+`endif
+
+  `JICE_ASSERT(xts_open_a, $countones(xt_open_c) <= XTW_BUFS)
+  `JICE_ASSERT(xts_req_a, crd_req_valid_o |-> !is_xt[CI_W'(crd_req_o.chain)])
+  `JICE_ASSERT(xts_item_a, crd_valid_i |-> !is_xt[CI_W'(crd_i.chain)])
+  // Returns and read items only for a chain that has a token or a read outstanding (or, for
+  // a running XTS chain, the stealing return of the token generator's XC1 token).
+`ifndef SYNTHESIS
+  logic [CI_W-1:0] rr_i;  // chain of the return register
+
+  assign rr_i = CI_W'(rret_q.chain);
+`endif
+
+  `JICE_ASSERT(ret_out_a,
+               rret_v_q |-> (tok_out_q[rr_i] != '0) || (is_xt[rr_i] && (st_q[rr_i] == CS_RUN)))
   `JICE_ASSERT(item_out_a, crd_valid_i |-> (rd_out_q[CI_W'(crd_i.chain)] != '0))
   `JICE_ASSERT(ret_range_a, ret_valid_i |-> (32'(ret_i.chain) < CHAINS))
   `JICE_ASSERT(item_range_a, crd_valid_i |-> (32'(crd_i.chain) < CHAINS))
@@ -884,9 +965,9 @@ module jice_fmt_chain
   `JICE_ASSERT(mac_free_a, (mac_c != '0) |-> (st_d[hd_i] == CS_FREE))
 
   for (genvar g = 0; g < CHAINS; g++) begin : g_chk
-    // One token in flight per chain (none after a MAC token); at most four CMAC reads, one
-    // read of an import.
-    `JICE_ASSERT(tok_out_a, tok_out_q[g] <= CNT_W'(1))
+    // One token in flight per chain (none after a MAC token; up to XTW_DEPTH tweak tokens of
+    // an XTS chain); at most four CMAC reads, one read of an import.
+    `JICE_ASSERT(tok_out_a, tok_out_q[g] <= (is_xt[g] ? CNT_W'(XTW_DEPTH) : CNT_W'(1)))
     `JICE_ASSERT(rd_out_a, rd_out_q[g] <= (is_kw[g] ? CNT_W'(1) : CNT_W'(4)))
     `JICE_ASSERT(endw_a, (st_q[g] == CS_ENDW) && (st_d[g] != CS_ENDW) |-> drained_c[g])
     `JICE_ASSERT(imp_done_st_a,
@@ -911,7 +992,7 @@ module jice_fmt_chain
       used_q     <= '0;
       ret_used_q <= 1'b0;
     end else begin
-      used_q     <= used_q | open_c;
+      used_q     <= used_q | open_c | xo_c;
       ret_used_q <= ret_used_q || ret_valid_i;
     end
   end

@@ -532,6 +532,7 @@ module jice_fmt_chain_kw
   `JICE_COVER(c_pass_xpn, kw_verdict && kw_pass && (kw_attr_q.usage == USE_GCM) && kw_attr_q.xpn)
   `JICE_COVER(c_pass_cmac, kw_verdict && kw_pass && (kw_attr_q.usage == USE_CMAC))
   `JICE_COVER(c_pass_kek, kw_verdict && kw_pass && (kw_attr_q.usage == USE_KEK))
+  `JICE_COVER(c_pass_xts, kw_verdict && kw_pass && (kw_attr_q.usage == USE_XTS))
   `JICE_COVER(c_fail_icv, kw_verdict && (kw_kwp_q ? !chk_icv2 : !chk_icv1))
   `JICE_COVER(c_fail_len, kw_verdict && kw_kwp_q && chk_icv2 && !chk_len)
   `JICE_COVER(c_fail_pad, kw_verdict && kw_kwp_q && chk_icv2 && chk_len && !chk_pad)
