@@ -837,7 +837,8 @@ module jice_top
       .IL_OBUF_DEPTH(IL_OBUF_DEPTH),
       .CHAINS       (CHAINS),
       .KWRAP_EN     (KWRAP_EN != 0),
-      .CMAC_EN      (CMAC_EN != 0)
+      .CMAC_EN      (CMAC_EN != 0),
+      .XTS_EN       (XTS_EN != 0)
   ) u_fmt (
       .clk_i           (clk_i),
       .rst_ni          (rst_core_n),
