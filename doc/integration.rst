@@ -2,11 +2,10 @@ Integration guide
 =================
 
 Of the section "Next release: algorithms and key import", key import and AES-CMAC are
-built in RTL in both shipped configurations; AES-XTS is specified, and of it only the
-``jice_top`` parameter ``XTS_EN`` (its elaboration checks, CFG2 readback, the scheduler's
-and the context store's enable), the route stage's and output sequencer's XTS rows and the
-driver's functions are built: the formatter's XTS part (tweak chains, token generator
-states) is not, so both shipped configurations set ``XTS_EN`` = 0 until it is. ``sw/`` has the key
+built in RTL in both shipped configurations; AES-XTS is the ``jice_top`` parameter
+``XTS_EN`` (its elaboration checks and CFG2 readback; given to the scheduler, the context
+store and the formatter), which both shipped configurations set to 0 (the XTS tests are not
+yet in the suite). ``sw/`` has the key
 import's driver functions (``jice_algs_get``, ``jice_import_blob_len``,
 ``jice_import_post``, the ``alg`` field of ``struct jice_job`` and the ``usage`` field of
 ``struct jice_ctx_info``) and the XTS ones (``jice_xts_post``, ``jice_xts_tweak_add``);
@@ -185,10 +184,9 @@ bits), ``key_req_key2_i`` (256 bits) and ``key_rsp_status_o`` (3 bits): an INSTA
 usage GCM, KEK or (with ``CMAC_EN``) CMAC is carried out, one with usage XTS (and XPN with
 usage other than GCM, XTS with AES-192) is answered ``BAD_USAGE`` (4); ``key_req_key2_i``
 is ignored and ``BAD_KEY2`` (5) is never given. Specified; not yet built in RTL: AES-XTS
-(``XTS_EN`` is a parameter of ``jice_top``, read back in CFG2 and given to the scheduler
-and the context store, but the formatter's XTS part is not built and both shipped
-configurations set 0, so CFG2 reads XTS_EN 0 and XTS descriptors end with
-``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
+(``XTS_EN`` is a parameter of ``jice_top``, read back in CFG2 and given to the scheduler,
+the context store and the formatter; both shipped configurations set 0, so CFG2 reads
+XTS_EN 0 and XTS descriptors end with ``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
 CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``, ``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS
 bits). ``sw/jice_drv.h`` has the declarations below except the CMAC ones
 (``struct jice_cmac_job``, ``jice_cmac_post``); ``jice_desc_post`` posts the GCM jobs
@@ -211,7 +209,7 @@ CHAINS                chains of the chain unit (:doc:`units/chain`)      2..16 w
 Shipped values: zonal-gateway CMAC_EN 1, XTS_EN 1, KWRAP_EN 1, CHAINS 16; body-controller
 CMAC_EN 1, XTS_EN 0, KWRAP_EN 1, CHAINS 4. CFG2 reads them back (:doc:`registers`). As
 built, ``KWRAP_EN``, ``CMAC_EN`` and ``CHAINS`` take these values and zonal-gateway sets
-``XTS_EN`` 0 until XTS is built, so CFG2 reads XTS_EN 0 in both configurations.
+``XTS_EN`` 0, so CFG2 reads XTS_EN 0 in both configurations.
 
 What an integrator sets for XTS: ``XTS_EN`` = 1 with ``AES_INV_EN`` = 1 (decryption runs
 the inverse cipher under Key1's inverse-cipher key), ``GHASH_LANES`` >= 2 (Key2 is kept in

@@ -560,9 +560,8 @@ every install, and the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (``CH
 ``jice_top``, ``jice_fmt`` and ``jice_rdma``; ``KWRAP_EN`` in ``jice_top``, ``jice_fmt``,
 ``jice_ctx`` and ``jice_sched``; ``CMAC_EN`` in ``jice_top``, given to ``jice_sched``,
 ``jice_fmt``, ``jice_ctx``, ``jice_tag`` and ``jice_wdma``; ``XTS_EN`` in ``jice_top``,
-given to ``jice_sched`` and ``jice_ctx``, 0 in both shipped configurations). Specified;
-not yet built in RTL: the parameter ``XTS_EN`` of ``jice_fmt`` and the XTS ports inside
-the formatter.
+given to ``jice_sched``, ``jice_ctx`` and ``jice_fmt``, 0 in both shipped
+configurations).
 ``imp_refused_o`` exists and is tied to 0 in ``jice_ctx`` (its only cause is an XTS key
 pair). New signals between the units, by connection; the types are added to ``jice_pkg``
 (list below). Every valid/ready pair follows the rule at the top of this page; a port

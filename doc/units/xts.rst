@@ -1,14 +1,9 @@
 AES-XTS: tweak chains and ciphertext stealing
 =============================================
 
-Specified; not yet built in RTL, except these parts: the route stage's XTS rows and
-assertions ("Route stage for XTS tokens" below; :doc:`route`, "Next release: return
-path"), the output sequencer's end record of an ``sres`` marker, the ``jice_top`` parameter
-``XTS_EN`` with its elaboration checks and CFG2 readback (given to ``jice_sched`` and
-``jice_ctx``; not yet to ``jice_fmt``, which does not have it), the context store's XTS
-install and the scheduler's XTS descriptor checks, and the driver's ``jice_xts_post``
-(:doc:`../integration`). The chain unit's tweak chains, the token generator's XTS states
-and the J0 stage's open are not built, so no configuration sets ``XTS_EN`` = 1 yet.
+Specified; not yet built in RTL, except the route stage's part ("Route stage for XTS
+tokens" below), the ``jice_top`` parameter ``XTS_EN`` and the driver's ``jice_xts_post``
+(:doc:`../integration`).
 
 AES-XTS jobs (descriptor ALG 2, ``ALG_XTS``) encrypt or decrypt a payload of one or more
 data units with XTS-AES-128 or XTS-AES-256 as IEEE Std 1619-2018, "IEEE Standard for
@@ -225,7 +220,12 @@ output buffer, nothing to GHASH; the XC1 return token's returned block is AES ou
 writes a job-end marker with ``sres`` = 1 (its data: status and phase, bits [11:0], the
 rest zero), whose end record the output sequencer emits at once with the marker's status
 and phase, ``nbytes`` 0 and ``data`` 0 (no tag unit result, no tag write: the write DMA's
-packer writes a tag only with ``nbytes`` above 0).
+packer writes a tag only with ``nbytes`` above 0). The route side of "Assertions" below is
+built in ``jice_route`` (``xts_no_gh_a``, ``sres_kind_a``, with ``xts_kind_a``,
+``xts_flags_a``, ``xts_text_bytes_a`` and ``xts_tail_bytes_a``), with the cover points
+``xts_text_c`` (an XTS TEXT token's output), ``xts_ret_c`` (the XC1 return with T1),
+``xts_tail_c`` (a tail) and ``sres_c`` (an XTS end marker written), and ``sres_out_c`` of
+``jice_outseq`` (its end record emitted); they are not yet in the coverage plan.
 
 Tweak pipeline cycle table
 --------------------------
@@ -375,9 +375,7 @@ Assertions
   2; the stolen token only after the return; XTS TEXT tokens carry ``nbytes`` = 16 and
   ``comp.data`` = the tweak XOR-ed into the block (the block XOR the item equals
   ``comp.data``).
-* ``comp.xts`` tokens never GHASH-bound; ``sres`` only on a FILL with ``last`` (built in
-  ``jice_route``: ``xts_no_gh_a``, ``sres_kind_a``, with ``xts_kind_a``, ``xts_flags_a``,
-  ``xts_text_bytes_a`` and ``xts_tail_bytes_a``, :doc:`route`).
+* ``comp.xts`` tokens never GHASH-bound; ``sres`` only on a FILL with ``last``.
 
 Cover points
 ------------
@@ -390,11 +388,6 @@ Cover points
 * A job waiting in XT0; a unit boundary waiting for its tweak; the J0 stage waiting for a
   tweak buffer.
 * A read error in XDATA and in XC2; an abort in XT0, XDATA, XC2 and (ignored) XC3.
-* Route stage (``JICE_COVER`` of ``jice_route``, built): an XTS TEXT token's output
-  (``xts_text_c``), the XC1 return with T1 (``xts_ret_c``), a tail (``xts_tail_c``), an XTS
-  end marker written (``sres_c``); of ``jice_outseq``: its end record emitted
-  (``sres_out_c``). Not yet in the coverage plan (no test reaches them before the token
-  generator's XTS states are built).
 
 Known limitations
 -----------------
