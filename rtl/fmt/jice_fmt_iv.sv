@@ -403,8 +403,8 @@ module jice_fmt_iv
                (state_q inside {S_HASH_IV, S_ITEMS, S_HASH_LEN, S_WAIT}) |-> !prep_q.chain_job)
   // XTS: only an XTS job of the configuration opens an XTS chain, with a unit count of at
   // least one; the record stays until it is taken; the token generator's open goes first.
-  `JICE_ASSERT(xopen_xts_a,
-               (state_q == S_XOPEN) |-> XTS_EN && (prep_q.alg == ALG_XTS) && !prep_q.null_job)
+  `JICE_ASSERT(xopen_en_a, (state_q != S_XOPEN) || XTS_EN)
+  `JICE_ASSERT(xopen_xts_a, (state_q == S_XOPEN) |-> (prep_q.alg == ALG_XTS) && !prep_q.null_job)
   `JICE_ASSERT(xopen_units_a, (state_q == S_XOPEN) |-> (xopen_o.nunits != '0))
   `JICE_ASSERT(xopen_stable_a, (state_q == S_XOPEN) && !xopen_fire |=> $stable(xopen_o))
   `JICE_ASSERT(xopen_copen_a, xopen_valid_o |-> xopen_ready_i && !copen_valid_i)

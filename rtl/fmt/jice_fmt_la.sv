@@ -594,7 +594,8 @@ module jice_fmt_la
                copen_valid_o && (copen_o.alg != ALG_CMAC) |-> (copen_o.aux == '0) && !copen_o.sg)
   // XTS: the states run only for an XTS job of the configuration; the release only with
   // the end marker; no GCM token of an XTS job and no XTS token of another job.
-  `JICE_ASSERT(xts_alg_a, (state_q == LA_XTS) |-> XTS_EN && (job_q.alg == ALG_XTS))
+  `JICE_ASSERT(xts_en_a, (state_q != LA_XTS) || XTS_EN)
+  `JICE_ASSERT(xts_alg_a, (state_q == LA_XTS) |-> (job_q.alg == ALG_XTS))
   `JICE_ASSERT(xts_rel_a, xrel_valid_o |-> (state_q == LA_XTS) && take_i && cand_o.comp.sres)
   `JICE_ASSERT(xts_tok_a,
                cand_valid_o && (state_q == LA_XTS) |-> cand_o.comp.xts || cand_o.comp.sres)
