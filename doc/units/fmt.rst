@@ -9,8 +9,11 @@ Its ports are those of :doc:`../interfaces` (section "Formatter"). GCM terms (J0
 length block, GHASH of a non-96-bit IV) are those of NIST SP 800-38D, sections 6 and 7.1.
 
 The section "Next release: algorithms, chain jobs and the return path" is built in RTL for
-key import (its CMAC and XTS items are not); "Next release: CMAC and XTS jobs" is
-specified; not yet built in RTL. The other sections describe the built unit.
+key import, AES-CMAC and the formatter's side of AES-XTS; "Next release: CMAC and XTS
+jobs" is built in RTL for CMAC and for the formatter's side of XTS (intake, J0 stage, token
+generator, wiring), with the parameter ``XTS_EN`` (default 0; neither shipped
+configuration builds it until ``jice_top`` passes it). The other sections describe the
+built unit.
 
 .. contents::
    :local:
@@ -348,8 +351,10 @@ Next release: algorithms, chain jobs and the return path
 
 Built in RTL for key import (``ALG_KW_IMPORT``, ``ALG_KWP_IMPORT``) and AES-CMAC
 (``ALG_CMAC``, with ``CMAC_EN``; next section), with the chain unit as :doc:`chain` says at
-its top; not built: the ``XTS_EN`` parameter (XTS jobs end ``DESC_MALFORMED`` at the
-scheduler and never reach the formatter). At ``jice_top`` every new port is connected
+its top, and for the formatter's side of XTS: ``jice_fmt`` has the parameter ``XTS_EN``
+(default 0) and passes it to ``jice_fmt_ctxq``, ``jice_fmt_iv``, ``jice_fmt_la`` and
+``jice_fmt_chain``; with ``XTS_EN`` = 0 no XTS logic is built (XTS jobs end
+``DESC_MALFORMED`` at the scheduler and never reach the formatter). At ``jice_top`` every new port is connected
 (:doc:`../interfaces`, "Next release: chain unit, key import and algorithms"). The formatter
 gains the chain unit ``jice_fmt_chain`` (:doc:`chain`) and these changes to the modules
 above.
@@ -457,7 +462,8 @@ Next release: CMAC and XTS jobs
 -------------------------------
 
 Built in RTL for ``ALG_CMAC`` (with ``CMAC_EN``; verified by the top-level CMAC tests,
-:doc:`cmac`); specified, not yet built, for ``ALG_XTS``. Changes to the modules above and to the
+:doc:`cmac`) and for ``ALG_XTS`` (with ``XTS_EN``; the XTS top-level tests run only once
+the whole engine has XTS). Changes to the modules above and to the
 previous section for ``ALG_CMAC`` (:doc:`cmac`) and ``ALG_XTS`` (:doc:`xts`). As built for
 CMAC: ``fmt_ctx_t.aux`` (256 bits) holds L in ``aux[255:128]`` for a CMAC job and is zero
 for every other job; the prepared record's ``aux`` is 128 bits (the subkey), with ``sg``
@@ -466,7 +472,7 @@ and ``sg_cnt`` (``SRC_SG``, ``SGCNT[19:10]``), and ``fmt_job_t`` keeps ``src_sg`
 ``aux`` with the key when the record is handed over with no next job; the current-job
 registers clear it with the key; ``alg_chain`` (import or CMAC) makes a job a chain job; the
 open record carries ``aux``, ``tag_len``, ``sg`` and ``sg_cnt`` for CMAC and zeros for an
-import. The XTS items below are not built.
+import. As built for XTS: below, after the added assertions.
 
 Intake (``jice_fmt_ctxq``):
 
@@ -519,3 +525,41 @@ registered only for ``ALG_CMAC``; ``aux`` zero for every other job. As built (CM
 only for a CMAC job (``jice_fmt_ctxq``), the prepared subkey zero for every other job
 (``jice_fmt_iv``), an open of another algorithm without subkey and SG flag
 (``jice_fmt_la``).
+
+As built for XTS (``XTS_EN``):
+
+* Intake: ``jice_fmt_ctxq`` has the parameter ``XTS_EN``; ``fmt_job_t`` keeps ``du_size``
+  (``DU_WHOLE`` without ``XTS_EN``); ``aux`` = Key2 = ``ctx_rsp_t.hpow[255:0]`` and
+  ``key`` = ``ctx_rsp_t.ikey`` on decryption, ``ctx_rsp_t.key`` on encryption. Added
+  assertions: ``aux`` zero unless CMAC or XTS; Key2 kept for an XTS job; the inverse-cipher
+  key kept for an XTS decryption.
+* J0 stage: a new state ``S_XOPEN`` holds an XTS job (status ``ST_OK``, policy passed) from
+  its entry until its chain is open. The ``xopen_t`` record is a register loaded at the
+  entry (Key2 from ``aux``, the key size, the tweak = the kept ``iv``, ``nunits`` from
+  ``PLDLEN`` by shifts and a carry-in); Key2 is cleared in it at the open.
+  ``xopen_valid_o`` is the open itself: high in a cycle of ``S_XOPEN`` with
+  ``xopen_ready_i`` and no ``copen_valid`` of the token generator (which goes first), so
+  it is a pulse, not a request held until taken. ``fmt_prep_t`` gains ``du_size``,
+  ``xchain`` and ``xbuf`` (from ``xopen_chain_i`` and ``xopen_buf_i`` at the open); an XTS
+  job's prepared ``aux`` is zero (Key2 goes only to the chain unit). Added assertions: an
+  open only for an XTS job of the configuration with ``nunits`` > 0, only with
+  ``xopen_ready`` and without ``copen_valid``, the record stable while it waits, no
+  prepared job and no item taken in ``S_XOPEN``. Cover points: the stage waiting for a
+  chain or tweak buffer, and waiting a cycle for a chain open of the token generator.
+* Token generator: the XTS states are the module ``jice_fmt_la_xts`` (built with
+  ``XTS_EN``), which ``jice_fmt_la`` runs in its state ``LA_XTS``; :doc:`xts`, "Token
+  generator: XTS states", its "As built" notes. ``jice_fmt_la`` keeps the job's key,
+  ``items_due``, the drop after an abort and the job end as for every job.
+* Arbiter: the look-aside candidate keeps its own ``aes_dir`` (``AES_INV`` on an XTS
+  decryption's TEXT and return tokens); only inline and HKEY tokens are forced to
+  ``AES_FWD``. The spacing tracker takes neither the chain-end marker nor the XTS end
+  marker (``comp.sres``) as a job's last token, and XTS tokens carry no ``comp.first``. The
+  look-aside token-order assertion skips XTS tokens (their order is asserted in
+  ``jice_fmt_la_xts``). Added assertions in ``jice_fmt``: ``AES_FWD`` on every token that is
+  neither a return token nor an XTS token; XTS and ``sres`` tokens only with ``XTS_EN``,
+  only from the look-aside candidate, never with ``comp.first``; ``sres`` only on a FILL
+  with ``last`` and without ``cend``.
+* Wiring: ``xopen_*`` between ``jice_fmt_iv`` and ``jice_fmt_chain``, ``xtw_*`` and
+  ``xrel_*`` between ``jice_fmt_la`` and ``jice_fmt_chain``, inside ``jice_fmt``; the chain
+  unit is built with any of ``KWRAP_EN``, ``CMAC_EN`` and ``XTS_EN``, and without all three
+  its XTS outputs are tied off like the others.

@@ -1,7 +1,15 @@
 AES-XTS: tweak chains and ciphertext stealing
 =============================================
 
-Specified; not yet built in RTL.
+Built in RTL on the formatter's job side: the intake's key choice, the J0 stage's XTS open,
+the token generator's XTS states (``jice_fmt_la_xts``) and the wiring of ``xopen_*``,
+``xtw_*`` and ``xrel_*`` inside ``jice_fmt``, with the parameter ``XTS_EN`` of ``jice_fmt``
+(default 0); "As built" notes in "Tweak chains" and "Token generator: XTS states". The
+generator side has run only with ``XTS_EN`` = 0 in the engine (both shipped
+configurations build it so until ``jice_top`` passes ``XTS_EN``): the XTS top-level tests
+have not run against it. The other parts of this page (chain unit, route stage, output
+sequencer, context store, scheduler) are as their own pages say; where they do not say
+built, they are specified; not yet built in RTL.
 
 AES-XTS jobs (descriptor ALG 2, ``ALG_XTS``) encrypt or decrypt a payload of one or more
 data units with XTS-AES-128 or XTS-AES-256 as IEEE Std 1619-2018, "IEEE Standard for
@@ -136,6 +144,15 @@ generator takes the head; the word is zeroed as it is popped); the generator rea
 buffer its current job was given (``xbuf`` in the current-job registers). ``xrel_i`` with
 ``xrel_buf_i``: the generator releases the job's chain (its end, an error or an abort).
 
+As built on the J0 stage's side (``jice_fmt_iv``): the job waits in a state ``S_XOPEN``
+from its entry until the open; the ``xopen_t`` record is a register loaded at the entry
+(``nunits`` by the shifts and carry-in above) and Key2 in it is cleared at the open.
+``xopen_valid`` is the open itself: it is high only in a cycle with ``xopen_ready`` and no
+``copen_valid`` of the token generator, so the chain unit takes it in that cycle
+(``xopen_valid`` only with ``xopen_ready``). The chain index and buffer go from
+``xopen_chain_o`` and ``xopen_buf_o`` into the prepared record (``xchain``, ``xbuf``),
+which also carries ``du_size``.
+
 End of an XTS chain: on ``xrel`` the chain stops issuing, enters ``ENDW`` until
 ``tok_out`` = 0 (returns that still come are dropped), zeroes its buffer, ``ckey[c]`` and
 ``ctwk[c]``, and is ``FREE``; the buffer is free with it. An XTS chain gives no result
@@ -210,6 +227,33 @@ abort, as a GCM job after its LEN token). An XTS job that fails at dispatch or b
 policy opens no chain and ends with its NULL token like every NULL job. XTS tokens are not
 GHASH-bound: an XTS job has no ``comp.first`` token, and the GHASH spacing tracker takes
 its end marker as no job's last token (:doc:`fmt`, "GHASH spacing rule").
+
+As built (``jice_fmt_la_xts``, instantiated by ``jice_fmt_la`` with ``XTS_EN``; ``jice_fmt_la``
+runs it in its state ``LA_XTS`` and keeps the job's key, ``items_due``, the drop after an
+abort and the job end as for every job):
+
+* ``xrem`` holds the *full-block* items still to take (``PLDLEN`` >> 4 at the job's start,
+  no add), so the specification's ``xrem`` is this count plus ``cts``: XDATA goes to XC1
+  after the token with ``xrem`` = 2 and ``cts`` (XT0 goes straight to XC1 when ``xrem`` =
+  1 and ``cts``, a last unit of 17 .. 31 bytes), to XEND after the token with ``xrem`` = 1
+  without ``cts``.
+* ``ublk`` is 9 bits (a 4 KiB unit has 256 blocks), loaded with 32 or 256 at each T_0
+  pop; a unit boundary is ``ublk`` = 1 with ``DU_SIZE`` not whole and ``xrem`` not 1.
+* b (``nb``, 5 bits) and mask_b (128 bits) are registered at the job's start from
+  ``PLDLEN[3:0]``.
+* XC2 takes the partial item and goes to XC3; XC3 waits there for
+  ``xtw_valid_o[xbuf]`` (the return R) and issues the stolen block in the cycle it is seen,
+  the timing of the cycle table. An abort while XC3 waits is ignored, as specified.
+* A read error item at the head in XT0 also ends the job at once (no wait for T_0);
+  with an abort and an error item in one cycle the abort wins, and the error item is then
+  dropped with the job's remaining items.
+* The return token of XC1 has ``comp.kind`` = TEXT; the tail token (XC4) and the end marker
+  carry no key and ``AES_FWD``; the end marker has ``comp.xts`` = 0 and ``nbytes`` = 0.
+  XTS TEXT, return and stolen-block tokens carry ``aes_dir`` = ``AES_INV`` on decryption;
+  the formatter's arbiter forces ``AES_FWD`` only on inline and HKEY tokens.
+* ``xrel`` pulses with every end marker (normal, error, abort), with ``xrel_buf`` = the
+  job's buffer; ``tw_q``, ``tw2_q`` and ``pm_q`` are zeroed in that cycle, the key by
+  ``jice_fmt_la`` when the job ends or enters its drop.
 
 Route stage for XTS tokens (:doc:`route`, "Next release: return path"): an XTS TEXT token's
 output is AES output XOR ``comp.data`` (T_j), 16 bytes, to the look-aside output buffer,
@@ -368,6 +412,21 @@ Assertions
   ``comp.data``).
 * ``comp.xts`` tokens never GHASH-bound; ``sres`` only on a FILL with ``last``.
 
+As built on the generator side (``jice_fmt_la_xts``, ``jice_fmt_la``, ``jice_fmt_iv``,
+``jice_fmt``): one T_0 popped per unit (the pops of a job that ends with ``ST_OK`` equal its
+unit count, recomputed from ``PLDLEN`` in the assertion); a pop only of a valid head, one
+per cycle, only in ``LA_XTS``; no XTS TEXT token in XT0; the return token only with ``cts``
+and one full block left, without a credit; the stolen block only in XC3 with the return at
+the head; TEXT and return tokens of 16 bytes whose block XOR their item is ``comp.data``,
+the stolen block's block XOR its merged input is ``comp.data``; taken items are the job's
+payload items, full blocks of 16 bytes, the partial one its job's last of b bytes; no
+``comp.first`` on any XTS token; ``sres`` only on a FILL with ``last`` (and without
+``cend``, only from the look-aside candidate, in ``jice_fmt``); ``xrel`` only with the
+end marker; ``tw_q``, ``tw2_q`` and ``pm_q`` zero after it; ``AES_FWD`` on every token that
+is neither a return nor an XTS token; XTS tokens only with ``XTS_EN``; the XTS open only
+for an XTS job of the configuration, with ``xopen_ready`` and without ``copen_valid``, its
+record stable while it waits.
+
 Cover points
 ------------
 
@@ -379,6 +438,13 @@ Cover points
 * A job waiting in XT0; a unit boundary waiting for its tweak; the J0 stage waiting for a
   tweak buffer.
 * A read error in XDATA and in XC2; an abort in XT0, XDATA, XC2 and (ignored) XC3.
+
+As built on the generator side: ``c_st_t0`` .. ``c_st_end`` (each XTS state reached),
+``c_t0_wait``, ``c_unit_wait`` (a unit boundary waiting for its tweak), ``c_unit_next``,
+``c_err_data``, ``c_err_c2``, ``c_abort_t0``, ``c_abort_data``, ``c_abort_c2``,
+``c_abort_c3`` in ``jice_fmt_la_xts``; ``c_xopen_wait`` (the J0 stage waiting for a chain
+or tweak buffer) and ``c_xopen_copen`` (its open deferred a cycle for the token
+generator's) in ``jice_fmt_iv``. None has been reached yet: no test runs an XTS job.
 
 Known limitations
 -----------------
