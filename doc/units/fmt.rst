@@ -371,6 +371,8 @@ File                        Function
 ``jice_fmt_chain_kw.sv``    key unwrap steps and verdict, import port (:doc:`chain`)
 ``jice_fmt_chain_cmac.sv``  CMAC message reads, message buffer, folds, the tag unit's
                             CMAC port (:doc:`cmac`)
+``jice_fmt_la_xts.sv``      XTS states of the token generator (:doc:`xts`, "Token
+                            generator: XTS states"), built with ``XTS_EN``
 ==========================  =============================================================
 
 Intake and policy (``jice_fmt_ctxq``):
