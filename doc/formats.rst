@@ -11,13 +11,16 @@ Built in RTL, in both shipped configurations: the descriptor's algorithm field (
 the key import descriptor (ALG 3 and 4), the CMAC descriptor (ALG 1, with ``CMAC_EN``), the
 data-unit size field ``DU_SIZE`` (checked to be zero), context usage (GCM, CMAC with
 ``CMAC_EN``, and KEK), the status ``UNWRAP_FAIL``, the error phase ``BLOB``, and the
-key-load port's ``usage`` field and 3-bit response with ``BAD_USAGE``. Specified; not yet
-built in RTL: the XTS descriptor (ALG 2 ends with ``DESC_MALFORMED`` in every
-configuration), the usage XTS (an INSTALL with it is answered ``BAD_USAGE``, an import with
-it ends with ``DESC_MALFORMED``), the key-load port's
-``key2`` field (ignored), the ``BAD_KEY2`` response and the status ``KEY_REFUSED`` (never
-given: their only cause is an XTS key pair). Everything else on this page describes the
-built engine.
+key-load port's ``usage`` field and 3-bit response with ``BAD_USAGE``. Built in the
+scheduler and the context store with their parameter ``XTS_EN`` (default 0): the XTS
+descriptor checks, the usage XTS, the key-load port's ``key2`` field, the ``BAD_KEY2``
+response and the refused import that the chain unit ends with ``KEY_REFUSED``. Not yet
+built in RTL: the XTS jobs themselves (the formatter's XTS chains and tokens) and the
+top-level ``XTS_EN``; ``jice_top`` gives ``XTS_EN`` = 0, so in both shipped configurations
+ALG 2 ends with ``DESC_MALFORMED``, an INSTALL with usage XTS is answered ``BAD_USAGE``, an
+import with it ends with ``DESC_MALFORMED``, ``key2`` is ignored and ``BAD_KEY2`` and
+``KEY_REFUSED`` are never given. Everything else on this page describes the built
+engine.
 
 .. contents::
    :local:
@@ -510,13 +513,13 @@ Response code   Meaning
 3 BAD_CMD       reserved command; nothing changed
 4 BAD_USAGE     INSTALL with a usage the configuration leaves out (CMAC without
                 CMAC_EN, XTS without XTS_EN, KEK without KWRAP_EN), XTS with an AES-192
-                key, or xpn with a usage other than GCM; nothing changed. This
-                release builds no XTS: every INSTALL with usage XTS is refused with
-                BAD_USAGE
+                key, or xpn with a usage other than GCM; nothing changed. Without
+                XTS_EN (both shipped configurations until the top level passes it)
+                every INSTALL with usage XTS is refused with BAD_USAGE
 5 BAD_KEY2      INSTALL with usage XTS whose Key2 equals its key (Key1), compared over
                 the key size: IEEE Std 1619-2018 requires the two XTS keys to differ;
-                nothing changed (checked after ``BAD_USAGE``); not given by this
-                release, which refuses every XTS install with ``BAD_USAGE``
+                nothing changed (checked after ``BAD_USAGE``); given only with
+                ``XTS_EN``
 ==============  =====================================================================
 
 The response code (``krsp_e``) is 3 bits wide with ``BAD_USAGE`` and ``BAD_KEY2``; 6 and 7

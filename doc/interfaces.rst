@@ -8,8 +8,8 @@ backpressure: its consumer takes every beat. All units are in the core clock dom
 (``clk_i``, ``rst_ni``) except the APB side of the register file.
 
 The section "Next release: chain unit, key import and algorithms" is built in RTL for key
-import and AES-CMAC and specified; not yet built in RTL for XTS (that section says which
-ports). The other sections describe the built ports.
+import and AES-CMAC, in the scheduler and the context store for XTS (``XTS_EN``), and
+specified; not yet built in RTL for the rest of XTS (that section says which ports). The other sections describe the built ports.
 
 .. contents::
    :local:
@@ -560,10 +560,14 @@ every install, and the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (``CH
 ``jice_top``, ``jice_fmt`` and ``jice_rdma``; ``KWRAP_EN`` in ``jice_top``, ``jice_fmt``,
 ``jice_ctx`` and ``jice_sched``; ``CMAC_EN`` in ``jice_top``, given to ``jice_sched``,
 ``jice_fmt``, ``jice_ctx``, ``jice_tag`` and ``jice_wdma``; ``jice_sched`` also has
-``XTS_EN``, to which ``jice_top`` gives 0). Specified; not yet built in RTL: the parameter
-``XTS_EN`` elsewhere than in ``jice_sched`` and the XTS ports inside the formatter.
-``imp_refused_o`` exists and is tied to 0 in ``jice_ctx`` (its only cause is an XTS key
-pair). New signals between the units, by connection; the types are added to ``jice_pkg``
+``XTS_EN``, to which ``jice_top`` gives 0; ``jice_ctx`` has ``XTS_EN``, default 0, which
+``jice_top`` does not yet pass). Built with ``XTS_EN``: the XTS descriptor checks of
+``jice_sched``, and in ``jice_ctx`` the XTS install with ``kreq_t.key2`` and
+``imp_res_t.key2``, ``KRSP_BAD_KEY2`` and ``imp_refused_o`` (with ``imp_done_o``, for an
+import of an XTS key pair with Key1 equal to Key2; 0 without ``XTS_EN``). Specified; not
+yet built in RTL: the parameter ``XTS_EN`` at ``jice_top`` and in the formatter, and the
+XTS ports inside the formatter. New signals between the units, by connection; the types
+are added to ``jice_pkg``
 (list below). Every valid/ready pair follows the rule at the top of this page; a port
 without a ready has no backpressure.
 

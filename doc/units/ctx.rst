@@ -9,10 +9,11 @@ port, ``ctx_state_t`` and the context salt word (``ctx_salt_t``) in :doc:`../for
 ``jice_pkg``.
 
 The section "Next release: usage, inverse-cipher key and key import" is built in RTL, with
-the limits its introduction states (no XTS usage, no Key2). The section "Next release:
-CMAC and XTS" is built in RTL for CMAC (usage CMAC with ``CMAC_EN``) and specified; not yet
-built in RTL for XTS.
-The other sections describe the built unit.
+the XTS parts built in ``jice_ctx`` with its parameter ``XTS_EN`` (default 0). The section
+"Next release: CMAC and XTS" is built in RTL for CMAC (usage CMAC with ``CMAC_EN``) and for
+XTS (usage XTS, Key2, ``BAD_KEY2``, the refused import and the deeper flush, with
+``XTS_EN``); its "As built" paragraph says where the RTL differs and what was run. The
+other sections describe the built unit.
 
 .. contents::
    :local:
@@ -204,6 +205,8 @@ Response           Condition (nothing changes)
 ``BAD_KEY_SIZE``   INSTALL with a key size outside ``KS_MASK`` (or the unused code 3)
 ``BAD_USAGE``      INSTALL with a usage the configuration does not build or xpn = 1 with a
                    usage other than GCM ("Context usage" below)
+``BAD_KEY2``       INSTALL with usage XTS whose Key2 equals its key over the key size
+                   ("Next release: CMAC and XTS"; only with ``XTS_EN``)
 =================  =============================================================================
 
 The response (``krsp_t``, the command's context index) is held until ``krsp_ready_i``;
@@ -282,7 +285,8 @@ operation of the (last) context:
 1. SCRUB operation: the four words of the context just zeroed (the last one of a walk)
    are read into the RAM output latches and the formatter response register, with no
    ``rd_rsp_valid_o``.
-2. AES flush: ``FLUSH_TOKENS`` = ``jice_pkg::AES_UNROLLED_LAT`` (57) zero-key flush
+2. AES flush: ``FLUSH_TOKENS`` = ``jice_pkg::AES_UNROLLED_LAT`` (57; with ``XTS_EN``
+   64, "Next release: CMAC and XTS") zero-key flush
    tokens (``hkey_flush_o`` = 1, key 0, the largest key size of ``KS_MASK``), then a wait
    of ``FLUSH_WAIT`` = ``AES_UNROLLED_LAT`` + 4 cycles.
 3. GHASH scrub: a one-cycle ``gh_scrub_o`` request; the sequencer waits for
@@ -465,14 +469,15 @@ This section changes the unit as described in each part below; where it names an
 operation, an array or a register of the sections above, the change applies to it. What
 this release builds, and what it does not:
 
-* AES-XTS is not built (section "Next release: CMAC and XTS"): an INSTALL with usage
-  ``USE_XTS`` is a usage the configuration does not build and is refused with
-  ``BAD_USAGE``. ``jice_ctx`` has the parameters ``KWRAP_EN`` and ``CMAC_EN`` (no
-  ``XTS_EN``); with ``CMAC_EN`` = 1 (both shipped configurations) an INSTALL with usage
-  ``USE_CMAC`` (without xpn) is accepted like a GCM install, and without it refused with
-  ``BAD_USAGE``. Key2 (``kreq_t.key2``, ``imp_res_t.key2``) is not used, and
-  ``imp_refused_o`` is tied to 0 (its only cause is an XTS key pair with Key1 equal to
-  Key2), so ``KRSP_BAD_KEY2`` is never given.
+* AES-XTS is built with ``XTS_EN`` (section "Next release: CMAC and XTS"). ``jice_ctx`` has
+  the parameters ``KWRAP_EN``, ``CMAC_EN`` and ``XTS_EN``; with ``CMAC_EN`` = 1 (both
+  shipped configurations) an INSTALL with usage ``USE_CMAC`` (without xpn) is accepted like
+  a GCM install, and without it refused with ``BAD_USAGE``. With ``XTS_EN`` = 0 an INSTALL
+  with usage ``USE_XTS`` is a usage the configuration does not build and is refused with
+  ``BAD_USAGE``, Key2 (``kreq_t.key2``, ``imp_res_t.key2``) has no register, and
+  ``imp_refused_o`` and ``BAD_KEY2`` are never given. ``jice_top`` does not yet pass
+  ``XTS_EN`` to ``jice_ctx`` (the default 0 holds in both shipped configurations until the
+  top level is wired).
 * At ``jice_top`` the import ports are connected to the scheduler (``imp_req``,
   ``imp_gnt``, ``imp_take``) and to the formatter's chain unit (``imp_res_*``,
   ``imp_done``, ``imp_refused``, ``kill_*``).
@@ -503,12 +508,11 @@ Check of an INSTALL, after ``BAD_KEY_SIZE`` (``krsp_e`` becomes 3 bits; the new 
 ``KRSP_BAD_USAGE`` = 4, nothing changes):
 
 * ``USE_CMAC`` without ``CMAC_EN``, ``USE_XTS`` without ``XTS_EN``, ``USE_KEK`` without
-  ``KWRAP_EN`` (parameters of ``jice_top``, passed to ``jice_ctx``); this release does not
-  build XTS, so ``USE_XTS`` is always refused, ``USE_CMAC`` is refused when the
-  ``jice_top`` parameter ``CMAC_EN`` is 0 and ``USE_KEK`` when ``KWRAP_EN`` is 0 (both
-  shipped configurations have 1 for both);
-* ``USE_XTS`` with ``KS_192`` (XTS-AES has 128- and 256-bit keys only; covered by the
-  rule above in this release);
+  ``KWRAP_EN`` (parameters of ``jice_top``, passed to ``jice_ctx``): ``USE_CMAC`` is
+  refused when the ``jice_top`` parameter ``CMAC_EN`` is 0 and ``USE_KEK`` when
+  ``KWRAP_EN`` is 0 (both shipped configurations have 1 for both), ``USE_XTS`` when
+  ``jice_ctx``'s ``XTS_EN`` is 0;
+* ``USE_XTS`` with ``KS_192`` (XTS-AES has 128- and 256-bit keys only);
 * ``xpn`` = 1 with a usage other than ``USE_GCM``.
 
 The usage register of the command is loaded with the request's usage for an INSTALL and
@@ -517,8 +521,9 @@ others, in the cycle after acceptance.
 
 A ``USE_XTS`` install carries Key2 in ``kreq_t.key2`` (256 bits, bytes from bit 255 down,
 the key size of Key1); it is a command register like the key (masked to the key size,
-zeroed with every response). Every other usage ignores ``key2`` and loads zeros. Not built
-in this release (no XTS): ``key2`` is ignored and has no register.
+zeroed with every response). Every other usage ignores ``key2`` and loads zeros. Built with
+``XTS_EN`` (``key2_q`` of ``jice_ctx_keyport``); with ``XTS_EN`` = 0 ``key2`` is ignored
+and has no register.
 
 Inverse-cipher key
 ~~~~~~~~~~~~~~~~~~
@@ -552,7 +557,7 @@ backward key expansion from it (:doc:`aes`).
   it from the answer (:doc:`fmt`). As built, the formatter keeps it, in place of the key,
   only for an import (the KEK's); the inline unit's context-answer path drops it.
 
-``USE_XTS`` install (not built in this release): the HKEY token carries Key1, and the pass
+``USE_XTS`` install (built with ``XTS_EN``): the HKEY token carries Key1, and the pass
 gives Key1's inverse-cipher key (H is not kept); no H-power product is requested; the HPOW
 operation writes Key2 (zero-extended to ``LANES`` x 128 bits) into the H-power word and Key1's
 inverse-cipher key into ``ikey``. Every other usage computes and stores H .. H^q as
@@ -562,7 +567,7 @@ today (for ``USE_CMAC``, H is the subkey value L = E(K, 0^128) of NIST SP 800-38
 Key material added to the table of "Key material outside the context store" (the rows of
 ``ctx`` and the route stage are built and also in that table; in this release an import's
 key, SSCI and salt go into the same command registers as a key-load INSTALL's, and there
-is no ``key2`` register):
+is a ``key2`` register with ``XTS_EN`` only):
 
 .. list-table::
    :header-rows: 1
@@ -681,12 +686,12 @@ need the sequencer.
 
 New ports of ``jice_ctx`` (:doc:`../interfaces`): ``imp_req_i``, ``imp_gnt_o``,
 ``imp_take_i`` (scheduler); ``imp_res_valid_i``, ``imp_res_ready_o``, ``imp_res_i``,
-``imp_done_o``, ``imp_refused_o`` (formatter; ``imp_refused_o`` tied to 0 in this release);
+``imp_done_o``, ``imp_refused_o`` (formatter; ``imp_refused_o`` 0 without ``XTS_EN``);
 ``kill_valid_o``, ``kill_all_o``, ``kill_ctx_o`` (formatter: a one-cycle pulse, from a
 register, in the first cycle in which a ZEROIZE or ZEROIZE_ALL has cleared ``valid``,
 which ends the chains of that context, :doc:`chain`, "Ends of a chain"; ``kill_ctx_o`` is
 the command's context, any value with ``kill_all_o``); ``h_ikey_i`` (route stage); the
-parameter ``KWRAP_EN`` (``CMAC_EN`` and ``XTS_EN`` come with CMAC and XTS).
+parameter ``KWRAP_EN`` (``CMAC_EN`` and ``XTS_EN`` came with CMAC and XTS).
 
 Added assertions (built): ``imp_gnt_o`` only in ``IMP_RSV``; ``imp_take_i`` only with
 ``imp_gnt_o``; ``imp_res_valid_i`` only in ``IMP_RUN``, and its handshake
@@ -717,8 +722,9 @@ scheduler.
 Next release: CMAC and XTS
 --------------------------
 
-Built in RTL for AES-CMAC (``CMAC_EN``: the usage and its H); specified, not yet built in
-RTL, for AES-XTS. Changes for AES-CMAC (:doc:`cmac`) and AES-XTS
+Built in RTL for AES-CMAC (``CMAC_EN``: the usage and its H) and for AES-XTS (``XTS_EN``
+of ``jice_ctx``, default 0; "As built" at the end of this section). Changes for AES-CMAC
+(:doc:`cmac`) and AES-XTS
 (:doc:`xts`) on top of "Next release: usage, inverse-cipher key and key import".
 
 CMAC use of H. A ``USE_CMAC`` install computes and stores H .. H^q as every usage but XTS;
@@ -766,6 +772,44 @@ Added assertions: ``BAD_KEY2`` only for usage XTS with equal keys; an import ref
 with usage XTS and equal keys; ``imp_refused_o`` only with ``imp_done_o`` and only after
 an ``IMP_FL`` flush; the H-power word of an XTS context zero above bit 255.
 
+As built (``jice_ctx``, ``jice_ctx_keyport``, ``jice_ctx_hpow``, ``jice_ctx_store``, all with
+``XTS_EN``):
+
+* Key2 register. ``key2_q`` is loaded with the command registers (from ``kreq_i.key2`` or,
+  for an import, ``imp_res_i.key2`` through the same 2:1 select), masked to the key size,
+  only for an install of usage XTS (else zero), and zeroed with the key (every response, a
+  failed check, ``KS_IDONE``). The equality of ``key_q`` and ``key2_q`` is computed in the
+  check cycle from the two registers (a 256-bit XOR and an OR-reduction tree) and decides
+  that cycle's next state like the other checks; no separate register holds it. The
+  response code is registered as for every check.
+* Refused import. The check cycle of an import whose keys are equal sets ``refused_q``,
+  the sequencer runs ``IMP_FL`` (``FLUSH_TOKENS`` flush tokens and the wait) and gives
+  ``imp_refused_o`` with ``imp_done_o``; no hold is set and no RAM word is written. The
+  import's command registers are zero from the cycle after the check.
+* Key2 into the H-power word. The H-power unit gets Key2 and the usage with the install
+  command; when the HKEY token of an XTS install returns it loads Key2 bits [127:0] into
+  ``hp_q[0]``, [255:128] into ``hp_q[1]`` and zeros into the higher H registers (H is
+  dropped), captures the inverse-cipher key into ``ikey_q`` as for every install, requests
+  no product and ends; the HPOW operation writes the H registers and ``ikey_q`` as today.
+  So the RAM inputs stay driven by registers, and the H registers are zeroed at the end of
+  the install as for every install.
+* Flush depth. ``jice_ctx_hpow`` has the companion FIFO depth as a local constant of 64
+  (the AES page's "Companion FIFO" gives 64 entries in both AES variants; the AES unit's
+  depth is a local parameter of ``jice_aes_unrolled`` and ``jice_aes_iter``, not a shared
+  constant, so the two must be kept equal by hand). ``FLUSH_TOKENS`` is 64 with ``XTS_EN``
+  and 57 without; ``FLUSH_WAIT`` stays ``AES_UNROLLED_LAT`` + 4.
+* ``XTS_EN`` = 1 with ``LANES`` < 2 fails at elaboration (``jice_ctx``, ``jice_ctx_hpow``).
+* Cover points (with ``XTS_EN``): ``xts_install_c`` (a key-load XTS install),
+  ``bad_key2_c`` (a ``BAD_KEY2`` response), ``xts_imp_install_c`` (an XTS import install),
+  ``xts_imp_refused_c`` (a refused XTS import) in ``jice_ctx_keyport``.
+* What was run: ``make lint`` in both shipped configurations (``XTS_EN`` = 0 there), and
+  Verilator ``-Wall`` and slang on ``jice_ctx`` alone with ``XTS_EN`` = 1 (256 contexts,
+  four lanes; 16 contexts, two lanes). The top-level key, zeroize, import and CMAC tests
+  ran with ``XTS_EN`` = 0 (``make test`` with ``TESTS`` naming them). No test of the suite
+  installs an XTS context yet:
+  the top-level XTS tests need the XTS token generator and the top-level ``XTS_EN``, and run
+  after the integration.
+
 Clock gating
 ------------
 
@@ -804,8 +848,9 @@ Limitations
 
 * The key import path holds the sequencer from the reservation to ``imp_done_o``: a
   key-load command, a zeroize included, waits for the import ("Key import install").
-* XTS key pairs are not built: ``imp_refused_o`` is tied to 0 and ``BAD_KEY2`` is never
-  given.
+* XTS key pairs are built only with ``XTS_EN``, which ``jice_top`` does not yet pass (both
+  shipped configurations build 0): there ``imp_refused_o`` is 0 and ``BAD_KEY2`` is never
+  given, and no test of the suite reaches the XTS install paths.
 * The drain interlock relies on ``drain_busy_i`` covering every dispatched job of the context
   until it has finished, and on the scheduler seeing ``ctx_hold_o`` no later than one cycle
   after it rises; a scheduler with a longer dispatch pipeline needs a larger

@@ -10,10 +10,9 @@ Its ports are those of :doc:`../interfaces` (``jice_sched``); the records are th
 :doc:`../formats`; the ring registers are those of :doc:`../registers`.
 
 The sections "Next release: algorithm field and key import" and "Next release: completions
-in ring order per queue" describe built RTL, the CMAC descriptor checks included
-(``CMAC_EN``), except the descriptor checks of XTS jobs, which are specified; not yet built
-in RTL (the unit refuses ``XTS_EN`` = 1 at elaboration). The other sections describe the
-built unit.
+in ring order per queue" describe built RTL, the CMAC descriptor checks (``CMAC_EN``) and
+the XTS descriptor checks (``XTS_EN``) included. The other sections describe the built
+unit.
 
 .. contents::
    :local:
@@ -34,14 +33,12 @@ Parameter         Range           Meaning
 ``KWRAP_EN``      0, 1            key import by AES key wrap built (1, 1)
 ``CMAC_EN``       0, 1            AES-CMAC built; ``jice_top`` passes its ``CMAC_EN``
                                   (1, 1)
-``XTS_EN``        0               AES-XTS built; ``jice_top`` passes 0 (XTS is not
-                                  built)
+``XTS_EN``        0, 1            AES-XTS built (the XTS descriptor checks);
+                                  ``jice_top`` passes 0 until its XTS wiring
 ================  ==============  ====================================================
 
 Each range is checked at elaboration. ``NUM_QUEUES`` starts at 2 because the arbiter
-cells give a grant index of ``$clog2(N)`` bits. ``XTS_EN`` must be 0: the
-field checks of XTS descriptors are not built, and with the enable set their jobs would be
-dispatched unchecked.
+cells give a grant index of ``$clog2(N)`` bits.
 
 Structure
 ---------
@@ -473,12 +470,12 @@ the release register); the assertions of the two sections below.
 Next release: algorithm field and key import
 --------------------------------------------
 
-Built, except the XTS parts (see the end of this section and the next); the CMAC checks
-are built (next section, end).
+Built, the XTS parts with ``XTS_EN`` (the end of this section and the next); the CMAC
+checks are built (next section, end).
 
 Parse and checks. ``job_t.alg`` is CTRL[15:13] as it is (``alg_e``, also for a job that
 fails at dispatch, so that the formatter knows an import it must answer); ``job_t.du_size``
-is ``DU_WHOLE`` (XTS, the only algorithm with a data-unit size, is not built). The check
+is CTRL[7:6] for an XTS job (with ``XTS_EN``) and ``DU_WHOLE`` for every other job. The check
 stage (t+2) adds:
 
 * the ALG checks: ALG 5 .. 7, or an ALG whose enable is 0 (``CMAC_EN`` for 1, ``XTS_EN`` for
@@ -556,8 +553,10 @@ equals it; ``is_imp`` and ``is_chain`` of the head equal to the ALG of the descr
 at the take; ``imp_take_o`` only with ``imp_req_o``; an import that passes its checks has
 DIR 1, no tag, IV, AAD or destination, and a target other than its KEK.
 
-Not built: the XTS descriptor checks (next section); ``XTS_EN`` = 1 fails at elaboration.
-``CMAC_EN`` is a real parameter: with it, ALG 1 passes the ALG check, gets the CMAC checks
+``XTS_EN`` is a real parameter: with it, ALG 2 passes the ALG check and gets the XTS checks
+(next section, end); an XTS job is an in-order job (neither ``is_imp`` nor ``is_chain``) and
+needs no reservation. ``CMAC_EN`` is a real parameter: with it, ALG 1 passes the ALG
+check, gets the CMAC checks
 (next section, end) and is a chain job of the prefetch entry's ``is_chain`` flag and the
 chain cap; a CMAC job needs no reservation (only imports do).
 
@@ -614,13 +613,31 @@ on verify; the GCM tag, IV length, inline IV and IV pointer checks do not apply 
 DU_SIZE, the SG count rule and the pointer checks of the source and destination are the
 common ones (the GCM totals give a CMAC job's: source PLDLEN plus TAG_LEN on verify,
 destination TAG_LEN on generate). A CMAC job that passes has ``iv`` and ``iv_ptr`` zero
-(asserted with the rest of its shape). Specified; not yet built in RTL: the descriptor
-checks for XTS (:doc:`../formats`, "XTS descriptor (ALG 2)"): the field rules per ALG are
-compares of descriptor fields with constants; the XTS last-unit rule is
-PLDLEN[8:0] or PLDLEN[11:0] in 1 .. 15 (a 4-bit compare of the field's low bits with zero
-above bit 3 and bits [3:0] not zero), and PLDLEN below 16; no add. ``job_t.du_size`` from
-CTRL[7:6] for an XTS job. An XTS job's tweak is the inline IV (``iv``, internal block order,
-all 16 bytes: byte 24 in bits [127:120]).
+(asserted with the rest of its shape).
+
+Built for XTS (with ``XTS_EN``), in the check stage (t+2): the descriptor checks of
+:doc:`../formats`, "XTS descriptor (ALG 2)": the field rules are compares of descriptor
+fields with constants (failing on IV_INLINE clear, AAD_SG set, TAG_LEN, AADLEN, SGCNT[9:0] or AADPTR
+not zero, IV_LEN not 16; DU_SIZE 3 is the ALG check); the XTS last-unit rule is
+PLDLEN[8:0] or PLDLEN[11:0] in 1 .. 15 (a compare of the field's bits [8:4] or [11:4] with
+zero and of bits [3:0] with zero), and PLDLEN below 16 (bits [23:4] zero); no add. The GCM
+tag, IV length, inline IV and IV pointer checks do not apply to XTS; the SG rules and the
+pointer checks of the source and destination are the common ones (TAG_LEN is 0, so both
+totals are PLDLEN). ``job_t.du_size`` from CTRL[7:6] for an XTS job. An XTS job's tweak is
+the inline IV (``iv``, internal block order, all 16 bytes: byte 24 in bits [127:120]), by
+the inline IV parse with IV_LEN 16. The usage check (the context's usage XTS) is the
+formatter's, after the context read (``POLICY_DENIED``); the scheduler's usage checks are
+those of an import's target (USAGE XTS with AES-192, or without ``XTS_EN``). The zeroize
+interlock treats an XTS job as a GCM job: it counts in ``drain_busy_o`` for its context
+from its take (``key_use``) to its slot release, so a zeroize of its context waits for it.
+Assertions (with ``XTS_EN``): an XTS job that passes has IV_INLINE, IV_LEN 16, no tag,
+AAD or IV pointer, a DU_SIZE that is not 3, PLDLEN at least 16 and no last unit shorter
+than 16 bytes; without ``XTS_EN`` every XTS job ends ``DESC_MALFORMED``. Cover points
+(with ``XTS_EN``): ``c_xts_ok``, ``c_xts_malformed`` of ``jice_sched_chk``. As built,
+``jice_top`` gives ``XTS_EN`` = 0 (the top-level wiring comes with the integration), so no
+test of the suite has yet dispatched an XTS job that passes its checks; ``make lint`` and
+a Verilator ``-Wall`` and slang lint of ``jice_sched`` alone with ``XTS_EN`` = 1 were
+run.
 
 Budget: one completion per cycle per pick, against one per 7 cycles at the fastest CMAC
 target; the pick adds 2 cycles to every job's latency and nothing to the rate.
