@@ -1,13 +1,15 @@
 Chain unit and return path: ``jice_fmt_chain``
 ==============================================
 
-Built in RTL for key import (``KWRAP_EN``) and for AES-CMAC (``CMAC_EN``, the chain side
-of :doc:`cmac`), in three modules of ``rtl/fmt``: ``jice_fmt_chain.sv`` (the chain table
+Built in RTL for key import (``KWRAP_EN``), for AES-CMAC (``CMAC_EN``, the chain side
+of :doc:`cmac`) and for the tweak chains of AES-XTS (``XTS_EN``, the chain side of
+:doc:`xts`), in five modules of ``rtl/fmt``: ``jice_fmt_chain.sv`` (the chain table
 with the key, value and tweak arrays, the open, the ready FIFO and candidate, the return
-register, the request port, the ends of a chain and the results to the write DMA),
-``jice_fmt_chain_kw.sv`` (the key unwrap with its verdict and the import port) and
-``jice_fmt_chain_cmac.sv`` (the CMAC message reads, message buffer, folds and the tag
-unit's CMAC port), with the formatter's side (:doc:`fmt`, "Next release: algorithms, chain
+register, the request port and the ends of a chain), ``jice_fmt_chain_res.sv`` (the
+results to the write DMA), ``jice_fmt_chain_kw.sv`` (the key unwrap with its verdict and
+the import port), ``jice_fmt_chain_cmac.sv`` (the CMAC message reads, message buffer,
+folds and the tag unit's CMAC port) and ``jice_fmt_chain_xts.sv`` (the XTS open, the tweak
+values and their increment, the tweak tokens' ready condition and the tweak buffers), with the formatter's side (:doc:`fmt`, "Next release: algorithms, chain
 jobs and the return path"). At ``jice_top`` it is connected to its partner units (the route
 stage's return path, the read DMA's chain path, the key-load sequencer's import install,
 the write DMA's detached intake, the tag unit's CMAC port) in both shipped configurations.
@@ -16,11 +18,12 @@ import"; imports only) and by the top-level import tests (``top_import``,
 ``top_import_fail``, ``top_import_traffic``, ``top_import_err``, ``top_perf_import``);
 CMAC by the top-level CMAC tests (:doc:`cmac`, top of the page).
 
-Specified; not yet built in RTL: everything that only XTS uses. The parameter ``XTS_EN``
-(the module has ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN``), the ports ``xopen_*``,
-``xtw_*`` and ``xrel_*``, the XTS tweak buffers, the XTS open, and each row or sentence
-below marked "XTS". Where the built unit differs in detail from the general description,
-the text says "as built".
+The XTS part of the chain unit (the parameter ``XTS_EN``, default 0 in the module, the
+ports ``xopen_*``, ``xtw_*`` and ``xrel_*``, the XTS open, the tweak tokens, the tweak
+buffers and the release) is built; no test of the project runs it yet (the chain unit
+bench runs imports only), and whether ``jice_fmt`` and ``jice_top`` build it is said in
+:doc:`xts` and :doc:`../interfaces`, "Formatter". Where
+the built unit differs in detail from the general description, the text says "as built".
 
 The chain unit is the part of the job formatter (``rtl/fmt``) that runs the work whose next
 AES input depends on an earlier AES output: the unwrap of a key import (NIST SP 800-38F,
@@ -60,7 +63,9 @@ Parameter      zonal-gateway       body-controller   Meaning and elaboration che
 
 As built, the module has the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (default 1,
 as ``jice_fmt_chain_kw`` and ``jice_fmt_chain_cmac`` are built only with their enable) and
-elaborates only with one of the two enables set; ``jice_fmt`` leaves it out and ties its
+``XTS_EN`` (default 0; ``jice_fmt_chain_xts`` is built only with it, and with ``XTS_EN`` =
+0 the XTS outputs are tied to 0 and the XTS inputs unused), and elaborates only with one of
+the three enables set; ``jice_fmt`` leaves it out and ties its
 outputs off with both 0.
 
 ``CHAINS`` is at most 16 so that every per-chain array of the unit (the widest is the
@@ -190,7 +195,17 @@ As built: the CMAC fields, with ``cnt`` as ``bleft``, are the per-chain register
 ``jice_fmt_chain_cmac`` (:doc:`cmac`, "Chain table: CMAC fields"), with one more flag per
 chain, ``fip`` (a fold of the chain is in the fold path), and the request hold counter and
 the registered request size of :doc:`cmac`, "Message reads"; ``rd_out`` counts up to four
-CMAC requests. For imports, ``cnt``, ``ridx`` and ``nsemi`` are not per-chain fields but
+CMAC requests. The XTS fields ``cnt``, ``xbuf``, ``inc`` and the tweak value ``ctwk`` are
+not per-chain fields but registers of each of the two tweak buffers in
+``jice_fmt_chain_xts`` (at most ``XTW_BUFS`` XTS chains are open, one per buffer): the
+chain index bound to the buffer, ``cnt`` (16 bits), the tweak value (128 bits), the
+increment flag and its word index (2 bits), and a second count of the chain's tokens in
+flight beside the table's ``tok_out`` (both count up to ``XTW_DEPTH``). The table's
+``tok_out`` of an XTS chain falls only on a return while it is above zero, so the
+stealing return (issued by the token generator, not counted) leaves it at zero. An XTS
+chain's ``ctx`` is written with 0 (no kill reaches it), its ``aes_dir`` with ``AES_FWD``
+and its ``dir`` with ``DIR_ENC`` (``xopen_t`` has no direction; the tweak token's
+``comp.dir`` is not used by the return path). For imports, ``cnt``, ``ridx`` and ``nsemi`` are not per-chain fields but
 the registers of the one import in flight (in ``jice_fmt_chain_kw``) (``kw_t``, 6 bits,
 with its next value ``kw_tn``; ``kw_ridx``, 3 bits, with its next value ``kw_rn``;
 ``kw_nm1`` = *n* - 1), since at most one import chain is open; ``rd_out`` and ``tok_out``
@@ -206,7 +221,10 @@ Per-chain arrays, in flops (each at most 4,096 bits by the ``CHAINS`` check):
   message bytes), zeroed when its token is issued and when the chain ends;
 * chain tweak array ``ctwk``: ``CHAINS`` x 128 bits, built with ``CMAC_EN`` or ``XTS_EN``:
   for an XTS chain the next tweak value to encrypt, for a CMAC chain the subkey K1 or K2;
-  written at the open, zeroed when the chain ends;
+  written at the open, zeroed when the chain ends; as built, the array is built with
+  ``CMAC_EN`` only and holds the CMAC subkeys (zero for an XTS chain), and an XTS chain's
+  tweak value is its tweak buffer's register (above), two registers in place of
+  ``CHAINS``;
 * CMAC: the message buffer ``cmsg`` (a ``jice_ram_1r1w``) and the CMAC fields of
   :doc:`cmac`, "Chain table: CMAC fields"; XTS: the two tweak buffers of :doc:`xts`,
   "Tweak chains".
@@ -286,7 +304,13 @@ the chain unit (``ret_valid_o``, ``ret_o`` = {chain, block}) and nothing else: n
 input, no output-buffer entry, no tag unit input (:doc:`route`). The one return token with
 a ``comp.data`` other than zero is issued by the token generator, not by the chain unit:
 the last full block of an XTS unit that ends in a stolen block (``comp.data`` = its tweak,
-:doc:`xts`, "Token generator: XTS states"). No return token writes an output-buffer entry,
+:doc:`xts`, "Token generator: XTS states"). As built, the chain unit does not see that
+token's issue: it takes a return of an XTS chain with no tweak token in flight as the
+stealing return (into the buffer while the chain runs), and after a release it frees the
+chain once its own tweak tokens have returned. So the token generator releases a job whose
+stealing return is due only once that return is in the buffer (``xtw_valid_o``), after an
+abort or a read error in XC2 as well; a stealing return after the release would reach a
+freed or reopened chain (:doc:`xts`, "Tweak chains"). No return token writes an output-buffer entry,
 so none takes a credit; the stolen block and the tail of XTS stealing, which do write
 entries, are look-aside tokens and take a credit each. The AES and the route stage
 therefore still never stall.
@@ -308,7 +332,11 @@ As built, the FIFO takes one push per cycle, and the chain that becomes ready by
 has it; a chain made ready by a CMAC fold in the same cycle, an import's first step (which
 waits in its phase) and every CMAC chain that is ready but not in the FIFO follow in that
 order, the last from a priority encoder over registered per-chain conditions (:doc:`cmac`,
-"Chain steps"). A CMAC chain's MAC token (the candidate with ``comp.mac``) does not raise
+"Chain steps"). An XTS chain ready for a tweak token (its conditions in :doc:`xts`,
+"Tweak chains", all from flops of ``jice_fmt_chain_xts`` and the chain's ``inq``) is one
+more bit of that last priority encoder, so it is pushed in the cycle after the pop that
+gives its buffer a free word unless a return, a fold, an import's first step or a lower
+ready chain has the push port. A CMAC chain's MAC token (the candidate with ``comp.mac``) does not raise
 ``tok_out[c]``: it does not return, and the chain is ``FREE`` in the next cycle.
 
 Chains are served in the order they became ready, one token per cycle: no chain waits for
@@ -673,9 +701,13 @@ Ports
      input  logic                          xrel_buf_i       // its buffer (its chain)
    );
 
-As built (``rtl/fmt/jice_fmt_chain.sv``): the parameters ``CHAINS``, ``KWRAP_EN`` and
-``CMAC_EN`` and every port above from ``clk_i`` to ``cmac_set_o``, with the names, widths
-and meanings listed; the XTS ports ``xopen_*``, ``xtw_*`` and ``xrel_*`` are not built.
+As built (``rtl/fmt/jice_fmt_chain.sv``): the four parameters (``XTS_EN`` with default 0)
+and every port above, with the names, widths and meanings listed; the XTS ports are
+connected to ``jice_fmt_chain_xts`` with ``XTS_EN`` and tied off without it.
+``xopen_chain_o`` names the highest free chain (``copen_chain_o`` the lowest), so the two
+opens of one cycle take different chains whenever two are free; both are registered from
+the next-state free flags, and ``xopen_buf_o`` (the lower free buffer) from the next-state
+buffer flags. A buffer is free again in the cycle its chain leaves ``ENDW``.
 The chain read port carries two request registers, the import blob's (loaded at the open)
 and the CMAC one of ``jice_fmt_chain_cmac``: the one offered stays offered until taken
 (a registered select), else the blob goes first.
@@ -718,7 +750,9 @@ Every output port is a flop except two selects (as built, ``copen_ready_o`` and
 cycle is not named in the next): ``cand_o`` (the FIFO head register selects
 the chain's ``cval`` and ``ckey`` entries, a ``CHAINS``:1 multiplexer, followed by the
 arbiter's 4:1 multiplexer into the formatter output register; for an XTS chain ``ctwk``
-in place of ``cval``) and ``cres_o`` (a ``CHAINS``:1 multiplexer of flops by the registered
+in place of ``cval``; as built, a 2:1 multiplexer after the ``cval`` select takes the
+tweak register of the head chain's buffer, chosen by comparing the head index with the
+two buffers' chain indices) and ``cres_o`` (a ``CHAINS``:1 multiplexer of flops by the registered
 pick; the pick is a round-robin over ``CHAINS`` request bits, each the AND of the chain's
 ``DONE`` and the ``det_seen_i`` bit of its slot, a ``MAX_SLOTS``:1 select of a register by
 the chain's slot field, registered a cycle ahead). The
@@ -726,7 +760,11 @@ return cycle (*a+L+2*) is: the return register, an 8-bit XOR of the step count, 
 multiplexer of the R array by the registered next index, the ``cval`` write. The verdict is
 a 64-bit compare, a 32-bit compare of the length and an AND-OR of the pad bytes against a
 mask decoded at the open from ``kw_plen``, registered. Step counters are 6 and 3 bits, with
-their next values registered a step ahead. No add wider than 6 bits; no RAM. As built, the
+their next values registered a step ahead. No add wider than 6 bits; no RAM (XTS: one
+32-bit incrementer per word of each tweak register, enabled by the registered word index,
+so no multiplexer precedes the add and only the register's enable follows it; the
+carry-out is the AND of the word's bits, registered into the next word index; the
+16-bit ``cnt`` decrement and 3-bit counts). As built, the
 FIFO head is the head word of a ``jice_fifo`` (a multiplexer of its flop storage by its
 read pointer register) ahead of the ``CHAINS``:1 select; the verdict register is the import
 record itself, loaded with the key fields gated by the verdict, so the verdict cycle is the
@@ -806,8 +844,8 @@ Assertions
   ``imp_res`` handshake and whenever no import chain is open; ``imp_res_o`` key fields zero
   when ``install`` = 0.
 
-As built (``jice_fmt_chain`` and ``jice_fmt_chain_kw``; every assertion above that names
-only XTS is not built; the CMAC ones: :doc:`cmac`, "Assertions"): the ``crd_req``,
+As built (``jice_fmt_chain``, ``jice_fmt_chain_res`` and ``jice_fmt_chain_kw``; the XTS
+ones below; the CMAC ones: :doc:`cmac`, "Assertions"): the ``crd_req``,
 ``imp_res`` and ``cres`` handshakes; the candidate held and stable until taken unless its
 chain ends meanwhile (an ended chain's index leaves the FIFO without a token, so the plain
 handshake rule does not apply); an open only with ``copen_ready_o`` and only of a free
@@ -826,6 +864,19 @@ key, value and import registers zero as above (for chains opened since reset: th
 arrays are not reset), the return register zero in every cycle without a return, the record
 zero after its take, and 6*n* steps issued before the verdict. In ``jice_fmt``: only chain
 tokens with ``AES_INV``, chain tokens of the look-aside channel without ``comp.last``.
+
+XTS, as built (``jice_fmt_chain`` and ``jice_fmt_chain_xts``, with ``XTS_EN``): an XTS
+open only with ``xopen_ready_o``, of a free chain below ``CHAINS`` into a free buffer, with
+1 .. 32,768 units, and never of the chain that the token generator opens in the same
+cycle; at most ``XTW_BUFS`` XTS chains not ``FREE``; the two buffers bound to different
+chains; ``xrel`` only of a live buffer; no read request and no read item of an XTS chain;
+a return of an XTS chain with ``tok_out`` = 0 only while it runs (the stealing return);
+``tok_out`` at most ``XTW_DEPTH`` for an XTS chain; per buffer ``tok_out`` plus the words
+held at most ``XTW_DEPTH``, no return written into a full buffer, a pop only of a valid
+head, a tweak token only while ``cnt`` is above zero and never while the increment runs,
+the stealing return only after the chain's last tweak token, tokens issued plus ``cnt``
+equal to ``nunits`` while the chain runs; the tweak register and every buffer word zero
+from the release on, and ``ckey[c]`` and ``cval[c]`` with the rules above.
 
 Cover points
 ------------
@@ -848,8 +899,8 @@ For ``dv/coverage/cover_points.txt`` (``JICE_COVER`` in the RTL):
 As built, ``JICE_COVER`` properties of ``jice_fmt_chain_kw`` (the unwrap's points; the
 blob, abort, ``ENDW`` and result points are of ``jice_fmt_chain``): ``c_pass_kw``, ``c_pass_kwp``,
 ``c_pass_ks128``, ``c_pass_ks192``, ``c_pass_ks256``, ``c_pass_gcm``, ``c_pass_xpn``,
-``c_pass_cmac``, ``c_pass_kek`` (a pass per algorithm, key size and usage, not crossed;
-the XTS usage point comes with XTS), ``c_fail_icv``, ``c_fail_len``, ``c_fail_pad``,
+``c_pass_cmac``, ``c_pass_kek``, ``c_pass_xts`` (a pass per algorithm, key size and
+usage, not crossed), ``c_fail_icv``, ``c_fail_len``, ``c_fail_pad``,
 ``c_blob_slverr``, ``c_blob_decerr``, ``c_abort_load``, ``c_abort_run``,
 ``c_abort_inst``, ``c_endw_tok``, ``c_imp_nochain``, ``c_imp_wait`` (the record waiting
 for the sequencer), ``c_refused``, ``c_res_wait_det``; of ``jice_fmt``: ``c_ch_wait_il``
@@ -865,10 +916,19 @@ only; under the module that has them, ``jice_fmt_chain_kw`` or ``jice_fmt_chain`
 ``c_pass_gcm``, ``c_pass_xpn``, ``c_pass_kek``, ``c_fail_icv``, ``c_fail_len``,
 ``c_fail_pad``, ``c_blob_slverr``, ``c_blob_decerr``, ``c_imp_nochain``, and of the
 key-load sequencer ``imp_install_c``, ``imp_flush_c``, ``imp_none_c`` and ``kill_c``. Not
-listed: ``c_pass_cmac`` and ``c_refused`` (an import with usage XTS ends at the scheduler's
-checks, as XTS is not built), the CMAC points (not yet listed), and the abort, ``ENDW``,
+listed: ``c_pass_cmac``, ``c_pass_xts`` and ``c_refused`` (an import with usage XTS ends
+at the scheduler's checks while ``jice_top`` builds no XTS), the CMAC points (not yet
+listed), the XTS points of ``jice_fmt_chain_xts`` (below; no test runs an XTS chain yet),
+and the abort, ``ENDW``,
 wait, ``c_ch_wait_il`` and ``c_chain_wait`` points, which the coverage plan does not
 require.
+
+XTS, as built, ``JICE_COVER`` properties of ``jice_fmt_chain_xts``: ``c_xt_carry0``,
+``c_xt_carry1`` and ``c_xt_carry2`` (the increment carrying out of word 0, 1 and 2 into
+the next word), ``c_xt_wrap`` (2^128 - 1 wrapping to 0: a carry out of word 3),
+``c_xt_full`` (a buffer holding ``XTW_DEPTH`` words), ``c_xt_rel_tok`` (a release with
+tweak tokens in flight), ``c_xt_steal`` (the stealing return written into a buffer) and
+``c_xt_two`` (both buffers bound).
 
 Known limitations
 -----------------

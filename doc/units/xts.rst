@@ -1,7 +1,9 @@
 AES-XTS: tweak chains and ciphertext stealing
 =============================================
 
-Specified; not yet built in RTL.
+Built in RTL: the chain unit's part, "Tweak chains" below (``rtl/fmt/jice_fmt_chain_xts.sv``
+and its hooks in ``jice_fmt_chain``, with the chain unit's parameter ``XTS_EN``; no test
+of the project runs it yet). Specified; not yet built in RTL: everything else on this page.
 
 AES-XTS jobs (descriptor ALG 2, ``ALG_XTS``) encrypt or decrypt a payload of one or more
 data units with XTS-AES-128 or XTS-AES-256 as IEEE Std 1619-2018, "IEEE Standard for
@@ -129,6 +131,35 @@ Issue of tweak tokens:
 So up to four tweaks of a job are in flight or waiting, and the next ones are issued as the
 token generator takes them: at the start of each unit the generator pops T_0 of the unit,
 and the chain issues the tweak of the unit four ahead.
+
+As built (``jice_fmt_chain_xts``): the XTS fields ``cnt``, ``xbuf``, ``inc`` and the tweak
+value ``ctwk`` are registers of the tweak buffer that the chain holds (one XTS chain per
+buffer), not per-chain arrays; the chain table keeps ``ckey[c]`` (Key2), the key size,
+``tok_out`` and the state (:doc:`chain`, "Chain table"). The J0 stage's open gets the
+highest free chain (the token generator's gets the lowest) and the lower free buffer. The
+chain is in ``RUN`` from the open; the ready condition is read from flops, and a ready
+chain is pushed into the ready FIFO through the chain unit's lowest-priority push (after a
+return, a fold and an import's first step): with nothing else pushing, a pop in cycle *s*
+gives the push in *s+1* and the token in the formatter output register in *s+2*, as the
+cycle table below. The increment runs in the cycles after the token is taken: word 0 in
+the first, each carry (word all ones) into the next word in the one after; a carry out of
+word 3 wraps the value to 0. The buffer is a shift FIFO of flops: ``xtw_o[x]`` is word 0,
+a pop shifts the words down and zeroes the top word, a return is written at the first
+free word after that cycle's pop, and a pop and a return may come in the same cycle. The
+return register's cycle writes the buffer, so ``xtw_valid_o`` rises in the next cycle
+(*a+L+3*). The tweak token carries ``comp.dir`` = ``DIR_ENC`` (``xopen_t`` has no
+direction; the return path does not use it).
+
+As built, release rule: the chain unit does not see the token generator's XC1 token; a
+return of the chain with no tweak token in flight is the stealing return (written into the
+buffer while the chain runs), and a released chain is freed once its own tweak tokens
+have returned. The token generator therefore releases a job whose stealing return is due
+only once that return is in the buffer (``xtw_valid_o[xbuf]``), also after an abort or a
+read error in XC2 ("Token generator: XTS states"): the return then comes into the buffer
+and is dropped by the release, as specified. A stealing return after the release would
+reach a freed chain, possibly reopened: the chain unit's assertions catch it for a free
+chain or for a running XTS chain that still has tweak tokens due, not for a chain
+reopened by another job with tokens in flight.
 
 Tweak port to the token generator (``xtw_*``): per buffer *x*, ``xtw_valid_o[x]``
 (its head holds a word), ``xtw_o[x]`` (the head word, flops), ``xtw_pop_i[x]`` (the
@@ -368,6 +399,12 @@ Assertions
   ``comp.data``).
 * ``comp.xts`` tokens never GHASH-bound; ``sres`` only on a FILL with ``last``.
 
+As built, the chain side (the first two items) in ``jice_fmt_chain_xts`` and
+``jice_fmt_chain``, listed in :doc:`chain`, "Assertions" (XTS, as built): "exactly
+``nunits`` unless released early" is checked as tokens issued plus ``cnt`` equal to
+``nunits`` while the chain runs, with no token while ``cnt`` is zero. The generator's
+items are not built.
+
 Cover points
 ------------
 
@@ -379,6 +416,14 @@ Cover points
 * A job waiting in XT0; a unit boundary waiting for its tweak; the J0 stage waiting for a
   tweak buffer.
 * A read error in XDATA and in XC2; an abort in XT0, XDATA, XC2 and (ignored) XC3.
+
+As built, the chain side in ``jice_fmt_chain_xts``: ``c_xt_carry0``, ``c_xt_carry1``,
+``c_xt_carry2`` (the increment carrying across words 0, 1 and 2), ``c_xt_wrap``
+(2^128 - 1 wrapping to 0), ``c_xt_full`` (a buffer full), ``c_xt_rel_tok`` (a release
+with tweak tokens in flight), ``c_xt_steal`` (the stealing return), ``c_xt_two`` (both
+buffers in use); in ``jice_fmt_chain_kw``: ``c_pass_xts`` (an import of an XTS key pair
+passing). The J0 stage waiting for a tweak buffer is the J0 stage's point. None of them is
+listed in the coverage plan yet (no test runs an XTS chain).
 
 Known limitations
 -----------------
