@@ -3,10 +3,10 @@ Chain unit and return path: ``jice_fmt_chain``
 
 Built in RTL for key import (``KWRAP_EN``), for AES-CMAC (``CMAC_EN``, the chain side
 of :doc:`cmac`) and for the tweak chains of AES-XTS (``XTS_EN``, the chain side of
-:doc:`xts`), in five modules of ``rtl/fmt``: ``jice_fmt_chain.sv`` (the chain table
-with the key, value and tweak arrays, the open, the ready FIFO and candidate, the return
-register, the request port and the ends of a chain), ``jice_fmt_chain_res.sv`` (the
-results to the write DMA), ``jice_fmt_chain_kw.sv`` (the key unwrap with its verdict and
+:doc:`xts`), in six modules of ``rtl/fmt``: ``jice_fmt_chain.sv`` (the chain table
+with the key, value and tweak arrays, the open, the candidate, the return register, the
+request port and the ends of a chain), ``jice_fmt_chain_rdy.sv`` (the ready FIFO and its
+push arbitration), ``jice_fmt_chain_res.sv`` (the results to the write DMA), ``jice_fmt_chain_kw.sv`` (the key unwrap with its verdict and
 the import port), ``jice_fmt_chain_cmac.sv`` (the CMAC message reads, message buffer,
 folds and the tag unit's CMAC port) and ``jice_fmt_chain_xts.sv`` (the XTS open, the tweak
 values and their increment, the tweak tokens' ready condition and the tweak buffers), with the formatter's side (:doc:`fmt`, "Next release: algorithms, chain

@@ -9,5 +9,6 @@ rtl/fmt/jice_fmt_chain_kw.sv
 rtl/fmt/jice_fmt_chain_cmac.sv
 rtl/fmt/jice_fmt_chain_xts.sv
 rtl/fmt/jice_fmt_chain_res.sv
+rtl/fmt/jice_fmt_chain_rdy.sv
 rtl/fmt/jice_fmt_chain.sv
 rtl/fmt/jice_fmt.sv

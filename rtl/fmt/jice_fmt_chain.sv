@@ -280,29 +280,18 @@ module jice_fmt_chain
   end
 
   // ---------------------------------------------------------------------------------------
-  // Ready FIFO and candidate. One push per cycle: a chain made ready by its return, else
-  // by a fold, else an import's first step, else the lowest CMAC chain that is ready but
-  // not in the FIFO (a fold or a MAC condition that met a busy push port) or XTS chain
-  // ready for a tweak token.
+  // Ready FIFO and candidate (jice_fmt_chain_rdy): the push requests by class; the FIFO
+  // head selects the candidate's fields.
   // ---------------------------------------------------------------------------------------
   logic               rdy_out_valid;
   logic [CHAIN_W-1:0] rdy_head;
-  logic               rdy_in_ready;
   logic               rdy_pop;
   logic               head_run;
-  logic               rdy_push;
-  logic [CHAIN_W-1:0] push_chain;
   logic [ CHAINS-1:0] push_c;
   logic [ CHAINS-1:0] cm_rpush_c;  // a return makes the CMAC chain ready
   logic [ CHAINS-1:0] cm_fpush_c;  // a fold makes it ready
   logic [ CHAINS-1:0] cm_lvl_c;  // ready, not in the FIFO, no event
   logic [ CHAINS-1:0] lvl_c;  // ... or an XTS chain ready
-  logic               any_rpush;
-  logic               any_fpush;
-  logic               any_lvl;
-  logic [CHAIN_W-1:0] rpush_idx;
-  logic [CHAIN_W-1:0] fpush_idx;
-  logic [CHAIN_W-1:0] lvl_idx;
   logic [   CI_W-1:0] hd_i;
   logic               mac_hd;  // the head's token is a MAC token
 
@@ -318,71 +307,30 @@ module jice_fmt_chain
     end
   end
 
-  always_comb begin
-    any_rpush = 1'b0;
-    any_fpush = 1'b0;
-    any_lvl   = 1'b0;
-    rpush_idx = kw_c;
-    fpush_idx = '0;
-    lvl_idx   = '0;
-    for (int c = CHAINS - 1; c >= 0; c--) begin
-      if (cm_rpush_c[c]) begin
-        any_rpush = 1'b1;
-        rpush_idx = CHAIN_W'(c);
-      end
-      if (cm_fpush_c[c]) begin
-        any_fpush = 1'b1;
-        fpush_idx = CHAIN_W'(c);
-      end
-      if (lvl_c[c]) begin
-        any_lvl = 1'b1;
-        lvl_idx = CHAIN_W'(c);
-      end
-    end
-  end
-
-  // An import's first step waits while a return or a fold takes the push port.
-  assign kw_first_ok = !any_rpush && !any_fpush;
-  assign rdy_push    = kw_rpush || any_rpush || any_fpush || kw_push || any_lvl;
-
-  always_comb begin
-    if (kw_rpush || any_rpush) begin
-      push_chain = rpush_idx;
-    end else if (any_fpush) begin
-      push_chain = fpush_idx;
-    end else if (kw_push) begin
-      push_chain = kw_c;
-    end else begin
-      push_chain = lvl_idx;
-    end
-    for (int unsigned c = 0; c < CHAINS; c++) begin
-      push_c[c] = rdy_push && (push_chain == CHAIN_W'(c));
-    end
-  end
+  jice_fmt_chain_rdy #(
+      .CHAINS(CHAINS)
+  ) u_rdy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .kw_rpush_i  (kw_rpush),
+      .kw_c_i      (kw_c),
+      .rpush_i     (cm_rpush_c),
+      .fpush_i     (cm_fpush_c),
+      .kw_push_i   (kw_push),
+      .lvl_i       (lvl_c),
+      .first_ok_o  (kw_first_ok),
+      .push_c_o    (push_c),
+      .head_valid_o(rdy_out_valid),
+      .head_o      (rdy_head),
+      .head_run_i  (head_run),
+      .cand_ready_i(cand_ready_i),
+      .pop_o       (rdy_pop)
+  );
 
   assign hd_i         = CI_W'(rdy_head);
   assign head_run     = (st_q[hd_i] == CS_RUN);
   assign cand_valid_o = rdy_out_valid && head_run;
-  // A chain that ended while its index waited leaves the FIFO without a token.
-  assign rdy_pop      = rdy_out_valid && (cand_ready_i || !head_run);
   assign mac_hd       = is_cm[hd_i] && cm_last[hd_i];
-
-  jice_fifo #(
-      .WIDTH(CHAIN_W),
-      .DEPTH(CHAINS),
-      .RAM  (1'b0)
-  ) u_ready (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rdy_push),
-      .in_ready_o (rdy_in_ready),
-      .in_data_i  (push_chain),
-      .out_valid_o(rdy_out_valid),
-      .out_ready_i(rdy_pop),
-      .out_data_o (rdy_head),
-      .count_o    ()
-  );
 
   always_comb begin
     cand_o             = '0;
@@ -897,7 +845,7 @@ module jice_fmt_chain
 
   // The item's byte count is checked by the assertions only; the FIFO's room likewise.
   logic unused_in;
-  assign unused_in = ^{crd_i.nbytes, rdy_in_ready, kw_open_q};
+  assign unused_in = ^{crd_i.nbytes, kw_open_q};
 
   // ---------------------------------------------------------------------------------------
   // Assertions and cover points
@@ -953,9 +901,7 @@ module jice_fmt_chain
   `JICE_ASSERT(item_err_a,
                crd_valid_i && (crd_i.err != ST_OK) |-> crd_i.last && (crd_i.nbytes == '0))
   // The ready FIFO never overflows and holds no chain twice.
-  `JICE_ASSERT(push_room_a, rdy_push |-> rdy_in_ready)
-  `JICE_ASSERT(push_once_a, rdy_push |-> !inq_q[CI_W'(push_chain)])
-  `JICE_ASSERT_ONEHOT0(rpush_one_a, {kw_rpush, any_rpush})
+  `JICE_ASSERT(push_once_a, (push_c & inq_q) == '0)
   // Results: only of a drained chain in DONE whose slot passed the write DMA.
   `JICE_ASSERT(
       cres_done_a,
