@@ -679,7 +679,8 @@ module jice_fmt_chain
     assign imp_res_o       = '0;
 
     logic unused_kw;
-    assign unused_kw = ^{imp_nochain_i, imp_res_ready_i, imp_done_i, imp_refused_i, kw_first_ok};
+    assign unused_kw = ^{imp_nochain_i, imp_res_ready_i, imp_done_i, imp_refused_i, kw_first_ok,
+                         copen_i.attr, crd_i.data, kc_i};
   end
 
   // ---------------------------------------------------------------------------------------

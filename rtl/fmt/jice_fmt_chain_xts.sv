@@ -167,7 +167,6 @@ module jice_fmt_chain_xts
       // Returns after the release are dropped; the release zeroes the words.
       b_wr[x] = b_ret[x] && live_q[x] && !b_rel[x];
       b_pop[x] = xtw_pop_i[x];
-      b_free[x] = bv_q[x] && !live_q[x] && freed_i[CI_W'(ch_q[x])];
       b_clr[x] = b_open[x] || b_rel[x];
       b_pos[x] = nw_q[x] - WCNT_W'(b_pop[x]);
       b_occ[x] = tok_q[x] + nw_q[x];
@@ -175,6 +174,14 @@ module jice_fmt_chain_xts
       // already in the ready FIFO (a taken chain leaves the FIFO as its increment starts).
       b_rdy[x]  = live_q[x] && !b_rel[x] && (cnt_q[x] != '0) && !inc_q[x] &&
                   (b_occ[x] < DEPTH) && !inq_i[CI_W'(ch_q[x])];
+    end
+  end
+
+  // The free event depends on the chain table's next state: a block of its own, so that no
+  // output of this module depends on it.
+  always_comb begin
+    for (int unsigned x = 0; x < XTW_BUFS; x++) begin
+      b_free[x] = bv_q[x] && !live_q[x] && freed_i[CI_W'(ch_q[x])];
     end
   end
 
