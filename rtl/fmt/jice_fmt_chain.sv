@@ -6,9 +6,8 @@
 //           XTS job's tweak chain (jice_fmt_chain_xts, XTS_EN) is opened by the J0 stage
 //           (xopen), issues its tweak tokens and returns them into a tweak buffer (xtw).
 //           The table holds each chain's state, key, value and subkey, counts its tokens
-//           and reads in flight, and pushes each chain that becomes ready into the ready
-//           FIFO (a return, a fold, an import's first step, then any other ready chain);
-//           the FIFO head is the token arbiter's candidate. A CMAC chain is free the cycle
+//           and reads in flight, and pushes each ready chain into the ready FIFO
+//           (jice_fmt_chain_rdy), whose head is the candidate. A CMAC chain is free the cycle
 //           after its MAC token, an XTS chain once drained after its release (xrel). An
 //           early end (read error, SG mismatch, abort, kill) waits for the chain's token and
 //           reads, then gives its result (jice_fmt_chain_res; an import first its imp_res).
