@@ -9,12 +9,10 @@
 //           hash is still closed with its length block and its answer dropped. A chain
 //           job (an import, CMAC) needs no J0 and has no field items: it is ready at once,
 //           with its pointer, attributes, AXI attributes and (CMAC) the subkey K1 or K2
-//           from L in the prepared record. An XTS job (XTS_EN) needs no J0: it opens its
-//           XTS chain over xopen_* (Key2, key size, the tweak i_0, its unit count) and
-//           takes the chain and tweak buffer into the prepared record.
-// Latency:  head to prepared 1 cycle without a hash; with a hash, the blocks at one per
-//           cycle, then the IV-hash latency, then 1 cycle; XTS: 1 cycle plus the wait for
-//           xopen_ready_i.
+//           from L in the prepared record. An XTS job (XTS_EN) opens its XTS chain over
+//           xopen_* (Key2, key size, i_0, unit count) and keeps the chain and buffer.
+// Latency:  head to prepared 1 cycle without a hash (XTS: plus the wait for xopen_ready_i);
+//           with a hash, the blocks at one per cycle, the IV-hash latency, then 1 cycle.
 // Handshakes: head, ivh_* and prep are valid/ready (ivh_* from flops); ivh_done_i is a pulse.
 //           At most one hash is in flight; ivh_slot_o is held for the whole hash. xopen_o
 //           is a record of flops; xopen_valid_o is the open itself, a pulse in a cycle with

@@ -4,15 +4,14 @@
 //           NULL for an error item or an abort, after which the job's remaining field items
 //           are dropped up to its job_last or error item; a NULL job (dispatch status or
 //           policy denied) drops its field items first and then issues its NULL, so that its
-//           completion follows its last read. Sets comp.first on the
-//           first GHASH-bound token and comp.last on the last token. A first token that the
-//           spacing rule holds back is replaced by a FILL. A chain job (import, CMAC) waits
+//           completion follows its last read. Sets comp.first on the first GHASH-bound token
+//           and comp.last on the last; a first token held by the spacing rule becomes a
+//           FILL. A chain job (import, CMAC) waits
 //           for a free chain, then issues its chain-end marker (FILL, last, cend, the
 //           chain) with a credit and opens the chain in the same cycle (copen_*); an import
 //           that ends as a NULL job pulses imp_nochain_o with its NULL. An XTS job (XTS_EN)
-//           runs the XTS states of jice_fmt_la_xts (tweaks from its tweak buffer, stealing,
-//           its end marker and the release of its XTS chain). The next prepared job
-//           becomes current in the cycle the job ends.
+//           runs the XTS states of jice_fmt_la_xts (tweaks, stealing, end marker, release of
+//           its XTS chain). The next prepared job becomes current in the cycle the job ends.
 // Latency:  one token per cycle; the next job's J0 in the cycle after the last token.
 // Handshakes: cand_valid_o/take_i: the candidate is issued in a cycle with take_i (the
 //           arbiter may take it only while cand_valid_o is high); prep is valid/ready; the

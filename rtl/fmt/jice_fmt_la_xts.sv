@@ -6,8 +6,9 @@
 //           partial item kept (XC2), the stolen block from the returned block (XC3), the
 //           tail of b bytes as a FILL (XC4); then the end marker (FILL, last, sres, the
 //           status and phase) with the release of the XTS chain (XEND). A read error item
-//           or an abort before XC3 gives the end marker with its status at once; tw_q,
-//           tw2_q and pm_q are zeroed with every end marker.
+//           or an abort before XC3 gives the end marker with its status at once (in XC2
+//           once the stealing return is in the buffer); tw_q, tw2_q and pm_q are zeroed
+//           with every end marker.
 // Latency:  one token per cycle; XT0 and unit boundaries wait for the tweak buffer's head;
 //           XC3 waits for the return (the AES latency plus about 3 cycles after XC1).
 // Handshakes: start_i loads the job (with jice_fmt_la's job registers); cand_valid_o/take_i
@@ -122,7 +123,10 @@ module jice_fmt_la_xts
   assign boundary  = unit_mode && (ublk_q == UBLK_W'(1)) && (xrem_q != XREM_W'(1));
 
   // ---------------------------------------------------------------------------------------
-  // Action of the cycle: an abort or an error item before XC3 ends the job at once
+  // Action of the cycle: an abort or an error item before XC3 ends the job at once, except
+  // in XC2, where the end marker (and with it the release of the chain) waits for the
+  // stealing return to be in the buffer: the chain unit does not count the XC1 token, so a
+  // return after the release could reach a freed or reopened chain.
   // ---------------------------------------------------------------------------------------
   always_comb begin
     act       = XA_NONE;
@@ -131,10 +135,10 @@ module jice_fmt_la_xts
     case (state_q)
       XS_T0, XS_DATA, XS_C1, XS_C2: begin
         if (abort_i) begin
-          act       = XA_END;
+          act       = ((state_q != XS_C2) || head_v) ? XA_END : XA_NONE;
           end_abort = 1'b1;
         end else if (item_v && item_err) begin
-          act     = XA_END;
+          act     = ((state_q != XS_C2) || head_v) ? XA_END : XA_NONE;
           end_err = 1'b1;
         end else begin
           case (state_q)
@@ -428,6 +432,8 @@ module jice_fmt_la_xts
   `JICE_ASSERT(ret_no_credit_a, cand_valid_o && cand_o.comp.ret |-> !cand_credit_o)
   // The release comes with the end marker; the tweak registers are zero after it.
   `JICE_ASSERT(rel_end_a, xrel_valid_o |-> fire && cand_o.comp.sres)
+  // No release while the stealing return is still due (XC2 without the return at the head).
+  `JICE_ASSERT(rel_ret_a, xrel_valid_o && (state_q == XS_C2) |-> head_v)
   `JICE_ASSERT(end_clear_a, end_o |=> (tw_q == '0) && (tw2_q == '0) && (pm_q == '0))
   `JICE_ASSERT(idle_quiet_a,
                (state_q == XS_IDLE) |-> !cand_valid_o && !fld_take_o && (xtw_pop_o == '0))
