@@ -276,6 +276,13 @@ abort and the job end as for every job):
 * A read error item at the head in XT0 also ends the job at once (no wait for T_0);
   with an abort and an error item in one cycle the abort wins, and the error item is then
   dropped with the job's remaining items.
+* In XC2 an abort or a read error item ends the job only once the stealing return is at
+  the head of the buffer (``xtw_valid_o[xbuf]``): the end marker and ``xrel`` wait for it,
+  which is the chain unit's release rule ("Tweak chains", as built); the release then
+  drops the return. The end marker of an abort waits for the return's round trip at
+  most (about *L* + 3 cycles after XC1), and it still carries ``ST_ABORTED``, ``PH_NONE``
+  (or the error item's status and phase). Asserted: no ``xrel`` in XC2 without the return
+  at the head.
 * The return token of XC1 has ``comp.kind`` = TEXT; the tail token (XC4) and the end marker
   carry no key and ``AES_FWD``; the end marker has ``comp.xts`` = 0 and ``nbytes`` = 0.
   XTS TEXT, return and stolen-block tokens carry ``aes_dir`` = ``AES_INV`` on decryption;
