@@ -561,9 +561,11 @@ every install, and the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (``CH
 ``jice_ctx`` and ``jice_sched``; ``CMAC_EN`` in ``jice_top``, given to ``jice_sched``,
 ``jice_fmt``, ``jice_ctx``, ``jice_tag`` and ``jice_wdma``; ``jice_sched`` also has
 ``XTS_EN``, to which ``jice_top`` gives 0; the chain unit ``jice_fmt_chain`` has
-``XTS_EN``, default 0, and its XTS ports, :doc:`units/chain`, "Ports"). Specified; not yet
-built in RTL: the parameter ``XTS_EN`` elsewhere than in ``jice_sched`` and
-``jice_fmt_chain``, and the connections of the XTS ports inside the formatter.
+``XTS_EN``, default 0, and its XTS ports, :doc:`units/chain`, "Ports"; ``jice_fmt`` has
+``XTS_EN``, default 0, passes it to the chain unit and its stages and connects the XTS
+ports inside the formatter, :doc:`units/fmt`, "Next release: CMAC and XTS jobs").
+Specified; not yet built in RTL: the parameter ``XTS_EN`` elsewhere than in
+``jice_sched``, ``jice_fmt`` and ``jice_fmt_chain``.
 ``imp_refused_o`` exists and is tied to 0 in ``jice_ctx`` (its only cause is an XTS key
 pair). New signals between the units, by connection; the types are added to ``jice_pkg``
 (list below). Every valid/ready pair follows the rule at the top of this page; a port
