@@ -561,8 +561,11 @@ every install, and the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (``CH
 ``jice_ctx`` and ``jice_sched``; ``CMAC_EN`` in ``jice_top``, given to ``jice_sched``,
 ``jice_fmt``, ``jice_ctx``, ``jice_tag`` and ``jice_wdma``; ``XTS_EN`` in ``jice_top``,
 given to ``jice_sched``, ``jice_ctx`` and ``jice_fmt``, 0 in both shipped
-configurations). Built with ``XTS_EN``: the XTS descriptor checks of ``jice_sched``, and
-in ``jice_ctx`` the XTS install with ``kreq_t.key2`` and ``imp_res_t.key2``,
+configurations; the chain unit ``jice_fmt_chain`` has ``XTS_EN`` and its XTS ports,
+:doc:`units/chain`, "Ports"; ``jice_fmt`` passes ``XTS_EN`` to the chain unit and its
+stages and connects the XTS ports inside the formatter, :doc:`units/fmt`, "Next release:
+CMAC and XTS jobs"). Built with ``XTS_EN``: the XTS descriptor checks of ``jice_sched``,
+and in ``jice_ctx`` the XTS install with ``kreq_t.key2`` and ``imp_res_t.key2``,
 ``KRSP_BAD_KEY2`` and ``imp_refused_o`` (with ``imp_done_o``, for an import of an XTS key
 pair with Key1 equal to Key2; 0 without ``XTS_EN``). New signals between the units, by
 connection; the types are added to ``jice_pkg``
