@@ -802,13 +802,16 @@ As built (``jice_ctx``, ``jice_ctx_keyport``, ``jice_ctx_hpow``, ``jice_ctx_stor
 * Cover points (with ``XTS_EN``): ``xts_install_c`` (a key-load XTS install),
   ``bad_key2_c`` (a ``BAD_KEY2`` response), ``xts_imp_install_c`` (an XTS import install),
   ``xts_imp_refused_c`` (a refused XTS import) in ``jice_ctx_keyport``.
-* What was run: ``make lint`` in both shipped configurations (``XTS_EN`` = 0 there), and
+* What was run: ``make lint`` in both shipped configurations (``XTS_EN`` = 0 there);
   Verilator ``-Wall`` and slang on ``jice_ctx`` alone with ``XTS_EN`` = 1 (256 contexts,
-  four lanes; 16 contexts, two lanes). The top-level key, zeroize, import and CMAC tests
-  ran with ``XTS_EN`` = 0 (``make test`` with ``TESTS`` naming them). No test of the suite
-  installs an XTS context yet:
-  the top-level XTS tests need the XTS token generator and the top-level ``XTS_EN``, and run
-  after the integration.
+  four lanes; 16 contexts, two lanes) and the Yosys elaboration commands of ``make elab``
+  on ``jice_ctx`` alone with ``XTS_EN`` = 1 (no latch, loop or undriven net), by hand, not
+  by a make target; ``make test`` in both shipped configurations (``XTS_EN`` = 0) with
+  ``TESTS='^top_(keys|key_readback|zeroize_remanence|key_latency|import|import_fail|``
+  ``import_traffic|import_err|malformed|regs|cmac|il_keys)$'``: 12 passed, 0 failed in
+  each. No test of the suite installs an XTS context, gives ``BAD_KEY2`` or refuses an
+  import yet: the top-level XTS tests need the XTS token generator and the top-level
+  ``XTS_EN``, and run after the integration.
 
 Clock gating
 ------------

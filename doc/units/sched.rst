@@ -635,9 +635,11 @@ AAD or IV pointer, a DU_SIZE that is not 3, PLDLEN at least 16 and no last unit 
 than 16 bytes; without ``XTS_EN`` every XTS job ends ``DESC_MALFORMED``. Cover points
 (with ``XTS_EN``): ``c_xts_ok``, ``c_xts_malformed`` of ``jice_sched_chk``. As built,
 ``jice_top`` gives ``XTS_EN`` = 0 (the top-level wiring comes with the integration), so no
-test of the suite has yet dispatched an XTS job that passes its checks; ``make lint`` and
-a Verilator ``-Wall`` and slang lint of ``jice_sched`` alone with ``XTS_EN`` = 1 were
-run.
+test of the suite has yet dispatched an XTS job that passes its checks. Run: ``make lint``
+and ``make test`` (``top_malformed`` among the tests named in :doc:`ctx`, "Next release:
+CMAC and XTS", both shipped configurations, ``XTS_EN`` = 0), and, by hand, Verilator
+``-Wall``, slang and the Yosys elaboration commands of ``make elab`` on ``jice_sched`` alone
+with ``XTS_EN`` = 1.
 
 Budget: one completion per cycle per pick, against one per 7 cycles at the fastest CMAC
 target; the pick adds 2 cycles to every job's latency and nothing to the rate.
