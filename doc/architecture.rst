@@ -350,9 +350,9 @@ import, AES-CMAC (``CMAC_EN`` = 1 in both shipped configurations: usage CMAC, th
 descriptor, the message reads, the chain MAC compare in the tag unit and the MAC writer of
 the write DMA) and the completions in ring order per queue, with the chain-job detach in
 the output sequencer and the write DMA. Specified; not yet built in RTL: AES-XTS and every
-part that only it uses, except the ``jice_top`` parameter ``XTS_EN`` (0 in both shipped
-configurations: ALG 2 ends with ``DESC_MALFORMED`` and usage XTS is refused there), the
-route stage's XTS rows and the driver's XTS post. This
+part that only it uses, except the ``jice_top`` parameter ``XTS_EN`` (1 at zonal-gateway;
+0 at body-controller, where ALG 2 ends with ``DESC_MALFORMED`` and usage XTS is refused),
+the route stage's XTS rows and the driver's XTS post. This
 section gives the structure of CMAC and XTS and what they build on: the AES
 inverse cipher, the return path and the chain unit, the descriptor's algorithm field and the
 contexts' usage, and key import.

@@ -514,8 +514,7 @@ Response code   Meaning
 4 BAD_USAGE     INSTALL with a usage the configuration leaves out (CMAC without
                 CMAC_EN, XTS without XTS_EN, KEK without KWRAP_EN), XTS with an AES-192
                 key, or xpn with a usage other than GCM; nothing changed. Without
-                XTS_EN (both shipped configurations until the top level passes it)
-                every INSTALL with usage XTS is refused with BAD_USAGE
+                XTS_EN (body-controller) every INSTALL with usage XTS is refused with BAD_USAGE
 5 BAD_KEY2      INSTALL with usage XTS whose Key2 equals its key (Key1), compared over
                 the key size: IEEE Std 1619-2018 requires the two XTS keys to differ;
                 nothing changed (checked after ``BAD_USAGE``); given only with

@@ -4,8 +4,7 @@ Integration guide
 Of the section "Next release: algorithms and key import", key import and AES-CMAC are
 built in RTL in both shipped configurations; AES-XTS is the ``jice_top`` parameter
 ``XTS_EN`` (its elaboration checks and CFG2 readback; given to the scheduler, the context
-store and the formatter), which both shipped configurations set to 0 (the XTS tests are not
-yet in the suite). ``sw/`` has the key
+store and the formatter), which zonal-gateway sets to 1 and body-controller to 0. ``sw/`` has the key
 import's driver functions (``jice_algs_get``, ``jice_import_blob_len``,
 ``jice_import_post``, the ``alg`` field of ``struct jice_job`` and the ``usage`` field of
 ``struct jice_ctx_info``) and the XTS ones (``jice_xts_post``, ``jice_xts_tweak_add``);
@@ -82,7 +81,7 @@ AES_KS_MASK           3'b111          3'b101
 AES_INV_EN            1               1
 KWRAP_EN              1               1
 CHAINS                16              4
-XTS_EN                0               0
+XTS_EN                1               0
 GHASH_LANES           4               2
 GF_MUL_STAGES         2               2
 NUM_CTX               256             16
@@ -185,8 +184,8 @@ usage GCM, KEK or (with ``CMAC_EN``) CMAC is carried out, one with usage XTS (an
 usage other than GCM, XTS with AES-192) is answered ``BAD_USAGE`` (4); ``key_req_key2_i``
 is ignored and ``BAD_KEY2`` (5) is never given. Specified; not yet built in RTL: AES-XTS
 (``XTS_EN`` is a parameter of ``jice_top``, read back in CFG2 and given to the scheduler,
-the context store and the formatter; both shipped configurations set 0, so CFG2 reads
-XTS_EN 0 and XTS descriptors end with ``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
+the context store and the formatter; zonal-gateway sets 1, body-controller 0, where CFG2
+reads XTS_EN 0 and XTS descriptors end with ``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
 CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``, ``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS
 bits). ``sw/jice_drv.h`` has the declarations below except the CMAC ones
 (``struct jice_cmac_job``, ``jice_cmac_post``); ``jice_desc_post`` posts the GCM jobs
@@ -208,8 +207,7 @@ CHAINS                chains of the chain unit (:doc:`units/chain`)      2..16 w
 
 Shipped values: zonal-gateway CMAC_EN 1, XTS_EN 1, KWRAP_EN 1, CHAINS 16; body-controller
 CMAC_EN 1, XTS_EN 0, KWRAP_EN 1, CHAINS 4. CFG2 reads them back (:doc:`registers`). As
-built, ``KWRAP_EN``, ``CMAC_EN`` and ``CHAINS`` take these values and zonal-gateway sets
-``XTS_EN`` 0, so CFG2 reads XTS_EN 0 in both configurations.
+built, all four take these values in the ``cfg/`` files.
 
 What an integrator sets for XTS: ``XTS_EN`` = 1 with ``AES_INV_EN`` = 1 (decryption runs
 the inverse cipher under Key1's inverse-cipher key), ``GHASH_LANES`` >= 2 (Key2 is kept in

@@ -560,8 +560,8 @@ every install, and the parameters ``CHAINS``, ``KWRAP_EN`` and ``CMAC_EN`` (``CH
 ``jice_top``, ``jice_fmt`` and ``jice_rdma``; ``KWRAP_EN`` in ``jice_top``, ``jice_fmt``,
 ``jice_ctx`` and ``jice_sched``; ``CMAC_EN`` in ``jice_top``, given to ``jice_sched``,
 ``jice_fmt``, ``jice_ctx``, ``jice_tag`` and ``jice_wdma``; ``XTS_EN`` in ``jice_top``,
-given to ``jice_sched``, ``jice_ctx`` and ``jice_fmt``, 0 in both shipped
-configurations; the chain unit ``jice_fmt_chain`` has ``XTS_EN`` and its XTS ports,
+given to ``jice_sched``, ``jice_ctx`` and ``jice_fmt``, 1 at zonal-gateway and 0 at
+body-controller; the chain unit ``jice_fmt_chain`` has ``XTS_EN`` and its XTS ports,
 :doc:`units/chain`, "Ports"; ``jice_fmt`` passes ``XTS_EN`` to the chain unit and its
 stages and connects the XTS ports inside the formatter, :doc:`units/fmt`, "Next release:
 CMAC and XTS jobs"). Built with ``XTS_EN``: the XTS descriptor checks of ``jice_sched``,

@@ -475,9 +475,8 @@ this release builds, and what it does not:
   a GCM install, and without it refused with ``BAD_USAGE``. With ``XTS_EN`` = 0 an INSTALL
   with usage ``USE_XTS`` is a usage the configuration does not build and is refused with
   ``BAD_USAGE``, Key2 (``kreq_t.key2``, ``imp_res_t.key2``) has no register, and
-  ``imp_refused_o`` and ``BAD_KEY2`` are never given. ``jice_top`` does not yet pass
-  ``XTS_EN`` to ``jice_ctx`` (the default 0 holds in both shipped configurations until the
-  top level is wired).
+  ``imp_refused_o`` and ``BAD_KEY2`` are never given. ``jice_top`` passes its ``XTS_EN``
+  to ``jice_ctx`` (zonal-gateway 1, body-controller 0).
 * At ``jice_top`` the import ports are connected to the scheduler (``imp_req``,
   ``imp_gnt``, ``imp_take``) and to the formatter's chain unit (``imp_res_*``,
   ``imp_done``, ``imp_refused``, ``kill_*``).
@@ -851,9 +850,9 @@ Limitations
 
 * The key import path holds the sequencer from the reservation to ``imp_done_o``: a
   key-load command, a zeroize included, waits for the import ("Key import install").
-* XTS key pairs are built only with ``XTS_EN``, which ``jice_top`` does not yet pass (both
-  shipped configurations build 0): there ``imp_refused_o`` is 0 and ``BAD_KEY2`` is never
-  given, and no test of the suite reaches the XTS install paths.
+* XTS key pairs are built only with ``XTS_EN`` (zonal-gateway; body-controller builds 0,
+  where ``imp_refused_o`` is 0 and ``BAD_KEY2`` is never given); no test of the suite
+  reaches the XTS install paths (the XTS top-level tests are not yet in the suite).
 * The drain interlock relies on ``drain_busy_i`` covering every dispatched job of the context
   until it has finished, and on the scheduler seeing ``ctx_hold_o`` no later than one cycle
   after it rises; a scheduler with a longer dispatch pipeline needs a larger

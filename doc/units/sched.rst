@@ -34,7 +34,7 @@ Parameter         Range           Meaning
 ``CMAC_EN``       0, 1            AES-CMAC built; ``jice_top`` passes its ``CMAC_EN``
                                   (1, 1)
 ``XTS_EN``        0, 1            AES-XTS built (the XTS descriptor checks);
-                                  ``jice_top`` passes 0 until its XTS wiring
+                                  ``jice_top`` passes its ``XTS_EN`` (1, 0)
 ================  ==============  ====================================================
 
 Each range is checked at elaboration. ``NUM_QUEUES`` starts at 2 because the arbiter
