@@ -325,6 +325,25 @@ virtual class chain_env;
     vif.kill_ctx      <= d_kill_ctx;
     vif.det_seen      <= d_det;
     vif.cres_ready    <= d_cres_ready;
+    apply_xts();
+  endfunction
+
+  // The XTS inputs of the current cycle: idle in the import tests; the XTS environment
+  // overrides this.
+  virtual function void apply_xts();
+    drive_xts_idle();
+  endfunction
+
+  // The XTS ports idle: no open, no pop, no release (the open record random, as it is not
+  // looked at without xopen_valid_i).
+  function void drive_xts_idle();
+    logic [$bits(jice_fmt_pkg::xopen_t)-1:0] v;
+    for (int k = 0; k < $bits(v); k += 32) v[k+:32] = $urandom();
+    vif.xopen_valid <= 1'b0;
+    vif.xopen       <= jice_fmt_pkg::xopen_t'(v);
+    vif.xtw_pop     <= '0;
+    vif.xrel_valid  <= 1'b0;
+    vif.xrel_buf    <= 1'($urandom());
   endfunction
 
   function void drive_idle();
@@ -347,6 +366,7 @@ virtual class chain_env;
     vif.kill_ctx      <= '0;
     vif.det_seen      <= '0;
     vif.cres_ready    <= 1'b0;
+    drive_xts_idle();
   endfunction
 
 endclass : chain_env

@@ -7,9 +7,10 @@
 //           One test per run, chosen by +test=<name>: import, fail, err, stall, reset
 //           (classes chain_test_*). Plusargs: +imports=N, +max_cycles=N (watchdog: TEST
 //           FAILED and $fatal past N cycles), +xts_usage=0|1, ready rates (chain_cfg).
-// Parameters: those of jice_top (cfg/*.cfg); the unit takes CHAINS and KWRAP_EN. XTS_EN
-//           (not yet a parameter of the shipped configurations) sets the default of
-//           +xts_usage. The CMAC and XTS ports of the unit are not part of this bench.
+// Parameters: those of jice_top (cfg/*.cfg); the unit takes CHAINS, KWRAP_EN and XTS_EN
+//           (1 where the configuration has XTS); XTS_EN also sets the default of
+//           +xts_usage. The XTS ports (xopen, xtw, xrel) are driven idle by the import
+//           tests; the CMAC port of the unit is not part of this bench.
 // Time unit 1 ns (the runner's --timescale 1ns/1ps); 500 MHz clock.
 module tb_chain #(
     parameter int unsigned AXI_DATA_W         = 128,
@@ -45,7 +46,8 @@ module tb_chain #(
 
   jice_fmt_chain #(
       .CHAINS  (CHAINS),
-      .KWRAP_EN(KWRAP_EN != 0)
+      .KWRAP_EN(KWRAP_EN != 0),
+      .XTS_EN  (XTS_EN != 0)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (u_if.rst_n),
@@ -79,7 +81,18 @@ module tb_chain #(
       .cres_o          (u_if.cres),
       // the CMAC port to the tag unit: the bench runs imports only, which never drive it
       .cmac_set_valid_o(),
-      .cmac_set_o      ()
+      .cmac_set_o      (),
+      // XTS: open from the J0 stage, tweak buffers, release (idle unless an XTS test runs)
+      .xopen_ready_o   (u_if.xopen_ready),
+      .xopen_chain_o   (u_if.xopen_chain),
+      .xopen_buf_o     (u_if.xopen_buf),
+      .xopen_valid_i   (u_if.xopen_valid),
+      .xopen_i         (u_if.xopen),
+      .xtw_valid_o     (u_if.xtw_valid),
+      .xtw_o           (u_if.xtw),
+      .xtw_pop_i       (u_if.xtw_pop),
+      .xrel_valid_i    (u_if.xrel_valid),
+      .xrel_buf_i      (u_if.xrel_buf)
   );
 
   initial begin

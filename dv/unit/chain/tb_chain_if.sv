@@ -1,4 +1,4 @@
-// tb_chain_if: the ports of jice_fmt_chain (key import subset), driven and sampled by the
+// tb_chain_if: the ports of jice_fmt_chain (key import and XTS), driven and sampled by the
 // chain unit testbench. The bench drives every input with nonblocking assignments after a
 // rising edge and samples every signal at the next rising edge (values of the cycle that
 // edge ends).
@@ -41,6 +41,18 @@ interface tb_chain_if (
   logic                                               cres_valid;
   logic                                               cres_ready;
   jice_pkg::chain_res_t                               cres;
+  // XTS: chain open from the J0 stage
+  logic                                               xopen_ready;
+  logic                     [  jice_pkg::CHAIN_W-1:0] xopen_chain;
+  logic                                               xopen_buf;
+  logic                                               xopen_valid;
+  jice_fmt_pkg::xopen_t                               xopen;
+  // XTS: tweak buffers to the token generator, release of a job's chain
+  logic                     [ jice_pkg::XTW_BUFS-1:0] xtw_valid;
+  logic                     [                  127:0] xtw            [jice_pkg::XTW_BUFS];
+  logic                     [ jice_pkg::XTW_BUFS-1:0] xtw_pop;
+  logic                                               xrel_valid;
+  logic                                               xrel_buf;
   // +cand_ready_gated=1 (diagnostic runs only): the unit sees cand_ready_i only with its own
   // cand_valid_o
   logic                                               cand_gate;
