@@ -4,8 +4,9 @@
 //           and the write DMA around the unit, and checks the unit's ports against the
 //           specification ("Chain unit and return path") with expected values from the
 //           reference model (jice_aes_ref, jice_keywrap_ref) and the bench's indexed unwrap.
-//           One test per run, chosen by +test=<name>: import, fail, err, stall, reset
-//           (classes chain_test_*). Plusargs: +imports=N, +max_cycles=N (watchdog: TEST
+//           One test per run, chosen by +test=<name>: import, fail, err, stall, reset,
+//           and the XTS chain tests xts, xts_rel, xts_carry, xts_cts (classes
+//           chain_test_*; the XTS ones need XTS_EN = 1). Plusargs: +imports=N, +max_cycles=N (watchdog: TEST
 //           FAILED and $fatal past N cycles), +xts_usage=0|1, ready rates (chain_cfg).
 // Parameters: those of jice_top (cfg/*.cfg); the unit takes CHAINS, KWRAP_EN and XTS_EN
 //           (1 where the configuration has XTS); XTS_EN also sets the default of
@@ -97,12 +98,53 @@ module tb_chain #(
 
   initial begin
     chain_cfg cfg;
-    chain_test t;
     int unsigned gate;
     cfg = new(CHAINS, AES_UNROLLED != 0, AES_KS_MASK[2:0], NUM_CTX, JOB_SLOTS, XTS_EN != 0);
     max_cycles = cfg.max_cycles;
     if (!$value$plusargs("cand_ready_gated=%d", gate)) gate = 0;
     u_if.cand_gate = (gate != 0);
+    if (cfg.test.substr(0, 2) == "xts") begin
+      chain_xts_test xt;
+      if (XTS_EN == 0) begin
+        $display("TEST FAILED: XTS_EN is 0 in this configuration: no XTS chain to test");
+        $fatal(1, "XTS_EN = 0");
+      end
+      case (cfg.test)
+        "xts": begin
+          chain_test_xts tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        "xts_rel": begin
+          chain_test_xts_rel tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        "xts_carry": begin
+          chain_test_xts_carry tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        "xts_cts": begin
+          chain_test_xts_cts tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        default: begin
+          $display("TEST FAILED: unknown test '%s'", cfg.test);
+          $fatal(1, "unknown test");
+        end
+      endcase
+      xt.run();
+    end else begin
+      run_import_test(cfg);
+    end
+    $finish;
+  end
+
+  // The key import tests (KWRAP_EN = 1).
+  task automatic run_import_test(chain_cfg cfg);
+    chain_test t;
     if (KWRAP_EN == 0) begin
       $display("TEST FAILED: KWRAP_EN is 0 in this configuration: no key import to test");
       $fatal(1, "KWRAP_EN = 0");
@@ -139,8 +181,7 @@ module tb_chain #(
       end
     endcase
     t.run();
-    $finish;
-  end
+  endtask
 
   // Cycle watchdog: TEST FAILED past +max_cycles cycles.
   jice_unit_watchdog u_watchdog (
