@@ -684,9 +684,8 @@ at the top level by the ``top_import*`` tests against the model (its import sema
      - none
      - tested
    * - AES-XTS jobs, usage XTS, ``BAD_KEY2`` and ``KEY_REFUSED`` (AES-CMAC: next section)
-     - ``top_malformed`` and ``top_import_fail`` check only that ALG 2 and the usage XTS
-       are refused
-     - none
+     - the tests of "Next release: AES-XTS" below
+     - the XTS cover points below
      - not built
 
 The import rows above are tested at the top level in both configurations (``top_perf_import``
@@ -788,6 +787,90 @@ them):
 * read errors on the message, on an SG entry and on the expected MAC; an abort in ``LOAD``
   and in ``RUN``; a kill with a token in flight; an early end after ``exp_in``
   (``top_cmac_err``).
+
+Next release: AES-XTS
+---------------------
+
+AES-XTS (descriptor ALG 2; :doc:`formats`, "XTS descriptor (ALG 2)"; :doc:`units/xts`) is
+checked at the model against IEEE Std 1619-2018 annex B and the Python cryptography
+package (:doc:`model`), in the chain unit bench (tweak chains, zonal-gateway) and at the
+top level against the model, in the suite's block "XTS". Every XTS test but
+``top_xts_dispatch`` needs ``XTS_EN`` and fails, never skips, where it is 0. The XTS RTL is
+not built: the suite lines of these tests are held out (commented) until it is, and none
+of them has run against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 26 10
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - Tweak chains of the chain unit: tweak tokens i_0 + *u* in unit order under Key2
+       (random Key2, key size, i_0, 1 .. 70 units), every buffer word E(Key2, i_0 + *u*)
+       from the model, at most ``XTW_DEPTH`` in flight or held, pops at random times, both
+       buffers held and a third open waiting; the increment carrying across words 0, 1, 2
+       and 2^128 - 1 wrapping; release mid-job with tokens in flight (returns dropped,
+       buffer zeroed, chain and buffer free again, the next job on them clean); the XC1
+       return of a block the chain did not issue; abort and kill noise ignored
+     - ``chain_xts``, ``chain_xts_rel``, ``chain_xts_carry``, ``chain_xts_cts``
+       (zonal-gateway)
+     - none (bench checks)
+     - written, run on a scratch model only
+   * - XTS jobs through ``jice_top``: IEEE Std 1619-2018 annex B and cryptography vectors
+       (XTS-AES-128 and -256, every residue modulo 16, whole, 512-byte and 4 KiB units,
+       16 bytes to 9 KiB) in both directions against the published output; random jobs
+       with carrying and wrapping tweak values, SG lists, every queue, among GCM jobs;
+       round trips of every random job
+     - ``top_xts``
+     - the XTS cover points below
+     - written, not run (XTS not built)
+   * - Read errors on the source list and on payload beats (first, stealing pair, last,
+       random), write errors on the data, SLVERR and DECERR; zeroize of an XTS context with
+       jobs queued on every queue; stop and flush of queues with multi-unit XTS jobs held
+       mid-unit; ``BAD_KEY2`` and XTS-AES-192 at the key-load port
+     - ``top_xts_err``
+     - the XTS cover points below
+     - written, not run
+   * - Key1 = Key2 refused at the key-load port (``BAD_KEY2``, context unchanged) and by
+       key import (``KEY_REFUSED``, target untouched); XTS pairs by key import (KW, KWP,
+       both XTS key sizes) used by jobs, an annex B vector on an imported pair; XTS key
+       rotation under XTS traffic (one pair per job, the key-load ordering)
+     - ``top_xts_key``
+     - none
+     - written, not run
+   * - XTS descriptor checks at dispatch (``DU_SIZE`` 3, ``PLDLEN`` < 16, a last unit
+       under 16 bytes, the fields that must be zero or set, ``IV_LEN``, reserved bits):
+       ``DESC_MALFORMED``, no data access; without ``XTS_EN`` (body-controller) an XTS
+       descriptor ends ``DESC_MALFORMED`` and an XTS install ``BAD_USAGE``
+     - ``top_xts_dispatch`` (both configurations)
+     - none
+     - written; runs at body-controller (XTS_EN 0)
+   * - XTS jobs in the random mix (about 15 percent with ``XTS_EN``) and in the acceptance
+       run (2,500 XTS jobs at zonal-gateway beside the 10,000 GCM jobs, their span
+       checked)
+     - ``top_random``, ``top_accept``, ``top_accept_full`` (``make accept``)
+     - none
+     - written, not run with XTS
+   * - Performance at zonal-gateway, 50-cycle read latency: XTS-AES-256 4 KiB jobs of
+       512-byte units at least 0.92 output beats per cycle, each direction; a 4,095-byte
+       unit at most *L* + 8 cycles after the 4,096-byte one, doorbell to completion, each
+       direction (:doc:`units/xts`, "Budget at zonal-gateway")
+     - ``top_perf_xts_4k_enc``, ``top_perf_xts_4k_dec``, ``top_perf_xts_cts``
+       (zonal-gateway)
+     - none
+     - written, not run
+
+XTS cover points (:doc:`units/xts`, "Cover points"), bins of the covergroup ``cg_xts``
+(``dv/env/jice_coverage.sv``), sampled from every XTS job the scoreboard matched with
+status OK: direction x key size (XTS-AES-128, -256), each ``DU_SIZE``, a payload of one
+unit and of several, a last unit shorter than the unit size, stealing with *b* = 1, 8 and
+15, stealing in a last unit of 17 bytes and of 4,095 bytes in each direction; their lines
+in ``dv/coverage/cover_points.txt`` (zonal-gateway) are added once the tests run. The
+cover points of the RTL named in :doc:`units/xts` (XT0 waits, a unit boundary waiting for
+its tweak, the J0 stage waiting for a buffer, read errors in XDATA and XC2, aborts in XT0,
+XDATA, XC2, XC3) are properties of the RTL, not yet written.
 
 Configurations
 --------------

@@ -315,9 +315,9 @@ Chain unit bench: key import
 
 ``tb_chain`` (``dv/unit/chain``, file list ``dv/unit/chain/chain.f``) drives
 ``jice_fmt_chain`` (:doc:`units/chain`) through the ports of its key import subset with
-the parameters ``CHAINS`` and ``KWRAP_EN`` of the configuration; the CMAC and XTS ports
-are not part of it. It plays every unit around the chain unit, as plain classes (one a
-file):
+the parameters ``CHAINS`` and ``KWRAP_EN`` of the configuration; the CMAC port is not part
+of it, the XTS ports are driven idle here and exercised by the XTS tests (next section).
+It plays every unit around the chain unit, as plain classes (one a file):
 
 * the look-aside token generator: the open (``copen_valid_i`` held until
   ``copen_ready_o``, the ``fmt_copen_t`` of an import with the KEK's inverse-cipher key of
@@ -398,6 +398,71 @@ within 8 cycles of an early end or of ``imp_nochain``, the result within 6 cycle
   Every other import cut by a reset of 1 to 6 cycles: after its open, in ``LOAD``, in
   ``RUN`` with a step in flight, with ``imp_res`` offered, in ``INST``, in ``DONE``; every
   model reset with the unit; the imports after each reset must pass.
+
+Chain unit bench: XTS tweak chains
+----------------------------------
+
+The same bench drives the XTS ports of ``jice_fmt_chain`` (``xopen_*``, ``xtw_*``,
+``xrel_*``; :doc:`units/xts`, "Tweak chains") with the parameter ``XTS_EN`` of the
+configuration; the import tests drive them idle. The XTS tests (``chain_xts_env``,
+``chain_xts_test`` and one class per test) need ``XTS_EN`` = 1 and fail where it is 0;
+they run at zonal-gateway. The bench plays the J0 stage (``xopen_valid_i`` held until
+``xopen_ready_o``, an ``xopen_t`` of random Key2 of 128 or 256 bits, key size, i_0 and
+1 .. 70 units), the token generator (``xtw_pop_i`` at random times once a word is at the
+head, the release ``xrel_valid_i`` after the job's last pop or early, and, for a job
+ending in a stolen block, the XC1 token: a look-aside token with ``comp.ret``,
+``comp.chain`` and ``comp.data`` = T1 under a random Key1, forward or inverse, that the
+bench puts into ``chain_aes_model`` itself in a cycle the arbiter takes no chain
+candidate), the token arbiter (``cand_ready_i`` in 90 % of the cycles), the AES and route
+stage (``chain_aes_model``: the return of a token taken in *h* in *h* + *L* + 2, the
+model's cipher XOR ``comp.data``), and noise on ``abort_slot_i``, the zeroize kill,
+``det_seen_i`` and the import and read ports (an XTS chain is ended by neither abort nor
+kill). Expected values come from the specification and the reference model, never from
+the design: tweak token *u* must carry the block of i_0 + *u* modulo 2^128
+(``jice_xts_ref::value_to_blk``) under Key2, ``AES_FWD``, ``TOK_TEXT``, ``ret`` 1, the
+chain, ``CH_LA``, the slot, ``nbytes`` 16 and the other companion fields 0, exactly
+``nunits`` of them in unit order; each buffer word must be E(Key2, i_0 + *u*)
+(``jice_xts_ref::block_tweak``) or the XC1 return's block, in return order, at the head
+by two cycles after its return; tokens taken minus words popped at most ``XTW_DEPTH``; a
+candidate held until taken unless its chain was released; ``xopen_chain_o`` and
+``xopen_buf_o`` (and ``copen_chain_o``) never name a chain or buffer that an open job
+holds or that has a return due; no word appears that was not returned, no return after
+a release is written, the head of an empty or released buffer never shows an earlier
+word; no read request, ``imp_res`` or result. The bench's own bounds, where the
+specification gives no cycle count: an eligible chain (units left, room in its buffer)
+offered within 4 cycles of its increment's end or of the pop that made room, plus one
+cycle for each cycle another chain's candidate is offered (the specification's cycle
+table has 2); a chain and its buffer free within 4 cycles of the release or of the
+chain's last due return; ``xopen_ready_o`` within 3 cycles of a buffer being free; a
+candidate offered at most 2 cycles after its chain's release.
+
+``chain_xts``
+  120 random XTS jobs, a third ending in a stolen block, opened back to back so that both
+  buffers are held and a third job waits for one; the pop rate changes every 2,000
+  cycles so buffers fill to ``XTW_DEPTH``. Fails unless a chain reached ``XTW_DEPTH``
+  words, an open waited for a buffer and an XC1 return came.
+``chain_xts_rel``
+  100 jobs, every other one released early (after a random number of pops and 0 .. 90
+  cycles, with tokens in flight, words in the buffer and candidates offered), the next
+  job opened at once on the freed chain and buffer. Fails unless a return came after a
+  release.
+``chain_xts_carry``
+  60 jobs whose i_0 makes the units' increments carry out of word 0, out of words 0 and
+  1, out of words 0, 1 and 2, and 2^128 - 1 wrap to 0, among random ones. Fails unless
+  each carry case was reached.
+``chain_xts_cts``
+  80 jobs of 1 .. 6 units, every one with the XC1 return after its last tweak pop. Fails
+  unless every job had it.
+
+Before the chain unit's XTS ports were built, the four tests were run against a scratch
+behavioural model of those ports written for the purpose (outside the project, not
+committed): all passed with seeds 1, 2, 7 and 307; planted faults in that model were each
+caught (an increment that drops the carry out of word 0, by ``chain_xts_carry``; returns
+written into a released buffer, by ``chain_xts_rel``; a buffer not zeroed at the release,
+by ``chain_xts_rel``; a fifth word allowed in flight, by ``chain_xts``; a chain freed
+with a return due, by ``chain_xts_rel``; the XC1 return counted against the chain's
+tokens, by ``chain_xts_cts``). Against the RTL they have not run: the suite lines stay
+commented until the ports are built.
 
 A watchdog (``+max_cycles``) ends a hung test with TEST FAILED. ``+cand_ready_gated=1``
 (not in the suite) lets the unit see ``cand_ready_i`` only with its own ``cand_valid_o``,
@@ -666,6 +731,63 @@ model, and every test ends with the final checks above.
   each an inverse token, and the end of the install; fails above 1,570 cycles from the
   first step's AES acceptance to the end of the install (:doc:`units/chain`, "Import time
   at zonal-gateway") and on another configuration.
+``top_xts`` (zonal-gateway; fails where ``XTS_EN`` is 0)
+  XTS contexts installed over the key-load port (XTS-AES-128 and -256); every vector of
+  IEEE Std 1619-2018 annex B (``dv/tests/cases/xts_ieee1619.txt``; the one with Key1 =
+  Key2 is left to the refusal tests) and of the cryptography package
+  (``dv/tests/cases/xts_vectors.txt``: every residue modulo 16, whole, 512-byte and 4 KiB
+  units, 16 bytes to 9 KiB) encrypted and decrypted, compared with the published output,
+  with random SG lists and alignments; 200 random XTS jobs (16 bytes to 9 KiB, every unit
+  size, both directions, tweak values that carry and wrap, every queue) among random GCM
+  jobs; then the round trip of each random job that ended OK (its output read back and
+  run in the other direction must give its input).
+``top_xts_err`` (zonal-gateway)
+  Key1 = Key2 at the key-load port (``BAD_KEY2``, nothing changed, also over the key size
+  of an AES-128 pair and on a context never installed); XTS-AES-192 refused; read errors
+  (SLVERR, DECERR) on the source SG list and on payload beats (the first byte, a byte of
+  the stealing pair, the last byte, a random byte) and write errors on the data, each job
+  against the model; zeroize of an XTS context with jobs of it queued on every queue (each
+  ends with its pair or ``CTX_INVALID``, per queue never the pair after a
+  ``CTX_INVALID``); stop and flush of queues whose long multi-unit XTS job is held
+  mid-unit by a payload read (``ABORTED``), GCM jobs on the other queues.
+``top_xts_key`` (zonal-gateway)
+  ``BAD_KEY2`` at the key-load port on an installed XTS context (its later XTS jobs run
+  with the old pair), on a context never installed (its jobs end ``CTX_INVALID``) and for
+  an AES-128 pair equal in its 128 key bits; XTS pairs imported by KW and KWP under a KEK
+  for each XTS key size, the target's XTS jobs run with the imported pair; an import of a
+  pair with Key2 = Key1 ends ``KEY_REFUSED`` and leaves its target as it was (an XTS target
+  keeps its pair, a never-installed one stays invalid); an IEEE Std 1619-2018 annex B
+  vector's pair imported and the vector run in both directions against its published
+  ciphertext; rotation: XTS installs on two of three XTS contexts under random XTS
+  traffic on every queue, every racing job matching one pair (the ordering checks of
+  ``jice_test_key_base``), at least one job with the pair installed while it was
+  outstanding.
+``top_xts_dispatch`` (both configurations)
+  With ``XTS_EN``: XTS descriptors broken in one field each end ``DESC_MALFORMED`` with no
+  data access (``DU_SIZE`` 3, ``PLDLEN`` 0 .. 15 in every unit size, a last 512-byte or
+  4 KiB unit of 1 .. 15 bytes, ``IV_INLINE`` clear, ``AAD_SG`` set, ``TAG_LEN``, ``AADLEN``,
+  ``SGCNT[9:0]`` or ``AADPTR`` not zero, ``IV_LEN`` not 16, reserved bits of CTRL, SGCNT,
+  AADLEN, PLDLEN), the model predicting each; near misses (``PLDLEN`` 16, a last unit of 16
+  bytes) complete OK. Without it (body-controller): well-formed XTS descriptors end
+  ``DESC_MALFORMED`` with no data access and XTS installs are answered ``BAD_USAGE``, the
+  contexts unchanged and their GCM jobs still matching the model.
+``top_perf_xts_4k_enc``, ``top_perf_xts_4k_dec``, ``top_perf_xts_cts`` (zonal-gateway)
+  The targets of :doc:`units/xts`, "Budget at zonal-gateway", with the 50-cycle memory
+  (no jitter, backpressure or reordering): XTS-AES-256 4 KiB jobs of 512-byte units on
+  queue 0, output W beats over the window from job 2's first payload beat to job N-3's
+  last, at least 0.92 per cycle (as ``top_perf_la_4k``), each direction; one 4 KiB unit
+  alone, doorbell (end of the DR_PROD write) to the completion's W beat, 4,095 bytes
+  against 4,096, each direction: at most *L* + 8 cycles more, *L* the AES latency of the
+  bench's configuration (the unrolled pipeline's fixed latency, 57; not typed in). Each
+  prints its figure with the limit; every job checked against the model.
+``top_random`` and ``top_accept`` with XTS (zonal-gateway)
+  Where ``XTS_EN`` is 1, ``top_random`` installs three XTS contexts and draws about 15
+  percent XTS jobs (the generator's ``xts_pct``) among its GCM and CMAC jobs, failing when
+  none was checked; the acceptance test spreads a quarter as many XTS jobs as GCM jobs
+  (``+XTS_JOBS``; 2,500 in ``make accept``) over four XTS contexts (``jice_xts_mix``),
+  each predicted OK and checked, and with at least 500 fails unless they spanned both key
+  sizes in both directions, every ``DU_SIZE``, single and multi-unit payloads, a short last
+  unit, every residue modulo 16, an SG list and a payload over 8 KiB.
 ``top_stale_prefetch``
   On one queue more jobs than the job slots hold are rung while the memory holds back a
   payload read of the first, so descriptors stay prefetched; the queue is disabled, the read

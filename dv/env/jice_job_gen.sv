@@ -27,8 +27,9 @@
 //           as the source, one buffer or an SG list as for a GCM payload, the MAC destination
 //           (generate: TAG_LEN bytes at any alignment, random old bytes; verify: none, DSTPTR
 //           zero) and writes the CMAC descriptor. rand_spec() draws a CMAC job in cmac_pct
-//           percent of the jobs (0 by default) when CMAC contexts are valid, and then takes
-//           the GCM jobs on GCM contexts only.
+//           percent of the jobs (0 by default) when CMAC contexts are valid, and an XTS job
+//           (rand_xts_spec()) in xts_pct percent (0 by default) when XTS contexts are valid;
+//           with either asked for it takes the GCM jobs on GCM contexts only.
 class jice_job_gen;
 
   jice_tb_cfg cfg;
@@ -51,6 +52,7 @@ class jice_job_gen;
   int unsigned iv96_pct;  // percent of 96-bit IVs
   int unsigned junk_pct;  // percent of SG jobs with junk entry address bits
   int unsigned cmac_pct;  // percent of CMAC jobs (needs valid CMAC contexts)
+  int unsigned xts_pct;  // percent of XTS jobs (needs valid XTS contexts and XTS_EN)
   int unsigned cmac_max;  // largest CMAC message of rand_spec()
   int unsigned queues[$];  // queues to use (all when empty)
   int unsigned ctx_pool[$];  // contexts to use (every valid one when empty)
@@ -83,6 +85,7 @@ class jice_job_gen;
     iv96_pct   = 50;
     junk_pct   = 10;
     cmac_pct   = 0;
+    xts_pct    = 0;
     cmac_max   = 1024;
   endfunction
 
@@ -223,18 +226,26 @@ class jice_job_gen;
   endfunction
 
   // The plaintext of an import with attributes a: the key bytes, then with XPN the 12 salt
-  // bytes (the model's layout of "Key import descriptor", written here from the fields).
-  static function bytes_t import_plain(imp_attr_t a, logic [255:0] key, logic [95:0] salt);
+  // bytes, then with usage XTS the Key2 bytes (the layout of "Key import descriptor",
+  // written here from the fields).
+  static function bytes_t import_plain(imp_attr_t a, logic [255:0] key, logic [95:0] salt,
+                                       logic [255:0] key2 = '0);
     bytes_t p;
+    bytes_t p2;
     p = jice_bytes::key_bytes(key, jice_import_ref::key_bytes(a.key_size));
     if (a.xpn) for (int k = 11; k >= 0; k--) p.push_back(salt[8*k+:8]);
+    if (a.usage == 2'(USE_XTS)) begin
+      p2 = jice_bytes::key_bytes(key2, jice_import_ref::key_bytes(a.key_size));
+      foreach (p2[k]) p.push_back(p2[k]);
+    end
     return p;
   endfunction
 
   // A key import of key (and salt with XPN) into the target of a, wrapped under the KEK
   // context kek with the mode of alg, on queue qid.
   function jice_job_spec import_spec(int unsigned qid, int unsigned kek, alg_e alg, imp_attr_t a,
-                                     logic [255:0] key, logic [95:0] salt = '0);
+                                     logic [255:0] key, logic [95:0] salt = '0,
+                                     logic [255:0] key2 = '0);
     jice_job_spec   s;
     jice_ctx_info_t k;
     bytes_t         p;
@@ -250,7 +261,7 @@ class jice_job_gen;
     s.exp_salt = a.xpn ? salt : '0;
     s.has_exp  = 1'b1;
     k          = ctxs.get(kek);
-    p          = import_plain(a, s.exp_key, s.exp_salt);
+    p          = import_plain(a, s.exp_key, s.exp_salt, key2);
     if (alg == ALG_KW_IMPORT) ok = jice_keywrap_ref::kw_ae(k.key, k.state.key_size, p, s.blob);
     else ok = jice_keywrap_ref::kwp_ae(k.key, k.state.key_size, p, s.blob);
     if (!ok)
@@ -524,20 +535,12 @@ class jice_job_gen;
     bit              dst_sg;
     longint unsigned p;
     j = new(next_id++, s);
-    if (s.is_import()) begin
-      build_import(j, s);
-      add_cands(j, s);
-      predict(j);
-      return j;
-    end
-    if (s.is_xts()) begin
-      build_xts(j, s);
-      add_cands(j, s);
-      predict(j);
-      return j;
-    end
-    if (s.is_cmac()) begin
-      build_cmac(j, s);
+    // Import, XTS and CMAC jobs have their own layout and descriptor; the candidates and the
+    // prediction are those of every job.
+    if (s.is_import() || s.is_xts() || s.is_cmac()) begin
+      if (s.is_import()) build_import(j, s);
+      else if (s.is_xts()) build_xts(j, s);
+      else build_cmac(j, s);
       add_cands(j, s);
       predict(j);
       return j;
@@ -677,9 +680,16 @@ class jice_job_gen;
     if (qid >= 0) s.qid = qid;
     else if (queues.size() > 0) s.qid = pick(queues);
     else s.qid = $urandom_range(cfg.num_queues - 1, 0);
-    // CMAC jobs, when asked for and a CMAC context is valid; the GCM jobs then on GCM
-    // contexts only.
-    if (cmac_pct > 0 && ctx_pool.size() == 0) begin
+    // CMAC jobs, when asked for and a CMAC context is valid; the GCM jobs then (and with
+    // XTS jobs asked for) on GCM contexts only.
+    // XTS jobs likewise, on the XTS pool or the valid XTS contexts.
+    if (xts_pct > 0) begin
+      int unsigned xl[$];
+      if (xts_pool.size() > 0) xl = xts_pool;
+      else ctxs.usage_list(USE_XTS, xl);
+      if (xl.size() > 0 && $urandom_range(99, 0) < xts_pct) return rand_xts_spec(qid);
+    end
+    if ((cmac_pct > 0 || xts_pct > 0) && ctx_pool.size() == 0) begin
       int unsigned cl[$];
       ctxs.usage_list(USE_CMAC, cl);
       if (cl.size() > 0 && $urandom_range(99, 0) < cmac_pct) return rand_cmac_spec(qid, cl);

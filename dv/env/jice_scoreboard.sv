@@ -28,6 +28,7 @@ class jice_scoreboard extends jice_axi_write_obs;
   jice_ctx_table   ctxs;
   longint unsigned n_imported;
   longint unsigned n_cmac;
+  longint unsigned n_xts;  // XTS jobs matched to a prediction
   int unsigned     allowed[longint unsigned];  // destination bytes of jobs not yet checked
   longint unsigned ring_lo                                                                 [$];
   longint unsigned ring_hi                                                                 [$];
@@ -54,6 +55,7 @@ class jice_scoreboard extends jice_axi_write_obs;
     n_stray     = 0;
     n_imported  = 0;
     n_cmac      = 0;
+    n_xts       = 0;
     count_beats = 1'b0;
     ctxs        = null;
   endfunction
@@ -224,6 +226,7 @@ class jice_scoreboard extends jice_axi_write_obs;
       if (n_cand_match.exists(j.matched)) n_cand_match[j.matched]++;
       else n_cand_match[j.matched] = 1;
     end
+    if (j.matched >= 0 && j.spec.is_xts()) n_xts++;
     if (j.matched >= 0 && j.spec.is_cmac()) begin
       n_cmac++;
       // A verify of a vector: the status the vector gives (no error injected).

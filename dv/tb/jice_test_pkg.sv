@@ -9,6 +9,7 @@ package jice_test_pkg;
   `include "jice_test_base.sv"
   `include "jice_test_gcm_spec.sv"
   `include "jice_test_vectors.sv"
+  `include "jice_xts_mix.sv"
   `include "jice_test_random.sv"
   `include "jice_test_accept.sv"
   `include "jice_test_backpressure.sv"
@@ -68,6 +69,9 @@ package jice_test_pkg;
   `include "jice_test_perf_import.sv"
   `include "jice_test_xts.sv"
   `include "jice_test_xts_err.sv"
+  `include "jice_test_xts_key.sv"
+  `include "jice_test_xts_dispatch.sv"
+  `include "jice_test_perf_xts.sv"
   `include "jice_test_cmac_base.sv"
   `include "jice_test_cmac.sv"
   `include "jice_test_cmac_err.sv"
@@ -359,6 +363,21 @@ package jice_test_pkg;
       end
       "xts_err": begin
         jice_test_xts_err t;
+        t = new(name, env);
+        return t;
+      end
+      "perf_xts": begin
+        jice_test_perf_xts t;
+        t = new(name, env);
+        return t;
+      end
+      "xts_key": begin
+        jice_test_xts_key t;
+        t = new(name, env);
+        return t;
+      end
+      "xts_dispatch": begin
+        jice_test_xts_dispatch t;
         t = new(name, env);
         return t;
       end

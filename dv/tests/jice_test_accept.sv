@@ -11,22 +11,32 @@
 //           end. With at least MIN_SPAN jobs the test fails unless the jobs spanned every
 //           queue, every configured key size, every IV length 1..64, every tag length, both
 //           directions, SG lists on each field, and AAD and payload from 0 to over 8 KiB.
+//           AES-XTS jobs (+XTS_JOBS=M, default a quarter of the GCM jobs where the
+//           configuration builds XTS, 0 where it does not) are spread evenly among the GCM
+//           jobs on four XTS contexts (jice_xts_mix; GCM jobs keep to the GCM contexts); each
+//           must be predicted OK and checked by the scoreboard, and with at least
+//           MIN_XTS_SPAN of them the test fails unless they spanned both XTS key sizes in
+//           both directions, every DU_SIZE, single and multi-unit payloads, a short last
+//           unit, every residue modulo 16, an SG list and a payload over 8 KiB. Asked for XTS
+//           jobs where the configuration builds none, the test fails.
 class jice_test_accept extends jice_test_base;
 
   localparam int unsigned MIN_SPAN = 2000;
   localparam int unsigned IV_MAX = 64;
   localparam int unsigned BIG = 8192;
+  localparam int unsigned MIN_XTS_SPAN = 500;
 
   int unsigned n_queue[int unsigned];
   int unsigned n_ks[int unsigned];
   int unsigned n_iv[int unsigned];
   int unsigned n_tag[int unsigned];
   int unsigned n_dir[int unsigned];
-  int unsigned n_sg                  [3];
+  int unsigned n_sg                                      [3];
   int unsigned n_empty;
   int unsigned max_aad_n;
   int unsigned max_pld_n;
   int unsigned n_forged;
+  jice_xts_mix xmix;  // the XTS jobs of the mix (XTS_EN)
 
   function new(string n, jice_env e);
     super.new(n, e);
@@ -130,10 +140,21 @@ class jice_test_accept extends jice_test_base;
     jice_job_spec    s;
     bit              forged;
     longint unsigned n_auth;
+    int unsigned     m_x;
+    int unsigned     k_x;
     n = cfg.jobs_given ? cfg.jobs : 10_000;
     if (!$value$plusargs("FORGE_PCT=%d", forge_pct)) forge_pct = 10;
+    if (!$value$plusargs("XTS_JOBS=%d", m_x)) m_x = cfg.xts_en ? n / 4 : 0;
     n_forged = 0;
     bringup((cfg.num_ctx < 64) ? cfg.num_ctx : 64);
+    // XTS jobs: XTS contexts beside the GCM ones, which alone take the GCM jobs.
+    if (m_x > 0) begin
+      int unsigned gl[$];
+      env.ctxs.valid_list(gl);
+      env.gen.ctx_pool = gl;
+      xmix = new(env);
+      xmix.setup(4);
+    end
     random_coalescing();
     env.gen.max_aad = 9216;
     env.gen.max_pld = 9216;
@@ -142,8 +163,15 @@ class jice_test_accept extends jice_test_base;
     n_empty = 0;
     max_aad_n = 0;
     max_pld_n = 0;
+    k_x = 0;
     for (int unsigned k = 0; k < n; k++) begin
       while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
+      // XTS jobs spread evenly: the k_x-th of m_x follows GCM job k * m_x / n.
+      while (k_x < m_x && longint'(k_x) * n <= longint'(k) * m_x) begin
+        env.submit(xmix.next());
+        k_x++;
+        while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
+      end
       s = env.gen.rand_spec();
       forged = (s.dir == DIR_DEC) && ($urandom_range(99, 0) < forge_pct);
       if (forged) forge(s);
@@ -160,8 +188,19 @@ class jice_test_accept extends jice_test_base;
       env.submit(j);
       if ((k + 1) % 500 == 0) jice_tb_log::info($sformatf("%0d of %0d jobs submitted", k + 1, n));
     end
+    while (k_x < m_x) begin
+      while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
+      env.submit(xmix.next());
+      k_x++;
+    end
     env.wait_all(20_000_000);
-    expect_checked(n);
+    expect_checked(n + m_x);
+    if (m_x > 0) begin
+      if (env.sb.n_xts < longint'(m_x)) begin
+        jice_tb_log::error($sformatf("%0d XTS jobs checked, %0d submitted", env.sb.n_xts, m_x));
+      end
+      xmix.check_span(MIN_XTS_SPAN);
+    end
     n_auth = env.sb.n_status.exists(int'(ST_AUTH_FAIL)) ? env.sb.n_status[int'(ST_AUTH_FAIL)] : 0;
     if (n_auth != longint'(n_forged)) begin
       jice_tb_log::error($sformatf(

@@ -2,10 +2,11 @@
 //                      formats", descriptor checks) ends its job with DESC_MALFORMED (phase
 //                      DISPATCH) and no data access.
 // Function: good jobs are built and one descriptor field is then broken per job: DU_SIZE
-//           with ALG 0, ALG 2 (XTS, built by no configuration of this release), ALG 1 (CMAC)
-//           where CMAC_EN is 0, and 5..7 (reserved), ALG 3 or 4 on a GCM descriptor (then it
-//           is an import descriptor and fails the first import check its GCM fields break:
-//           DIR 0, an SG flag or the IV_INLINE flag, or TAG_LEN), ALG 1 on a GCM descriptor
+//           with ALG 0, ALG 2 (XTS) where XTS_EN is 0, ALG 1 (CMAC) where CMAC_EN is 0 (not
+//           run where both are built), and 5..7 (reserved), ALG 3 or 4 on a GCM descriptor
+//           (then it is an import descriptor and fails the first import check its GCM
+//           fields break: DIR 0, an SG flag or the IV_INLINE flag, or TAG_LEN), ALG 1 on a
+//           GCM descriptor
 //           where CMAC_EN is 1 (then it is a CMAC descriptor and fails the first CMAC check
 //           its GCM fields break: IV_INLINE, AAD_SG, DST_SG or IV_LEN), each
 //           reserved bit of CTRL, SGCNT, AADLEN, PLDLEN and of the IV bytes 32..39 when the
@@ -69,7 +70,9 @@ class jice_test_malformed extends jice_test_base;
     case (m)
       0: j.desc.ctrl.du_size = 2'($urandom_range(3, 1));
       1: begin  // an algorithm the configuration does not build: CMAC without CMAC_EN, XTS
-        j.desc.ctrl.alg = cfg.cmac_en ? 3'(ALG_XTS) : 3'($urandom_range(2, 1));
+        // without XTS_EN
+        if (!cfg.cmac_en && !cfg.xts_en) j.desc.ctrl.alg = 3'($urandom_range(2, 1));
+        else j.desc.ctrl.alg = cfg.cmac_en ? 3'(ALG_XTS) : 3'(ALG_CMAC);
       end
       14: begin  // CMAC_EN: a GCM descriptor with ALG 1 fails the first CMAC check it breaks
         j.desc.ctrl.alg = 3'(ALG_CMAC);
@@ -292,7 +295,7 @@ class jice_test_malformed extends jice_test_base;
     bringup((cfg.num_ctx < 8) ? cfg.num_ctx : 8);
     for (int unsigned r = 0; r < 2; r++) begin
       bad(0, "DU_SIZE not zero");
-      bad(1, "ALG not built");
+      if (!cfg.cmac_en || !cfg.xts_en) bad(1, "ALG not built");
       if (cfg.cmac_en) bad(14, "");
       bad(12, "ALG reserved");
       bad(13, "");
@@ -320,6 +323,9 @@ class jice_test_malformed extends jice_test_base;
     end
     if (cfg.num_ctx >= 256) begin
       jice_tb_log::info("CTX out of range not run: NUM_CTX = 256 covers every 8-bit index");
+    end
+    if (cfg.cmac_en && cfg.xts_en) begin
+      jice_tb_log::info("ALG not built not run: the configuration builds CMAC and XTS");
     end
     env.wait_all();
     ctx_and_policy();

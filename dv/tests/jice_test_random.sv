@@ -8,7 +8,12 @@
 //           the jobs are CMAC generates and verifies on them (the job generator's cmac_pct);
 //           with CMAC_EN 0 the jobs are those of the first release. Fails with CMAC_EN when
 //           fewer than three CMAC contexts could be installed or no CMAC job was checked.
+//           Where the engine builds AES-XTS (XTS_EN), three XTS contexts join (jice_xts_mix)
+//           and about 15 percent of the jobs are XTS jobs on them (the generator's xts_pct);
+//           fails with XTS_EN when no XTS job was checked.
 class jice_test_random extends jice_test_base;
+
+  jice_xts_mix xmix;
 
   function new(string n, jice_env e);
     super.new(n, e);
@@ -36,10 +41,20 @@ class jice_test_random extends jice_test_base;
       if (nc < 3) jice_tb_log::error($sformatf("%0d CMAC contexts installed, 3 expected", nc));
       env.gen.cmac_pct = 15;
     end
+    // With XTS_EN three XTS contexts join and about 15 percent of the jobs are XTS jobs.
+    if (cfg.xts_en) begin
+      xmix = new(env);
+      xmix.setup(3);
+      env.gen.xts_pct = 15;
+    end
     env.gen.big_pct = 2;
     run_random(n);
     env.wait_all();
     expect_checked(n);
+    if (cfg.xts_en) begin
+      if (env.sb.n_xts == 0) jice_tb_log::error("XTS_EN: no XTS job was checked");
+      jice_tb_log::info($sformatf("%0d XTS jobs checked", env.sb.n_xts));
+    end
     if (cfg.cmac_en) begin
       if (env.sb.n_cmac == 0) jice_tb_log::error("CMAC_EN: no CMAC job was checked");
       jice_tb_log::info($sformatf("%0d CMAC jobs checked", env.sb.n_cmac));
