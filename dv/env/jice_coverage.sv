@@ -24,7 +24,10 @@
 //           (cg_list, top_list_err and top_list_abort): the list (AAD, source, destination),
 //           how it ended (SLVERR, DECERR, abort), the beat of the list burst in error (first,
 //           middle, last), and whether the next job of the slot waited at the read DMA's
-//           intake for the stopped list read (after an error or after an abort).
+//           intake for the stopped list read (after an error or after an abort). One
+//           sample per XTS job matched with status OK (cg_xts, the scoreboard): direction x
+//           key size, DU_SIZE, one unit or several, a short last unit, stealing with b = 1,
+//           8 and 15, and in a last unit of 17 and of 4,095 bytes in each direction.
 // Usage:    the inline scoreboard samples through inst, the latest coverage object built.
 class jice_coverage;
 
@@ -166,6 +169,24 @@ class jice_coverage;
     x_lst_wait: cross cp_lst, cp_wait;
   endgroup
 
+  // One sample per XTS job the scoreboard matched with status OK (specification, "AES-XTS",
+  // "Cover points"): key size and direction, DU_SIZE, one unit or several, a last unit
+  // shorter than the unit size, the stolen block's byte count b (PLDLEN modulo 16), and the
+  // length of the last unit when it ends in a stolen block (17 and 4,095 bytes).
+  covergroup cg_xts with function sample (
+      int ks, bit dec, int du, bit multi, bit short_last, int b, int steal_unit
+  );
+    cp_ks: coverpoint ks {bins aes128 = {0}; bins aes256 = {2};}
+    cp_dir: coverpoint dec {bins enc = {0}; bins dec = {1};}
+    x_ks_dir: cross cp_ks, cp_dir;
+    cp_du: coverpoint du {bins whole = {0}; bins du512 = {1}; bins du4k = {2};}
+    cp_units: coverpoint multi {bins single = {0}; bins multi = {1};}
+    cp_short: coverpoint short_last {bins short_last = {1};}
+    cp_steal_b: coverpoint b {bins b1 = {1}; bins b8 = {8}; bins b15 = {15};}
+    cp_steal_unit: coverpoint steal_unit {bins u17 = {17}; bins u4095 = {4095};}
+    x_dir_steal_unit: cross cp_dir, cp_steal_unit;
+  endgroup
+
   static jice_coverage inst;
 
   int unsigned lanes;
@@ -182,6 +203,7 @@ class jice_coverage;
     cg_xpn       = new();
     cg_xpn_order = new();
     cg_list      = new();
+    cg_xts       = new();
     inst         = this;
   endfunction
 
@@ -209,6 +231,16 @@ class jice_coverage;
                   (pld_n % 16) != 0, d.ctrl.dir == DIR_DEC, kind, d.ctrl.aad_sg, d.ctrl.src_sg,
                   d.ctrl.dst_sg, int'(q), int'(st), int'(ph));
     n_jobs++;
+  endfunction
+
+  // An XTS job of pld_n payload bytes in units of du (du_size_e) with key size ks.
+  function void sample_xts(key_size_e ks, dir_e dir, int unsigned du, int unsigned pld_n);
+    int unsigned u;
+    int unsigned last;
+    u    = (du == 1) ? 512 : (du == 2) ? 4096 : 0;
+    last = (u == 0 || pld_n % u == 0) ? ((u == 0) ? pld_n : u) : pld_n % u;
+    cg_xts.sample(int'(ks), dir == DIR_DEC, int'(du), u != 0 && pld_n > u,
+                  u != 0 && (pld_n % u) != 0, int'(pld_n % 16), (pld_n % 16 != 0) ? int'(last) : 0);
   endfunction
 
   function void sample_list(int lst, int how, int pos, int wait_how);

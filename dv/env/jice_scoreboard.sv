@@ -226,7 +226,13 @@ class jice_scoreboard extends jice_axi_write_obs;
       if (n_cand_match.exists(j.matched)) n_cand_match[j.matched]++;
       else n_cand_match[j.matched] = 1;
     end
-    if (j.matched >= 0 && j.spec.is_xts()) n_xts++;
+    if (j.matched >= 0 && j.spec.is_xts()) begin
+      n_xts++;
+      if (cov != null && got.status == ST_OK) begin
+        cov.sample_xts(j.cands[j.matched].state.key_size, j.spec.dir, int'(j.desc.ctrl.du_size),
+                       j.spec.pld.size());
+      end
+    end
     if (j.matched >= 0 && j.spec.is_cmac()) begin
       n_cmac++;
       // A verify of a vector: the status the vector gives (no error injected).
