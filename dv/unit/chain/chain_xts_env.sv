@@ -1,7 +1,7 @@
 // chain_xts_env: environment and checks of the XTS chain tests of the chain unit bench.
-// The bench plays the J0 stage (xopen), the token generator (xtw_pop, xrel, and the XC1
-// return token of a job ending in a stolen block, which the generator issues itself), the
-// token arbiter (cand_ready_i with random stalls), the AES and route stage
+// The bench plays the J0 stage (xopen, only with xopen_ready_o), the token generator
+// (xtw_pop, xrel, and the XC1 return token of a job ending in a stolen block, which the
+// generator issues itself), the token arbiter (cand_ready_i with random stalls), the AES and route stage
 // (chain_aes_model), the zeroize kill and abort vector (noise: an XTS chain is ended by
 // neither) and the write DMA (cres_ready_i); no import or CMAC job runs. Checks, from the
 // specification ("AES-XTS: tweak chains and ciphertext stealing", "Tweak chains"; "Chain
@@ -74,6 +74,8 @@ virtual class chain_xts_env;
   bit p_cand_valid;
   bit p_cand_ready;
   tok_t p_cand;
+  bit p_xopen_ready;
+  bit p_xopen_taken;
   // Statistics.
   int unsigned n_tok;
   int unsigned n_words;
@@ -128,6 +130,8 @@ virtual class chain_xts_env;
     d_xrel_buf    = 0;
     d_cts         = null;
     p_cand_valid  = 1'b0;
+    p_xopen_ready = 1'b0;
+    p_xopen_taken = 1'b0;
   endfunction
 
   function void err(string msg);
@@ -218,8 +222,13 @@ virtual class chain_xts_env;
           break;
         end
       end
-      if (d_xopen_valid) n_wait_buf++;
+      if (j0 != null) n_wait_buf++;
     end
+    if (d_xopen_valid && !vif.xopen_ready) begin
+      err("xopen_ready_o fell with no open in the cycle before (the open was offered on it)");
+    end
+    p_xopen_ready = vif.xopen_ready;
+    p_xopen_taken = d_xopen_valid && vif.xopen_ready;
     if (d_xopen_valid && vif.xopen_ready) begin
       // A released job still on this chain or buffer in the bench's view ends here (the
       // unit freed them before the bench bound ran out).
@@ -495,16 +504,17 @@ virtual class chain_xts_env;
   function void drive(longint c);
     bit rel_taken;
     hook(c);
-    // J0 stage: the next job offered until taken.
-    if (j0 == null && todo.size() != 0 && c >= next_open) begin
-      j0 = todo.pop_front();
-      d_xopen_valid = 1'b1;
-    end
+    // J0 stage: the next job waits for xopen_ready_o and opens only with it (xopen_valid_i
+    // only with xopen_ready_o): in a cycle after one with xopen_ready_o high and no open, in
+    // which it cannot have fallen (it is a flop of the free flags; only an open takes a
+    // buffer).
+    if (j0 == null && todo.size() != 0 && c >= next_open) j0 = todo.pop_front();
+    d_xopen_valid = (j0 != null) && p_xopen_ready && !p_xopen_taken;
     // Token generator: pops, the XC1 token, the release.
-    d_pop     = '0;
-    d_cts     = null;
-    d_xrel    = 1'b0;
-    rel_taken = 1'b0;
+    d_pop         = '0;
+    d_cts         = null;
+    d_xrel        = 1'b0;
+    rel_taken     = 1'b0;
     for (int b = 0; b < XTW_BUFS; b++) begin
       chain_xts_job j;
       int unsigned  lim;
