@@ -461,8 +461,14 @@ caught (an increment that drops the carry out of word 0, by ``chain_xts_carry``;
 written into a released buffer, by ``chain_xts_rel``; a buffer not zeroed at the release,
 by ``chain_xts_rel``; a fifth word allowed in flight, by ``chain_xts``; a chain freed
 with a return due, by ``chain_xts_rel``; the XC1 return counted against the chain's
-tokens, by ``chain_xts_cts``). Against the RTL they have not run: the suite lines stay
-commented until the ports are built.
+tokens, by ``chain_xts_cts``). Against the chain unit's XTS RTL (``jice_fmt_chain_xts``)
+they were run on a scratch merge of the two (not a commit of the project), built by hand
+with the bench's file list at zonal-gateway and ``XTS_EN`` = 1: all four passed with the
+suite's seeds (307 .. 310) and with seeds 1, 2 and 3; the build needed
+``-Wno-PINMISSING`` there because the formatter top (``jice_fmt``, in the bench's file
+list) did not yet connect the chain unit's XTS ports. ``make test`` has not run them: the
+configurations do not yet carry ``XTS_EN``, so the bench reads 0 and the tests fail by
+their own check; the suite lines stay commented until the XTS RTL is integrated.
 
 A watchdog (``+max_cycles``) ends a hung test with TEST FAILED. ``+cand_ready_gated=1``
 (not in the suite) lets the unit see ``cand_ready_i`` only with its own ``cand_valid_o``,
