@@ -466,7 +466,11 @@ they were run on a scratch merge of the two (not a commit of the project), built
 with the bench's file list at zonal-gateway and ``XTS_EN`` = 1: all four passed with the
 suite's seeds (307 .. 310) and with seeds 1, 2 and 3; the build needed
 ``-Wno-PINMISSING`` there because the formatter top (``jice_fmt``, in the bench's file
-list) did not yet connect the chain unit's XTS ports. ``make test`` has not run them: the
+list) did not yet connect the chain unit's XTS ports. Built there with
+``--coverage-user``, the four runs hit every XTS cover point of ``jice_fmt_chain_xts``
+(``c_xt_carry0``, ``c_xt_carry1``, ``c_xt_carry2``, ``c_xt_wrap``, ``c_xt_full``,
+``c_xt_rel_tok``, ``c_xt_steal``, ``c_xt_two``), which the coverage plan now lists at
+zonal-gateway. ``make test`` has not run them: the
 configurations do not yet carry ``XTS_EN``, so the bench reads 0 and the tests fail by
 their own check; the suite lines stay commented until the XTS RTL is integrated.
 
