@@ -4,12 +4,14 @@
 //           and the write DMA around the unit, and checks the unit's ports against the
 //           specification ("Chain unit and return path") with expected values from the
 //           reference model (jice_aes_ref, jice_keywrap_ref) and the bench's indexed unwrap.
-//           One test per run, chosen by +test=<name>: import, fail, err, stall, reset
-//           (classes chain_test_*). Plusargs: +imports=N, +max_cycles=N (watchdog: TEST
+//           One test per run, chosen by +test=<name>: import, fail, err, stall, reset,
+//           and the XTS chain tests xts, xts_rel, xts_carry, xts_cts (classes
+//           chain_test_*; the XTS ones need XTS_EN = 1). Plusargs: +imports=N, +max_cycles=N (watchdog: TEST
 //           FAILED and $fatal past N cycles), +xts_usage=0|1, ready rates (chain_cfg).
-// Parameters: those of jice_top (cfg/*.cfg); the unit takes CHAINS and KWRAP_EN. XTS_EN
-//           (not yet a parameter of the shipped configurations) sets the default of
-//           +xts_usage. The CMAC and XTS ports of the unit are not part of this bench.
+// Parameters: those of jice_top (cfg/*.cfg); the unit takes CHAINS, KWRAP_EN and XTS_EN
+//           (1 where the configuration has XTS); XTS_EN also sets the default of
+//           +xts_usage. The XTS ports (xopen, xtw, xrel) are driven idle by the import
+//           tests; the CMAC port of the unit is not part of this bench.
 // Time unit 1 ns (the runner's --timescale 1ns/1ps); 500 MHz clock.
 module tb_chain #(
     parameter int unsigned AXI_DATA_W         = 128,
@@ -45,7 +47,8 @@ module tb_chain #(
 
   jice_fmt_chain #(
       .CHAINS  (CHAINS),
-      .KWRAP_EN(KWRAP_EN != 0)
+      .KWRAP_EN(KWRAP_EN != 0),
+      .XTS_EN  (XTS_EN != 0)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (u_if.rst_n),
@@ -79,17 +82,69 @@ module tb_chain #(
       .cres_o          (u_if.cres),
       // the CMAC port to the tag unit: the bench runs imports only, which never drive it
       .cmac_set_valid_o(),
-      .cmac_set_o      ()
+      .cmac_set_o      (),
+      // XTS: open from the J0 stage, tweak buffers, release (idle unless an XTS test runs)
+      .xopen_ready_o   (u_if.xopen_ready),
+      .xopen_chain_o   (u_if.xopen_chain),
+      .xopen_buf_o     (u_if.xopen_buf),
+      .xopen_valid_i   (u_if.xopen_valid),
+      .xopen_i         (u_if.xopen),
+      .xtw_valid_o     (u_if.xtw_valid),
+      .xtw_o           (u_if.xtw),
+      .xtw_pop_i       (u_if.xtw_pop),
+      .xrel_valid_i    (u_if.xrel_valid),
+      .xrel_buf_i      (u_if.xrel_buf)
   );
 
   initial begin
     chain_cfg cfg;
-    chain_test t;
     int unsigned gate;
     cfg = new(CHAINS, AES_UNROLLED != 0, AES_KS_MASK[2:0], NUM_CTX, JOB_SLOTS, XTS_EN != 0);
     max_cycles = cfg.max_cycles;
     if (!$value$plusargs("cand_ready_gated=%d", gate)) gate = 0;
     u_if.cand_gate = (gate != 0);
+    if (cfg.test.substr(0, 2) == "xts") begin
+      chain_xts_test xt;
+      if (XTS_EN == 0) begin
+        $display("TEST FAILED: XTS_EN is 0 in this configuration: no XTS chain to test");
+        $fatal(1, "XTS_EN = 0");
+      end
+      case (cfg.test)
+        "xts": begin
+          chain_test_xts tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        "xts_rel": begin
+          chain_test_xts_rel tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        "xts_carry": begin
+          chain_test_xts_carry tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        "xts_cts": begin
+          chain_test_xts_cts tt;
+          tt = new(cfg, u_if);
+          xt = tt;
+        end
+        default: begin
+          $display("TEST FAILED: unknown test '%s'", cfg.test);
+          $fatal(1, "unknown test");
+        end
+      endcase
+      xt.run();
+    end else begin
+      run_import_test(cfg);
+    end
+    $finish;
+  end
+
+  // The key import tests (KWRAP_EN = 1).
+  task automatic run_import_test(chain_cfg cfg);
+    chain_test t;
     if (KWRAP_EN == 0) begin
       $display("TEST FAILED: KWRAP_EN is 0 in this configuration: no key import to test");
       $fatal(1, "KWRAP_EN = 0");
@@ -126,8 +181,7 @@ module tb_chain #(
       end
     endcase
     t.run();
-    $finish;
-  end
+  endtask
 
   // Cycle watchdog: TEST FAILED past +max_cycles cycles.
   jice_unit_watchdog u_watchdog (
