@@ -20,8 +20,9 @@ CMAC by the top-level CMAC tests (:doc:`cmac`, top of the page).
 
 The XTS part of the chain unit (the parameter ``XTS_EN``, default 0 in the module, the
 ports ``xopen_*``, ``xtw_*`` and ``xrel_*``, the XTS open, the tweak tokens, the tweak
-buffers and the release) is built; no test of the project runs it yet (the chain unit
-bench runs imports only), and whether ``jice_fmt`` and ``jice_top`` build it is said in
+buffers and the release) is built and verified by the chain unit bench's XTS tests
+(``chain_xts``, ``chain_xts_rel``, ``chain_xts_carry``, ``chain_xts_cts``, zonal-gateway;
+:doc:`../verification`); whether ``jice_fmt`` and ``jice_top`` build it is said in
 :doc:`xts` and :doc:`../interfaces`, "Formatter". Where
 the built unit differs in detail from the general description, the text says "as built".
 
@@ -918,8 +919,7 @@ only; under the module that has them, ``jice_fmt_chain_kw`` or ``jice_fmt_chain`
 key-load sequencer ``imp_install_c``, ``imp_flush_c``, ``imp_none_c`` and ``kill_c``. Not
 listed: ``c_pass_cmac``, ``c_pass_xts`` and ``c_refused`` (an import with usage XTS ends
 at the scheduler's checks while ``jice_top`` builds no XTS), the CMAC points (not yet
-listed), the XTS points of ``jice_fmt_chain_xts`` (below; no test runs an XTS chain yet),
-and the abort, ``ENDW``,
+listed), and the abort, ``ENDW``,
 wait, ``c_ch_wait_il`` and ``c_chain_wait`` points, which the coverage plan does not
 require.
 
@@ -928,7 +928,8 @@ XTS, as built, ``JICE_COVER`` properties of ``jice_fmt_chain_xts``: ``c_xt_carry
 the next word), ``c_xt_wrap`` (2^128 - 1 wrapping to 0: a carry out of word 3),
 ``c_xt_full`` (a buffer holding ``XTW_DEPTH`` words), ``c_xt_rel_tok`` (a release with
 tweak tokens in flight), ``c_xt_steal`` (the stealing return written into a buffer) and
-``c_xt_two`` (both buffers bound).
+``c_xt_two`` (both buffers bound); listed in ``dv/coverage/cover_points.txt`` at
+zonal-gateway.
 
 Known limitations
 -----------------

@@ -2,8 +2,9 @@ AES-XTS: tweak chains and ciphertext stealing
 =============================================
 
 Built in RTL: the chain unit's part, "Tweak chains" below (``rtl/fmt/jice_fmt_chain_xts.sv``
-and its hooks in ``jice_fmt_chain``, with the chain unit's parameter ``XTS_EN``; no test
-of the project runs it yet). Specified; not yet built in RTL: everything else on this page.
+and its hooks in ``jice_fmt_chain``, with the chain unit's parameter ``XTS_EN``; verified
+by the chain unit bench's XTS tests, :doc:`../verification`). Specified; not yet built in
+RTL: everything else on this page.
 
 AES-XTS jobs (descriptor ALG 2, ``ALG_XTS``) encrypt or decrypt a payload of one or more
 data units with XTS-AES-128 or XTS-AES-256 as IEEE Std 1619-2018, "IEEE Standard for
@@ -422,8 +423,9 @@ As built, the chain side in ``jice_fmt_chain_xts``: ``c_xt_carry0``, ``c_xt_carr
 (2^128 - 1 wrapping to 0), ``c_xt_full`` (a buffer full), ``c_xt_rel_tok`` (a release
 with tweak tokens in flight), ``c_xt_steal`` (the stealing return), ``c_xt_two`` (both
 buffers in use); in ``jice_fmt_chain_kw``: ``c_pass_xts`` (an import of an XTS key pair
-passing). The J0 stage waiting for a tweak buffer is the J0 stage's point. None of them is
-listed in the coverage plan yet (no test runs an XTS chain).
+passing). The J0 stage waiting for a tweak buffer is the J0 stage's point. The
+``jice_fmt_chain_xts`` points are listed in the coverage plan at zonal-gateway;
+``c_pass_xts`` is not listed.
 
 Known limitations
 -----------------
