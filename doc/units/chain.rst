@@ -934,6 +934,12 @@ zonal-gateway.
 Known limitations
 -----------------
 
+* XTS: the chain unit relies on the token generator's release rule ("Return tokens"): a
+  release while the stealing return of the job's XC1 token is still due frees the chain
+  before that return arrives, and the return (the AES output of block *m* - 1 under Key1)
+  then reaches a free or reopened chain and its buffer. The assertions of
+  ``jice_fmt_chain`` and ``jice_fmt_chain_xts`` catch it for a free chain and for an XTS
+  chain with tweak tokens still due, not for a chain reopened with a token in flight.
 * A chain job waits for a free chain as the current job of the token generator, and the
   jobs behind it wait with it (:doc:`cmac`, "Known limitations"). Once open it holds no
   other job: it is detached from the look-aside output order ("Results of chain jobs"),
