@@ -494,15 +494,16 @@ As built, the chain side in ``jice_fmt_chain_xts``: ``c_xt_carry0``, ``c_xt_carr
 (2^128 - 1 wrapping to 0), ``c_xt_full`` (a buffer full), ``c_xt_rel_tok`` (a release
 with tweak tokens in flight), ``c_xt_steal`` (the stealing return), ``c_xt_two`` (both
 buffers in use); in ``jice_fmt_chain_kw``: ``c_pass_xts`` (an import of an XTS key pair
-passing). None of them is listed in the coverage plan yet (no test runs an XTS chain).
+passing). The J0 stage waiting for a tweak buffer is the J0 stage's point. The
+``jice_fmt_chain_xts`` points are listed in the coverage plan at zonal-gateway;
+``c_pass_xts`` is not listed.
 
 As built on the generator side: ``c_st_t0`` .. ``c_st_end`` (each XTS state reached),
 ``c_t0_wait``, ``c_unit_wait`` (a unit boundary waiting for its tweak), ``c_unit_next``,
 ``c_err_data``, ``c_err_c2``, ``c_abort_t0``, ``c_abort_data``, ``c_abort_c2``,
 ``c_abort_c3`` in ``jice_fmt_la_xts``; ``c_xopen_wait`` (the J0 stage waiting for a chain
 or tweak buffer) and ``c_xopen_copen`` (its open deferred a cycle for the token
-generator's) in ``jice_fmt_iv``. None has been reached by a test of the project yet (no
-test runs an XTS job), and none is listed in the coverage plan.
+generator's) in ``jice_fmt_iv``.
 
 Known limitations
 -----------------

@@ -29,6 +29,7 @@ class jice_scoreboard extends jice_axi_write_obs;
   jice_ctx_table   ctxs;
   longint unsigned n_imported;
   longint unsigned n_cmac;
+  longint unsigned n_xts;  // XTS jobs matched to a prediction
   int unsigned     allowed[longint unsigned];  // destination bytes of jobs not yet checked
   longint unsigned ring_lo                                                                 [$];
   longint unsigned ring_hi                                                                 [$];
@@ -55,6 +56,7 @@ class jice_scoreboard extends jice_axi_write_obs;
     n_stray     = 0;
     n_imported  = 0;
     n_cmac      = 0;
+    n_xts       = 0;
     count_beats = 1'b0;
     ctxs        = null;
   endfunction
@@ -224,6 +226,13 @@ class jice_scoreboard extends jice_axi_write_obs;
       end
       if (n_cand_match.exists(j.matched)) n_cand_match[j.matched]++;
       else n_cand_match[j.matched] = 1;
+    end
+    if (j.matched >= 0 && j.spec.is_xts()) begin
+      n_xts++;
+      if (cov != null && got.status == ST_OK) begin
+        cov.sample_xts(j.cands[j.matched].state.key_size, j.spec.dir, int'(j.desc.ctrl.du_size),
+                       j.spec.pld.size());
+      end
     end
     if (j.matched >= 0 && j.spec.is_cmac()) begin
       n_cmac++;

@@ -18,6 +18,7 @@ module tb_top #(
     parameter int unsigned CMAC_EN            = 1,
     parameter int unsigned XTS_EN             = 0,
     parameter int unsigned CHAINS             = 16,
+    parameter int unsigned XTS_EN             = 0,    // AES-XTS built (the bench's view)
     parameter int unsigned GHASH_LANES        = 4,
     parameter int unsigned GF_MUL_STAGES      = 2,
     parameter int unsigned NUM_CTX            = 256,

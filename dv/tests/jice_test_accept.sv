@@ -22,12 +22,21 @@
 //           size in both directions, every MAC length 4..16, the empty message and one over
 //           8 KiB, an SG source and a failing verify. Asked for CMAC jobs where the
 //           configuration builds none, the test fails.
+//           AES-XTS jobs (+XTS_JOBS=M, default a quarter of the GCM jobs where the
+//           configuration builds XTS, 0 where it does not) are spread evenly among the GCM
+//           jobs on four XTS contexts (jice_xts_mix; GCM jobs keep to the GCM contexts); each
+//           must be predicted OK and checked by the scoreboard, and with at least
+//           MIN_XTS_SPAN of them the test fails unless they spanned both XTS key sizes in
+//           both directions, every DU_SIZE, single and multi-unit payloads, a short last
+//           unit, every residue modulo 16, an SG list and a payload over 8 KiB. Asked for XTS
+//           jobs where the configuration builds none, the test fails.
 class jice_test_accept extends jice_test_base;
 
   localparam int unsigned MIN_SPAN = 2000;
   localparam int unsigned IV_MAX = 64;
   localparam int unsigned BIG = 8192;
   localparam int unsigned MIN_CMAC_SPAN = 500;
+  localparam int unsigned MIN_XTS_SPAN = 500;
 
   int unsigned n_queue[int unsigned];
   int unsigned n_ks[int unsigned];
@@ -47,6 +56,7 @@ class jice_test_accept extends jice_test_base;
   int unsigned n_cm_empty;
   int unsigned n_cm_fail;
   int unsigned max_cm_n;
+  jice_xts_mix xmix;  // the XTS jobs of the mix (XTS_EN)
 
   function new(string n, jice_env e);
     super.new(n, e);
@@ -224,6 +234,8 @@ class jice_test_accept extends jice_test_base;
     int unsigned     cm_ctx    [$];
     key_size_e       ks;
     int unsigned     k_cm;
+    int unsigned     m_x;
+    int unsigned     k_x;
     n = cfg.jobs_given ? cfg.jobs : 10_000;
     if (!$value$plusargs("FORGE_PCT=%d", forge_pct)) forge_pct = 10;
     if (!$value$plusargs("CMAC_JOBS=%d", m)) m = cfg.cmac_en ? n / 4 : 0;
@@ -232,14 +244,19 @@ class jice_test_accept extends jice_test_base;
           $sformatf("%0d CMAC jobs asked for, but %s builds no AES-CMAC (CMAC_EN 0)", m, cfg.name));
       m = 0;
     end
+    if (!$value$plusargs("XTS_JOBS=%d", m_x)) m_x = cfg.xts_en ? n / 4 : 0;
     n_forged = 0;
     n_cm = 0;
     n_cm_sg = 0;
     n_cm_empty = 0;
     n_cm_fail = 0;
     max_cm_n = 0;
+    // GCM contexts first; four CMAC contexts (from the bottom) and four XTS contexts (from
+    // the top, jice_xts_mix) among the rest.
     n_gcm_ctx = (cfg.num_ctx < 64) ? cfg.num_ctx : 64;
-    if (m > 0 && cfg.num_ctx < 64 + 4) n_gcm_ctx = cfg.num_ctx - 4;
+    if (n_gcm_ctx + ((m > 0) ? 4 : 0) + ((m_x > 0) ? 4 : 0) > cfg.num_ctx) begin
+      n_gcm_ctx = cfg.num_ctx - ((m > 0) ? 4 : 0) - ((m_x > 0) ? 4 : 0);
+    end
     bringup(n_gcm_ctx);
     // GCM jobs on the GCM contexts; CMAC contexts of every configured key size beside them.
     env.ctxs.valid_list(gcm_ctx);
@@ -258,6 +275,11 @@ class jice_test_accept extends jice_test_base;
       end
       env.gen.cmac_max = 9216;
     end
+    // XTS jobs: XTS contexts beside the GCM ones, which alone take the GCM jobs.
+    if (m_x > 0) begin
+      xmix = new(env);
+      xmix.setup(4);
+    end
     random_coalescing();
     env.gen.max_aad = 9216;
     env.gen.max_pld = 9216;
@@ -267,6 +289,7 @@ class jice_test_accept extends jice_test_base;
     max_aad_n = 0;
     max_pld_n = 0;
     k_cm = 0;
+    k_x = 0;
     for (int unsigned k = 0; k < n; k++) begin
       while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
       // CMAC jobs spread evenly: the k_cm-th of m follows GCM job k * m / n.
@@ -276,6 +299,12 @@ class jice_test_accept extends jice_test_base;
         record_cmac(j);
         env.submit(j);
         k_cm++;
+        while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
+      end
+      // XTS jobs spread evenly: the k_x-th of m_x follows GCM job k * m_x / n.
+      while (k_x < m_x && longint'(k_x) * n <= longint'(k) * m_x) begin
+        env.submit(xmix.next());
+        k_x++;
         while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
       end
       s = env.gen.rand_spec();
@@ -302,10 +331,21 @@ class jice_test_accept extends jice_test_base;
       env.submit(j);
       k_cm++;
     end
+    while (k_x < m_x) begin
+      while (env.outstanding() >= 96) repeat (16) @(posedge env.ctl.clk);
+      env.submit(xmix.next());
+      k_x++;
+    end
     env.wait_all(20_000_000);
-    expect_checked(n + m);
+    expect_checked(n + m + m_x);
     if (env.sb.n_cmac < longint'(m)) begin
       jice_tb_log::error($sformatf("%0d CMAC jobs checked, %0d submitted", env.sb.n_cmac, m));
+    end
+    if (m_x > 0) begin
+      if (env.sb.n_xts < longint'(m_x)) begin
+        jice_tb_log::error($sformatf("%0d XTS jobs checked, %0d submitted", env.sb.n_xts, m_x));
+      end
+      xmix.check_span(MIN_XTS_SPAN);
     end
     n_auth = env.sb.n_status.exists(int'(ST_AUTH_FAIL)) ? env.sb.n_status[int'(ST_AUTH_FAIL)] : 0;
     if (n_auth != longint'(n_forged)) begin
