@@ -99,7 +99,7 @@ module jice_fmt_la_xts
   logic                      item_err;
   logic                      head_v;  // the job's tweak buffer holds a word
   logic       [   BLK_W-1:0] head_w;
-  logic                      unit_mode;  // the job has more than one unit size
+  logic                      unit_mode;  // DU_SIZE is 512 B or 4 KiB, not the whole payload
   logic                      boundary;  // the head block is the last of a unit, not the last
   logic       [  UBLK_W-1:0] ublk_init;
   logic       [   BLK_W-1:0] alpha_tw;
