@@ -17,7 +17,6 @@ module tb_top #(
     parameter int unsigned KWRAP_EN           = 1,
     parameter int unsigned CMAC_EN            = 1,
     parameter int unsigned CHAINS             = 16,
-    parameter int unsigned XTS_EN             = 0,    // AES-XTS built (the bench's view)
     parameter int unsigned GHASH_LANES        = 4,
     parameter int unsigned GF_MUL_STAGES      = 2,
     parameter int unsigned NUM_CTX            = 256,
@@ -249,7 +248,7 @@ module tb_top #(
     cfg.set_params(AXI_DATA_W, AXI_ADDR_W, AXI_ID_W, STRM_DATA_W, AES_UNROLLED, AES_KS_MASK,
                    GHASH_LANES, GF_MUL_STAGES, NUM_CTX, NUM_QUEUES, RD_MAX_OUTSTANDING, JOB_SLOTS,
                    INLINE_FRAMES);
-    cfg.set_algs(KWRAP_EN, CHAINS, XTS_EN);
+    cfg.set_algs(KWRAP_EN, CHAINS);
     cfg.cmac_en = (CMAC_EN != 0);
     cfg.read_plusargs();
     env = new(cfg, ctl, axi, apb, key, axis_in, axis_out);
