@@ -1235,6 +1235,24 @@ What was run
 Figures are from the runs named here; a test or target not named was not run for this
 section.
 
+AES-XTS verification side (chain bench XTS tests, top-level XTS tests; no XTS RTL in the tree)
+  ``make test CONFIG=body-controller
+  TESTS='^(top_xts_dispatch|top_random|top_accept|top_malformed|top_import|top_cmac)$'
+  JOBS=2``: 6 passed, 0 failed (``top_xts_dispatch``: 6 XTS descriptors ``DESC_MALFORMED``
+  with no access, 3 XTS installs ``BAD_USAGE``). ``make test CONFIG=zonal-gateway
+  TESTS='^(top_xts_dispatch|top_random|top_accept|top_malformed|top_import|top_cmac|top_xts_key|top_perf_xts_cts|top_perf_xts_4k_enc)$'
+  JOBS=2``: 6 passed, 3 failed: ``top_xts_key``, ``top_perf_xts_4k_enc`` and
+  ``top_perf_xts_cts`` fail at their start because the bench reads ``XTS_EN`` 0, as they
+  must; ``top_xts_dispatch`` there ran its ``XTS_EN`` = 0 half. The chain bench does not
+  build on this tree alone (the chain unit has no XTS ports here). On a scratch merge with
+  the XTS RTL branches (the configurations' branch, which carries the chain unit, the
+  token generator, the context store and the route side, ``XTS_EN`` = 1 at zonal-gateway;
+  not a commit of the project): ``make test CONFIG=zonal-gateway TESTS='^chain_' JOBS=2``:
+  10 passed, 0 failed (``chain_xts``, ``chain_xts_rel``, ``chain_xts_carry``,
+  ``chain_xts_cts`` and the six import tests). No XTS figure has been measured by this
+  entry; not run: the rest of the suite, ``make lint``, ``make elab``, ``make coverage``,
+  ``make accept``.
+
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
   ``make test CONFIG=body-controller TESTS='^(model_selftest|chain_.*)$' JOBS=2``: 5 passed,

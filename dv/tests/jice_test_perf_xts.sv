@@ -65,7 +65,7 @@ class jice_test_perf_xts extends jice_test_base;
   function jice_job_spec xts(dir_e dir, int unsigned n, du_size_e du, string label);
     jice_job_spec s;
     s       = env.gen.xts_spec(0, 0, dir, jice_job_gen::rand_bytes(n), tweak, du);
-    tweak   = tweak + 128'(n / 512 + 1);
+    tweak   = tweak + 128'(32'(n / 512) + 32'd1);
     s.irq   = 1'b0;
     s.align = 4096;
     s.label = label;
