@@ -535,7 +535,8 @@ virtual class chain_xts_env;
       begin
         j.cond_cycle = c;
       end
-      if (j.cond_cycle >= 0 && c >= j.cond_cycle + longint'(j.rel_delay) && !rel_taken && !d_pop[b]) begin
+      if (j.cond_cycle >= 0 && c >= j.cond_cycle + longint'(j.rel_delay) && !rel_taken &&
+          !d_pop[b]) begin
         d_xrel     = 1'b1;
         d_xrel_buf = b;
         rel_taken  = 1'b1;

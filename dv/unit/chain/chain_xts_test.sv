@@ -153,7 +153,10 @@ virtual class chain_xts_test extends chain_xts_env;
                     n_withdrawn
                     ));
     tb_report::info($sformatf(
-                    "cycles: %0d with XTW_DEPTH words held, %0d with an open waiting for a buffer; %0d abort and %0d kill cycles (noise)",
+                    {
+                      "cycles: %0d with XTW_DEPTH words held, %0d with an open waiting for a ",
+                      "buffer; %0d abort and %0d kill cycles (noise)"
+                    },
                     n_full,
                     n_wait_buf,
                     n_aborts,
