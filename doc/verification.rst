@@ -461,7 +461,10 @@ caught (an increment that drops the carry out of word 0, by ``chain_xts_carry``;
 written into a released buffer, by ``chain_xts_rel``; a buffer not zeroed at the release,
 by ``chain_xts_rel``; a fifth word allowed in flight, by ``chain_xts``; a chain freed
 with a return due, by ``chain_xts_rel``; the XC1 return counted against the chain's
-tokens, by ``chain_xts_cts``). Against the chain unit's XTS RTL (``jice_fmt_chain_xts``)
+tokens, by ``chain_xts_cts``); that was before the J0-stage open was tied to
+``xopen_ready_o``, and since then the scratch model, which drops ``xopen_ready_o`` in the
+cycle after every open, fails the bench's ``xopen_ready_o`` bound. Against the chain
+unit's XTS RTL (``jice_fmt_chain_xts``)
 they were run on a scratch merge of the two (not a commit of the project), built by hand
 with the bench's file list at zonal-gateway and ``XTS_EN`` = 1: all four passed with the
 suite's seeds (307 .. 310) and with seeds 1, 2 and 3; the build needed
