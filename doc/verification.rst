@@ -1252,9 +1252,21 @@ AES-XTS verification side (chain bench XTS tests, top-level XTS tests; no XTS RT
   token generator, the context store and the route side, ``XTS_EN`` = 1 at zonal-gateway;
   not a commit of the project): ``make test CONFIG=zonal-gateway TESTS='^chain_' JOBS=2``:
   10 passed, 0 failed (``chain_xts``, ``chain_xts_rel``, ``chain_xts_carry``,
-  ``chain_xts_cts`` and the six import tests). No XTS figure has been measured by this
-  entry; not run: the rest of the suite, ``make lint``, ``make elab``, ``make coverage``,
-  ``make accept``.
+  ``chain_xts_cts`` and the six import tests); ``make test CONFIG=zonal-gateway
+  TESTS='^(top_xts_dispatch|top_xts_key|top_perf_xts_cts|top_perf_xts_4k_enc|top_perf_xts_4k_dec|top_xts|top_xts_err|top_random)$'
+  JOBS=2``: 5 passed, 3 failed. Passed: ``top_xts_dispatch`` (its ``XTS_EN`` half),
+  ``top_xts_key``, ``top_random`` (25 XTS jobs checked), ``top_perf_xts_4k_enc`` 0.962 and
+  ``top_perf_xts_4k_dec`` 0.953 output beats per cycle (target 0.92). Failed:
+  ``top_perf_xts_cts``: encryption adds 21 cycles for the stolen block (630 against 651
+  cycles, doorbell to completion), decryption 111 (638 against 749), above the target of
+  *L* + 8 = 65; ``top_xts``: every vector (8 of annex B, 113 of the cryptography package,
+  both directions) and the 200 random jobs matched, but all 200 round-trip jobs, which the
+  model and the engine agree on, differ from the first job's input from byte 0 (not yet
+  explained; the round trip's construction in the test is the first suspect, since the
+  model and the engine agree); ``top_xts_err``: "zeroize with XTS jobs queued: no job
+  drained with its pair" (not yet explained). These figures are of the scratch merge, not
+  of a project commit. Not run: the rest of the suite, ``make lint``, ``make elab``,
+  ``make coverage``, ``make accept``.
 
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
