@@ -461,7 +461,10 @@ caught (an increment that drops the carry out of word 0, by ``chain_xts_carry``;
 written into a released buffer, by ``chain_xts_rel``; a buffer not zeroed at the release,
 by ``chain_xts_rel``; a fifth word allowed in flight, by ``chain_xts``; a chain freed
 with a return due, by ``chain_xts_rel``; the XC1 return counted against the chain's
-tokens, by ``chain_xts_cts``). Against the chain unit's XTS RTL (``jice_fmt_chain_xts``)
+tokens, by ``chain_xts_cts``); that was before the J0-stage open was tied to
+``xopen_ready_o``, and since then the scratch model, which drops ``xopen_ready_o`` in the
+cycle after every open, fails the bench's ``xopen_ready_o`` bound. Against the chain
+unit's XTS RTL (``jice_fmt_chain_xts``)
 they were run on a scratch merge of the two (not a commit of the project), built by hand
 with the bench's file list at zonal-gateway and ``XTS_EN`` = 1: all four passed with the
 suite's seeds (307 .. 310) and with seeds 1, 2 and 3; the build needed
@@ -1309,6 +1312,35 @@ CMAC verification (``cg_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, CMAC in ``t
   of 2; 765 samples); of the CMAC ``JICE_COVER`` lines, all but the error, abort and SG
   mismatch points (``top_cmac_err``, not in that run) and ``jice_fmt_chain.c_cm_res_two``
   hit. The coverage build of zonal-gateway (AES-192 lines of ``cg_cmac``) was not run.
+AES-XTS verification side (chain bench XTS tests, top-level XTS tests; no XTS RTL in the tree)
+  ``make test CONFIG=body-controller
+  TESTS='^(top_xts_dispatch|top_random|top_accept|top_malformed|top_import|top_cmac)$'
+  JOBS=2``: 6 passed, 0 failed (``top_xts_dispatch``: 6 XTS descriptors ``DESC_MALFORMED``
+  with no access, 3 XTS installs ``BAD_USAGE``). ``make test CONFIG=zonal-gateway
+  TESTS='^(top_xts_dispatch|top_random|top_accept|top_malformed|top_import|top_cmac|top_xts_key|top_perf_xts_cts|top_perf_xts_4k_enc)$'
+  JOBS=2``: 6 passed, 3 failed: ``top_xts_key``, ``top_perf_xts_4k_enc`` and
+  ``top_perf_xts_cts`` fail at their start because the bench reads ``XTS_EN`` 0, as they
+  must; ``top_xts_dispatch`` there ran its ``XTS_EN`` = 0 half. The chain bench does not
+  build on this tree alone (the chain unit has no XTS ports here). On a scratch merge with
+  the XTS RTL branches (the configurations' branch, which carries the chain unit, the
+  token generator, the context store and the route side, ``XTS_EN`` = 1 at zonal-gateway;
+  not a commit of the project): ``make test CONFIG=zonal-gateway TESTS='^chain_' JOBS=2``:
+  10 passed, 0 failed (``chain_xts``, ``chain_xts_rel``, ``chain_xts_carry``,
+  ``chain_xts_cts`` and the six import tests); ``make test CONFIG=zonal-gateway
+  TESTS='^(top_xts_dispatch|top_xts_key|top_perf_xts_cts|top_perf_xts_4k_enc|top_perf_xts_4k_dec|top_xts|top_xts_err|top_random)$'
+  JOBS=2``: 5 passed, 3 failed. Passed: ``top_xts_dispatch`` (its ``XTS_EN`` half),
+  ``top_xts_key``, ``top_random`` (25 XTS jobs checked), ``top_perf_xts_4k_enc`` 0.962 and
+  ``top_perf_xts_4k_dec`` 0.953 output beats per cycle (target 0.92). Failed:
+  ``top_perf_xts_cts``: encryption adds 21 cycles for the stolen block (630 against 651
+  cycles, doorbell to completion), decryption 111 (638 against 749), above the target of
+  *L* + 8 = 65; ``top_xts``: every vector (8 of annex B, 113 of the cryptography package,
+  both directions) and the 200 random jobs matched, but all 200 round-trip jobs, which the
+  model and the engine agree on, differ from the first job's input from byte 0 (not yet
+  explained; the round trip's construction in the test is the first suspect, since the
+  model and the engine agree); ``top_xts_err``: "zeroize with XTS jobs queued: no job
+  drained with its pair" (not yet explained). These figures are of the scratch merge, not
+  of a project commit. Not run: the rest of the suite, ``make lint``, ``make elab``,
+  ``make coverage``, ``make accept``.
 
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
