@@ -6,8 +6,8 @@
 //           (hp_*, pass-through of the registered answer) and pushes the key (an import
 //           and an XTS decryption: the inverse-cipher key; a CMAC job also L = H, an XTS
 //           job also Key2 from the H-power word), key size and the policy result (usage,
-//           direction, path, queue, key size) into the response FIFO. A job whose dispatch status is
-//           not ST_OK reads no context: it is accepted only with no context read outstanding
+//           direction, path, queue, key size) into the response FIFO. A job whose dispatch
+//           status is not ST_OK reads no context: it is accepted only with no context read outstanding
 //           and pushes a zero answer itself, so it never sees key bits. The head job leaves
 //           with its answer. The response FIFO writes zeros into each word as it is popped,
 //           so no key stays in its storage after its job has left.

@@ -21,6 +21,7 @@ module tb_secded #(
     parameter int unsigned AES_INV_EN         = 1,
     parameter int unsigned KWRAP_EN           = 1,
     parameter int unsigned CMAC_EN            = 1,
+    parameter int unsigned XTS_EN             = 0,
     parameter int unsigned CHAINS             = 16,
     parameter int unsigned GHASH_LANES        = 4,
     parameter int unsigned GF_MUL_STAGES      = 2,
