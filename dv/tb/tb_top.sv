@@ -250,7 +250,7 @@ module tb_top #(
     cfg.set_params(AXI_DATA_W, AXI_ADDR_W, AXI_ID_W, STRM_DATA_W, AES_UNROLLED, AES_KS_MASK,
                    GHASH_LANES, GF_MUL_STAGES, NUM_CTX, NUM_QUEUES, RD_MAX_OUTSTANDING, JOB_SLOTS,
                    INLINE_FRAMES);
-    cfg.set_algs(KWRAP_EN, CHAINS);
+    cfg.set_algs(KWRAP_EN, CHAINS, XTS_EN);
     cfg.cmac_en = (CMAC_EN != 0);
     cfg.read_plusargs();
     env = new(cfg, ctl, axi, apb, key, axis_in, axis_out);
