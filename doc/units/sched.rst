@@ -521,8 +521,12 @@ Imports are serialized with the key-load port's commands by the key-load sequenc
 * ``imp_req_o`` (level, registered): some queue is eligible but for the import rule, has an
   import at its head, no import is in flight (``imp_busy`` clear) and a slot is free.
   ``imp_gnt_i`` (level, from the sequencer): the sequencer is reserved for an import.
-* A queue whose head is an import is eligible only while ``imp_gnt_i`` is high and
-  ``imp_busy`` is clear. At the take of an import ``imp_busy`` is set (so no import is
+* A queue whose head is an import is eligible only while ``imp_gnt_i`` is high,
+  ``imp_req_o`` is high and ``imp_busy`` is clear (``imp_req_o`` in the take's cycle: the
+  sequencer leaves its reservation in the next cycle when the request it sees is low, so
+  an import taken in a cycle whose registered request had fallen for one cycle, by a slot
+  or a flag that changed, would reach the sequencer after its reservation; the rule was
+  missing and is added). At the take of an import ``imp_busy`` is set (so no import is
   taken in the next cycle either) and ``imp_take_o`` pulses one cycle after the take
   (registered; ``imp_req_o`` is high in that cycle, asserted); ``imp_busy`` clears when the
   import's slot is released. So at most one import is between take and slot release, and

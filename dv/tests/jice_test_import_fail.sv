@@ -19,7 +19,8 @@
 //                zero; every import check of the specification, one at a time (DIR 0, each
 //                flag, TAG_LEN, IV_LEN, SGCNT, AADLEN, AADPTR, DSTPTR, each reserved field,
 //                TGT_CTX equal to CTX and out of range, KEY_SIZE unsupported, USAGE CMAC
-//                (without CMAC_EN; with it, usage CMAC with XPN) and XTS (not built), XTS
+//                (without CMAC_EN; with it, usage CMAC with XPN) and XTS (without XTS_EN;
+//                with it, usage XTS with XPN), XTS
 //                with AES-192, XPN with usage KEK, SSCI without XPN, XPN with KW, BLOB_PTR
 //                above AXI_ADDR_W); with CMAC_EN the blob lengths also of the CMAC row;
 //             3. CTX_INVALID: an import under a context never installed, no blob read;
@@ -27,7 +28,7 @@
 //                read), GCM jobs on a KEK context; a KEK whose policy lacks ALLOW_LA,
 //                ALLOW_DEC or the queue's bit;
 //             5. the key-load port: INSTALL with usage CMAC (without CMAC_EN; with it,
-//                usage CMAC with XPN) or XTS (built by no configuration of this release),
+//                usage CMAC with XPN) or XTS (without XTS_EN; with it, XTS with XPN),
 //                XTS with AES-192, or XPN with usage KEK is answered BAD_USAGE and leaves
 //                the context as it was (its GCM jobs still run with its key).
 //           Every import's completion is checked by the scoreboard (status, phase, BYTES 0,
@@ -320,7 +321,10 @@ class jice_test_import_fail extends jice_test_import_base;
         a.usage = USE_CMAC;
         if (cfg.cmac_en) a.xpn = 1'b1;
       end
-      21: a.usage = USE_XTS;
+      21: begin  // usage XTS: not built, or (XTS_EN) with XPN, which only GCM takes
+        a.usage = USE_XTS;
+        if (cfg.xts_en) a.xpn = 1'b1;
+      end
       22: begin  // XTS with AES-192 (the blob length of an XTS-AES-192 pair has no row)
         if (!cfg.ks_mask[KS_MASK_192]) return 1'b0;
         a.usage    = USE_XTS;
@@ -434,9 +438,13 @@ class jice_test_import_fail extends jice_test_import_base;
       jice_tb_log::error($sformatf(
                          "CMAC install%s answered %s", cfg.cmac_en ? " with XPN" : "", st.name()));
     end
-    env.key.run_cmd(KCMD_INSTALL, c, KS_256, k2, jice_ctx_table::allow_all(), st, t, 1'b0, '0,
-                    USE_XTS);
-    if (st != KRSP_BAD_USAGE) jice_tb_log::error($sformatf("XTS install answered %s", st.name()));
+    // Usage XTS: refused without XTS_EN; with it only together with XPN (GCM only).
+    env.key.run_cmd(KCMD_INSTALL, c, KS_256, k2, jice_ctx_table::allow_all(), st, t, cfg.xts_en,
+                    cfg.xts_en ? jice_ctx_table::rand_salt() : '0, USE_XTS);
+    if (st != KRSP_BAD_USAGE) begin
+      jice_tb_log::error($sformatf(
+                         "XTS install%s answered %s", cfg.xts_en ? " with XPN" : "", st.name()));
+    end
     if (cfg.ks_ok(KS_192)) begin
       env.key.run_cmd(KCMD_INSTALL, c, KS_192, k2, jice_ctx_table::allow_all(), st, t, 1'b0, '0,
                       USE_XTS);

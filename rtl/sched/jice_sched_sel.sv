@@ -122,9 +122,11 @@ module jice_sched_sel
 
   // Eligibility. A queue that is eligible but not fresh keeps its request (so the arbiter
   // keeps its grant and weight count) and is taken one cycle later. An import head needs
-  // the sequencer reserved and no other import in flight; imp_busy_q is set in the cycle
-  // after an import's take, so two imports are never taken back to back either.
-  assign imp_open = imp_gnt_i && !imp_busy_q;
+  // the sequencer reserved, its own registered request high (the sequencer keeps the
+  // reservation into the next cycle only then) and no other import in flight; imp_busy_q
+  // is set in the cycle after an import's take, so two imports are never taken back to
+  // back either.
+  assign imp_open = imp_gnt_i && imp_req_q && !imp_busy_q;
 
   always_comb begin : p_elig
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -232,7 +234,7 @@ module jice_sched_sel
   `JICE_ASSERT(a_no_take_twice, take_o |=> !(take_o && ($past(gnt_idx) == gnt_idx)))
   `JICE_COVER(c_take_b2b, take_o ##1 take_o)
   // Key import serialization.
-  `JICE_ASSERT(a_imp_take_gnt, take_imp |-> imp_gnt_i && !imp_busy_q)
+  `JICE_ASSERT(a_imp_take_gnt, take_imp |-> imp_gnt_i && imp_req_q && !imp_busy_q)
   `JICE_ASSERT(a_imp_take_req, imp_take_o |-> imp_req_o)
   `JICE_ASSERT(a_imp_pause, take_o |-> !$past(take_imp, 1) && !$past(take_imp, 2) && !$past
                             (take_imp, 3) && !$past(take_imp, IMP_PAUSE))

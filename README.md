@@ -3,8 +3,8 @@
 Jerez-ICE is a multi-context AES-GCM and GMAC crypto engine IP in SystemVerilog for
 automotive SoCs: a 128-bit datapath at one block per cycle, AES-128, -192 and -256 keys, up to
 256 key contexts, up to eight descriptor queues over scatter-gather AXI4 DMA, a key-load port,
-key import by AES key wrap (KW and KWP), AES-CMAC message authentication, APB4 registers
-in their own clock domain, and an AXI4-Stream port for inline MACsec frame protection. All
+key import by AES key wrap (KW and KWP), AES-CMAC message authentication, AES-XTS storage
+encryption (zonal-gateway), APB4 registers in their own clock domain, and an AXI4-Stream port for inline MACsec frame protection. All
 variation is by parameters of `jice_top`; two parameter sets ship. The specification is in
 `doc/` (reStructuredText; its index page is "Jerez-ICE specification").
 
@@ -72,6 +72,17 @@ variation is by parameters of `jice_top`; two parameter sets ship. The specifica
   chain path per chain (one buffer or a source SG list) into a four-block buffer per chain,
   so long messages interleave with each other and with GCM jobs; the job completes detached
   from the look-aside output order (specification, "AES-CMAC in the chain unit").
+- AES-XTS (IEEE Std 1619-2018, XTS-AES-128 and -256; descriptor ALG 2), built at
+  zonal-gateway (`XTS_EN` = 1; body-controller leaves it out and ends an XTS descriptor with
+  DESC_MALFORMED): contexts of usage XTS hold Key1 (with its inverse-cipher key) and Key2,
+  installed together over the key-load port or by key import, an install with Key1 equal
+  to Key2 refused (BAD_KEY2, KEY_REFUSED for an import); data units of 512 bytes, 4 KiB or
+  the whole payload with consecutive tweak values; per unit T = E(Key2, i) computed by an
+  XTS chain of the chain unit through the return path up to four units ahead, the
+  multiplication by alpha per block in the token generator, P XOR T into the forward or
+  inverse cipher and T in the companion word for the output XOR; ciphertext stealing in
+  both directions with the last full block's output returned through the chain unit
+  (specification, "AES-XTS: tweak chains and ciphertext stealing").
 - Key import by AES key wrap (NIST SP 800-38F, KW and KWP; descriptor ALG 3 and 4), built
   in both shipped configurations (`KWRAP_EN` = 1; `CHAINS` 16 at zonal-gateway, 4 at
   body-controller): an import descriptor names a KEK context (usage KEK), the wrapped blob
