@@ -38,6 +38,7 @@ class jice_job;
   bit abort_ok;  // in flight during a flush: ABORTED allowed
   // Result
   cpl_t cpl;
+  bytes_t out_got;  // spec.keep_out: the output bytes in memory at completion
   int matched;  // index of the candidate that matched, -1 none
 
   function new(int unsigned id_i, jice_job_spec s);

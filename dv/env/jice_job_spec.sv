@@ -60,6 +60,9 @@ class jice_job_spec;
   // AES-CMAC: the status an independent vector gives a verify.
   status_e exp_status;
   string label;
+  // The destination's output bytes read back at completion into jice_job.out_got, before the
+  // queue sequence frees the job's buffers (for tests that reuse a job's output).
+  bit keep_out;
 
   function new();
     qid        = 0;
@@ -85,6 +88,7 @@ class jice_job_spec;
     du_size    = DU_WHOLE;
     exp_status = ST_OK;
     label      = "";
+    keep_out   = 1'b0;
   endfunction
 
   function bit is_xts();

@@ -241,6 +241,7 @@ class jice_queue_seq;
     if (j.desc.ctrl.irq) n_irq_cpl++;
     if (j.rule != null) axi.remove_rule(j.rule);
     axi.drop_attr(j.id);
+    if (j.spec.keep_out) keep_output(j);
     release_job(j);
     advance_cr();
     n_completed++;
@@ -252,6 +253,17 @@ class jice_queue_seq;
     cr_idx = (cr_idx + 1) & cr_mask();
     if (cr_idx == 0) cr_phase = ~cr_phase;
     cr_seq_done++;
+  endfunction
+
+  // Reads the job's output bytes (payload length, along its destination) into out_got.
+  function void keep_output(jice_job j);
+    longint unsigned a;
+    j.out_got = {};
+    if (j.refs.size() == 0) return;
+    for (int unsigned o = 0; o < j.spec.pld.size(); o++) begin
+      if (!j.refs[0].dst_addr(o, a)) break;
+      j.out_got.push_back(mem.read_byte(a));
+    end
   endfunction
 
   // Frees the job's buffers in the sparse memory.

@@ -143,15 +143,21 @@ class jice_test_xts extends jice_test_base;
     if (n == 0) jice_tb_log::error({"no vector of ", path, " ran"});
   endtask
 
-  // The output bytes of a completed job, read back along its destination.
+  // The output bytes of a completed job as they were in memory at its completion (the queue
+  // sequence frees a job's buffers when it takes the completion, so the job must have been
+  // built with spec.keep_out; reading the destination afterwards gives the fill value).
   function bytes_t output_of(jice_job j);
-    bytes_t          b;
-    longint unsigned a;
-    for (int unsigned o = 0; o < j.spec.pld.size(); o++) begin
-      if (!j.refs[0].dst_addr(o, a)) break;
-      b.push_back(env.mem.read_byte(a));
+    if (!j.spec.keep_out) begin
+      jice_tb_log::error($sformatf("bench: %s was not built with keep_out", j.describe()));
+    end else if (j.out_got.size() != j.spec.pld.size()) begin
+      jice_tb_log::error($sformatf(
+                         "bench: %s kept %0d output bytes of %0d",
+                         j.describe(),
+                         j.out_got.size(),
+                         j.spec.pld.size()
+                         ));
     end
-    return b;
+    return j.out_got;
   endfunction
 
   // n random XTS jobs (a GCM job among every four) and then the round trip of each XTS job
@@ -166,7 +172,9 @@ class jice_test_xts extends jice_test_base;
       if (gcm_ctx.size() > 0 && $urandom_range(3, 0) == 0) begin
         void'(env.build_submit(env.gen.rand_spec()));
       end
-      j = env.build_submit(env.gen.rand_xts_spec());
+      s = env.gen.rand_xts_spec();
+      s.keep_out = 1'b1;
+      j = env.build_submit(s);
       xj.push_back(j);
     end
     env.wait_all();
