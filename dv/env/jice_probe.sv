@@ -5,7 +5,7 @@
 //           (kind, slot), field items taken by the formatter (field, slot), IV-hash port
 //           blocks taken (slot, last) and J0 results, IV-hash products issued on the GHASH
 //           spare lane; while rd_on is set, the jobs taken by the read DMA from the scheduler
-//           (cycle, job slot, destination pointer); while il_on is set, the inline unit's
+//           (cycle, job slot, destination pointer, status); while il_on is set, the inline unit's
 //           MACsec state traffic ("Inline stream unit", ports of jice_stream_check and
 //           jice_ctx): context reads accepted, the RX log lookup one cycle after each (hit
 //           and context), RX next-PN pushes, PN updates taken by the context store and
@@ -22,9 +22,9 @@
 //           All members are static: the bench module writes, the tests read.
 class jice_probe;
 
-  static bit                      on               = 1'b0;
-  static bit                      rd_on            = 1'b0;
-  static longint unsigned         n_cdc_drop       = 0;
+  static bit                      on                                                    = 1'b0;
+  static bit                      rd_on                                                 = 1'b0;
+  static longint unsigned         n_cdc_drop                                            = 0;
   // Per accepted zeroize of one context: cycles from its acceptance on the key-load port to
   // the end of its ZERO operation in the context store (recorded whether or not on is set).
   static longint unsigned         zero_lat    [$];
@@ -51,12 +51,13 @@ class jice_probe;
   static longint unsigned         rj_cyc      [$];
   static int unsigned             rj_slot     [$];
   static logic            [ 63:0] rj_dst      [$];
+  static status_e                 rj_st       [$];  // the job's status at its dispatch
   // Inline MACsec state (while il_on): context reads of the inline unit accepted (cycle t,
   // read index), the RX log lookup registered for each in t + 1 (hit, lookup context), RX
   // pushes (cycle, context, value), PN updates taken by the context store (cycle, index, 1
   // for the RX next PN) and their write pulses (il_upd_done_o), INSTALL operations taken by
   // the context store (cycle, index), key-load commands accepted (cycle, command, index).
-  static bit                      il_on            = 1'b0;
+  static bit                      il_on                                                 = 1'b0;
   static longint unsigned         rd_cyc      [$];
   static int unsigned             rd_ctx      [$];
   static bit                      look_hit    [$];
@@ -83,7 +84,7 @@ class jice_probe;
   // Key import (while imp_on): return tokens of the chain unit accepted by the AES (cycle,
   // direction, chain), rises of the key-load port's ready (cycle), and the sequencer's
   // imp_done pulses (cycle; recorded where the bench can see the pulse).
-  static bit                      imp_on           = 1'b0;
+  static bit                      imp_on                                                = 1'b0;
   static longint unsigned         ret_cyc     [$];
   static aes_dir_e                ret_dir     [$];
   static int unsigned             ret_chain   [$];
@@ -109,6 +110,7 @@ class jice_probe;
     rj_cyc.delete();
     rj_slot.delete();
     rj_dst.delete();
+    rj_st.delete();
   endfunction
 
   // Index of the latest job taken by the read DMA with destination pointer dst (the low

@@ -92,6 +92,7 @@ module jice_tb_probe (
       jice_probe::rj_cyc.push_back(tb_top.ctl.cycle);
       jice_probe::rj_slot.push_back(int'(tb_top.u_dut.u_rdma.job_i.slot));
       jice_probe::rj_dst.push_back(64'(tb_top.u_dut.u_rdma.job_i.dst_ptr));
+      jice_probe::rj_st.push_back(tb_top.u_dut.u_rdma.job_i.status);
     end
     if (jice_probe::on && tb_top.ctl.rst_n === 1'b1) begin
       if (tb_top.u_dut.u_fmt.tok_valid_o && tb_top.u_dut.u_fmt.tok_ready_i &&

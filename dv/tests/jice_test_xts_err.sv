@@ -175,35 +175,108 @@ class jice_test_xts_err extends jice_test_flush;
     env.wait_all();
   endtask
 
-  // Zeroize of XTS context c with jobs of it queued on every queue.
-  task zeroize_queued();
-    int unsigned            c;
-    jice_ctx_info_t         inv;
-    jice_job                jl      [$];
-    jice_job_spec           s;
-    krsp_e                  st;
-    logic           [255:0] k1;
-    logic           [255:0] k2;
-    bit                     inv_seen[int unsigned];
-    int unsigned            n_old;
-    c   = x.xts_ctx[x.xts_ctx.size()-1];
-    inv = env.ctxs.get(cfg.num_ctx);  // a context the table spare holds: invalid, zero
-    for (int unsigned k = 0; k < 16; k++) begin
-      s       = env.gen.rand_xts_spec(k % cfg.num_queues);
-      s.ctx   = c;
-      s.label = "queued at a zeroize";
-      jl.push_back(env.build_submit(s));
+  // Index of the read DMA's record of job j (the first with its destination pointer taken
+  // since its doorbell; a freed buffer may serve a later job), or -1.
+  function int disp_of(jice_job j);
+    logic [63:0] m;
+    m = (cfg.axi_addr_w >= 64) ? '1 : ((64'h1 << cfg.axi_addr_w) - 64'h1);
+    foreach (jice_probe::rj_dst[k]) begin
+      if (jice_probe::rj_cyc[k] >= j.doorbell_start &&
+          (jice_probe::rj_dst[k] & m) == (j.desc.dst_ptr & m))
+        return k;
     end
-    repeat ($urandom_range(400, 50)) @(posedge env.ctl.clk);
+    return -1;
+  endfunction
+
+  // Jobs of l dispatched (taken by the read DMA) with status OK and not yet completed.
+  function int unsigned n_in_flight(jice_job l[$]);
+    int unsigned n;
+    int          d;
+    n = 0;
+    foreach (l[k]) begin
+      if (!l[k].submitted || l[k].completed) continue;
+      d = disp_of(l[k]);
+      if (d >= 0 && jice_probe::rj_st[d] == ST_OK) n++;
+    end
+    return n;
+  endfunction
+
+  // Zeroize of XTS context c with jobs of it in flight, queued and submitted during its
+  // drain ("Drain interlock" of the context store; "End of an XTS chain" of the XTS unit):
+  // a job dispatched before the zeroize cleared the context's valid flag completes with its
+  // pair (the drain waits for it); a job dispatched after ends CTX_INVALID at dispatch.
+  // Wave A, one long job per queue, is zeroized once at least two of its jobs are dispatched
+  // and still running (slow reads keep them so); wave B is submitted during the zeroize,
+  // wave C after its response. The read DMA's job port gives each job's dispatch cycle and
+  // status; the scheduler takes a job at least 6 cycles before the read DMA ("Latency and
+  // throughput" of the scheduler) and gives CTX_INVALID to takes from 3 cycles after the
+  // zeroize's acceptance (check cycle, valid flop, take flag).
+  task zeroize_queued();
+    int unsigned             c;
+    jice_ctx_info_t          inv;
+    jice_job                 jl          [$];
+    jice_job                 wa          [$];
+    jice_job_spec            s;
+    krsp_e                   st;
+    logic            [255:0] k1;
+    logic            [255:0] k2;
+    bit                      inv_seen    [int unsigned];
+    int unsigned             n_old;
+    int unsigned             n_fly;
+    int unsigned             n_inv_drain;
+    int unsigned             rd_lat0;
+    int unsigned             nb;
+    int                      d;
+    longint unsigned         t0;
+    longint unsigned         acc;
+    longint unsigned         rsp;
+    longint unsigned         r;
+    string                   w;
+    status_e                 ds;
+    status_e                 es;
+    phase_e                  ep;
+    c              = x.xts_ctx[x.xts_ctx.size()-1];
+    inv            = env.ctxs.get(cfg.num_ctx);  // a context the table spare holds: invalid, zero
+    rd_lat0        = env.axi.rd_lat;
+    env.axi.rd_lat = cfg.rd_lat + 200;
+    jice_probe::clear();
+    jice_probe::rd_on = 1'b1;
+    for (int unsigned k = 0; k < cfg.num_queues; k++) begin
+      s       = env.gen.rand_xts_spec(k);
+      s.ctx   = c;
+      s.label = "in flight at a zeroize";
+      wa.push_back(env.build_submit(s));
+    end
+    jl = wa;
+    t0 = env.ctl.cycle;
+    while (n_in_flight(wa) < 2 && env.ctl.cycle - t0 < 50_000) @(posedge env.ctl.clk);
     foreach (jl[k]) if (!jl[k].completed) env.gen.add_cand(jl[k], inv, -1);
     env.gen.extra_cand[c] = inv;
-    env.gen.extra_tag[c]  = -1;
-    env.zeroize(c);
+    env.gen.extra_tag[c] = -1;
+    nb = 0;
+    fork
+      env.key.run_cmd(KCMD_ZEROIZE, c, KS_128, '0, '0, st, acc);
+      begin
+        // Wave B: while the zeroize waits for its drain.
+        repeat (4) @(posedge env.ctl.clk);
+        for (int unsigned k = 0; k < cfg.num_queues; k++) begin
+          s       = env.gen.rand_xts_spec(k);
+          s.ctx   = c;
+          s.label = "submitted during a zeroize";
+          jl.push_back(env.build_submit(s));
+          nb++;
+        end
+      end
+    join
+    rsp = env.ctl.cycle;
+    env.cov.sample_key(KCMD_ZEROIZE, st);
+    if (st == KRSP_DONE) env.ctxs.zeroized(c);
+    else jice_tb_log::error($sformatf("zeroize of XTS context %0d: %s", c, st.name()));
     env.gen.extra_cand.delete(c);
     env.gen.extra_tag.delete(c);
     x.xts_ctx.delete(x.xts_ctx.size() - 1);
     env.gen.xts_pool = x.xts_ctx;
-    // After the response: CTX_INVALID.
+    // Wave C, after the response: CTX_INVALID.
     for (int unsigned k = 0; k < 4; k++) begin
       s       = env.gen.rand_xts_spec();
       s.ctx   = c;
@@ -211,7 +284,58 @@ class jice_test_xts_err extends jice_test_flush;
       jl.push_back(env.build_submit(s));
     end
     env.wait_all();
-    n_old = 0;
+    env.axi.rd_lat = rd_lat0;
+    jice_probe::rd_on = 1'b0;
+    jice_tb_log::info(
+        $sformatf(
+        "zeroize of XTS context %0d: accepted in cycle %0d, response in cycle %0d", c, acc, rsp));
+    // Each job's end against the rule, by its dispatch.
+    n_old       = 0;
+    n_fly       = 0;
+    n_inv_drain = 0;
+    foreach (jl[k]) begin
+      if (!jl[k].completed) continue;
+      d = disp_of(jl[k]);
+      if (d < 0) begin
+        jice_tb_log::error($sformatf("%s: no dispatch to the read DMA recorded", jl[k].describe()));
+        continue;
+      end
+      r = jice_probe::rj_cyc[d];
+      ds = jice_probe::rj_st[d];
+      es = jl[k].cpl.status;
+      ep = jl[k].cpl.err_phase;
+      w = $sformatf(
+          "%s: dispatched in cycle %0d (zeroize accepted %0d, response %0d) with %s",
+          jl[k].describe(),
+          r,
+          acc,
+          rsp,
+          ds.name()
+      );
+      w = $sformatf("%s, ended %s phase %s", w, es.name(), ep.name());
+      jice_tb_log::info(w);
+      if (jice_probe::rj_st[d] == ST_OK) begin
+        if (jl[k].cpl.status != ST_OK || jl[k].matched != 0) begin
+          jice_tb_log::error(
+              {w, ": dispatched with its pair, must complete with it (drain interlock)"});
+        end
+        if (r > rsp)
+          jice_tb_log::error({w, ": dispatched with its pair after the zeroize response"});
+        if (r < acc && jl[k].done_cycle > acc) n_fly++;
+      end else if (jice_probe::rj_st[d] == ST_CTX_INVALID) begin
+        if (jl[k].cpl.status != ST_CTX_INVALID) begin
+          jice_tb_log::error({w, ": CTX_INVALID at dispatch, must end CTX_INVALID"});
+        end
+        if (r < acc + 9) begin
+          jice_tb_log::error(
+              {w, ": CTX_INVALID for a take before the zeroize cleared the valid flag"});
+        end
+        if (r < rsp) n_inv_drain++;
+      end else begin
+        jice_tb_log::error({w, ": unexpected status at dispatch"});
+      end
+    end
+    // Per queue, never the pair after a CTX_INVALID.
     foreach (jl[k]) begin
       if (!jl[k].completed) continue;
       if (jl[k].cpl.status == ST_CTX_INVALID) inv_seen[jl[k].spec.qid] = 1'b1;
@@ -223,10 +347,27 @@ class jice_test_xts_err extends jice_test_flush;
                            ));
       end else n_old++;
     end
+    // The case this checks must have been created.
+    if (n_fly == 0) begin
+      jice_tb_log::error(
+          "zeroize with XTS jobs queued: no job was dispatched with its pair before the zeroize and still in flight at it");
+    end
     if (n_old == 0)
       jice_tb_log::error("zeroize with XTS jobs queued: no job drained with its pair");
     jice_tb_log::info($sformatf(
-                      "zeroize of XTS context %0d: %0d of 16 queued jobs drained", c, n_old));
+                      "zeroize of XTS context %0d: %0d jobs drained with the pair (%0d in flight at the acceptance), %0d CTX_INVALID at a dispatch during the drain, of %0d",
+                      c,
+                      n_old,
+                      n_fly,
+                      n_inv_drain,
+                      jl.size()
+                      ));
+    if (jice_probe::zero_lat.size() > 0) begin
+      jice_tb_log::info($sformatf(
+                        "zeroize acceptance to its ZERO operation: %0d cycles",
+                        jice_probe::zero_lat[jice_probe::zero_lat.size()-1]
+                        ));
+    end
     // A new pair on the context.
     x.rand_pair(env.ctxs.get(x.xts_ctx[0]).state.key_size, k1, k2);
     env.install_xts(c, env.ctxs.get(x.xts_ctx[0]).state.key_size, k1, k2, st);
