@@ -13,9 +13,13 @@
 //           - random XTS jobs (+JOBS=N, default 200): lengths 16 bytes to +max_len (9 KiB by
 //             default) in every unit size, both directions, tweak values that carry and
 //             wrap, SG lists, on every queue, mixed with random GCM jobs on GCM contexts;
-//           - round trips: the output of each random XTS job of the last pass, read back from
-//             memory, decrypted (or encrypted) again on its context with its tweak and unit
-//             size, must give the job's input (the published output of the second job).
+//           - round trips: the output of each random XTS job of the last pass, as it was in
+//             memory at the job's completion (spec.keep_out: the queue sequence frees the
+//             buffers then), decrypted (or encrypted) again on its context with its tweak and
+//             unit size, must give the job's input (the published output of the second job).
+//             A round trip shows that the two directions are inverse; a unit tweak schedule
+//             wrong the same way in both would pass it: the multi-unit cryptography vectors
+//             check the schedule.
 class jice_test_xts extends jice_test_base;
 
   int unsigned xts_ctx[$];

@@ -12,10 +12,13 @@
 //             a random byte; the data write), SLVERR and DECERR, each job checked against the
 //             model; an error of a phase XTS has no access in (IV, expected tag, tag write)
 //             must not be injectable;
-//           - zeroize of an XTS context with jobs of it queued on every queue: every job of
-//             the context ends with its pair (dispatched before the zeroize) or CTX_INVALID,
-//             per queue never the pair after a CTX_INVALID, at least one drained; jobs after
-//             the response CTX_INVALID; then a new pair works;
+//           - zeroize of an XTS context with jobs of it in flight (one per queue, slow reads,
+//             the zeroize issued once two are dispatched and running), jobs submitted during
+//             its drain and after its response: by the read DMA's record of each job's
+//             dispatch (cycle, status), a job dispatched with its pair ends with it (drain
+//             interlock), one dispatched CTX_INVALID ends so and never at a take before the
+//             zeroize could clear the valid flag; per queue never the pair after a
+//             CTX_INVALID; at least one job in flight at the acceptance; then a new pair works;
 //           - stop and flush of a queue (jice_test_flush) with long XTS jobs of several data
 //             units, the read of one payload byte held in the middle of the first job until
 //             the flush, so that it is aborted mid-unit, on two queues, with GCM jobs on the
