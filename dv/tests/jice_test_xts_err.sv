@@ -352,13 +352,19 @@ class jice_test_xts_err extends jice_test_flush;
     end
     // The case this checks must have been created.
     if (n_fly == 0) begin
-      jice_tb_log::error(
-          "zeroize with XTS jobs queued: no job was dispatched with its pair before the zeroize and still in flight at it");
+      jice_tb_log::error({
+                         "zeroize with XTS jobs queued: no job dispatched with its pair ",
+                         "before the zeroize and still in flight at it"
+                         });
     end
     if (n_old == 0)
       jice_tb_log::error("zeroize with XTS jobs queued: no job drained with its pair");
     jice_tb_log::info($sformatf(
-                      "zeroize of XTS context %0d: %0d jobs drained with the pair (%0d in flight at the acceptance), %0d CTX_INVALID at a dispatch during the drain, of %0d",
+                      {
+                        "zeroize of XTS context %0d: %0d jobs drained with the pair (%0d in ",
+                        "flight at the acceptance), %0d CTX_INVALID at a dispatch during the ",
+                        "drain, of %0d"
+                      },
                       c,
                       n_old,
                       n_fly,
