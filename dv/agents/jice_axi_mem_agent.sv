@@ -2,8 +2,9 @@
 // Function: answers jice_top's AXI4 master from a sparse memory (jice_model_pkg's
 //           jice_mem_model). Reads: AR accepted with random backpressure, each burst answered
 //           after rd_lat (+ 0..rd_jitter) cycles; R beats of different IDs reordered and
-//           interleaved (reorder percent of the beats switch to another ready burst), beats of
-//           one ID in order; random gaps in RVALID. Writes: AW and W accepted independently
+//           interleaved (reorder percent of the beats switch to another ready burst; a new
+//           burst is a random ready one, or with reorder 0 the oldest), beats of one ID in
+//           order; random gaps in RVALID. Writes: AW and W accepted independently
 //           with random backpressure (W may come before its AW), bursts paired with AWs in
 //           order, the strobed bytes written when the burst is answered OKAY, B after 1..b_lat
 //           cycles, B of different IDs in any order. Error rules (jice_axi_err_rule) answer
@@ -360,7 +361,11 @@ class jice_axi_mem_agent;
     end else begin
       b = null;
       foreach (rd_q[k]) if (rd_eligible(k)) cand.push_back(k);
-      if (cand.size() > 0) b = rd_q[cand[$urandom_range(cand.size()-1, 0)]];
+      // With reorder 0 the oldest ready burst (the performance setting: in order);
+      // otherwise a random one of them.
+      if (cand.size() > 0) begin
+        b = rd_q[(reorder == 0) ? cand[0] : cand[$urandom_range(cand.size()-1, 0)]];
+      end
       if (rd_cur != null && b == null) b = rd_cur;
     end
     if (b == null || !chance(r_rate)) begin

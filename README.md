@@ -204,6 +204,13 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | `.ci/run` (`make ci`) with key import built, both configurations | pass | 538 passed, 0 failed (lint 6, elab 2, formal 39, tests 173, coverage 288, mutants 30); about 58 minutes on a clean clone with an empty HOME, beside a layout run (commit 7c60eba) | `.ci/run` |
 | AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 | `make test TESTS='^top_perf_la_4k$'` |
 | 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | 9.65 (release commit fcb057d); 9.85 with key import built (commit b825dde: the scheduler's ring-order completions and import checks) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
+| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 8.67 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
+| the same with 64-byte messages | <= 20 cycles/completion | 16.25 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
+| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
+| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,118 against 15,771 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
+| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 10.23 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
+| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.962 / 0.953 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc|dec)$'` |
+| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | CTS_FIG | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
 | inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | ICV after the last payload beat | <= 16 cycles | 7 (64-byte frames), 9 (1,518-byte frames) | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | inline 64-byte frames / 1,518-byte frames | one per 13 cycles / >= 0.92 egress beats per cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
@@ -233,29 +240,30 @@ was made on).
 One list: features not built, missed targets, failing tests and known weaknesses, a line and
 a reason each.
 
-- **AES-XTS not built (next release):** specified ("Chain unit and return path", the XTS
-  page and the sections marked "Specified; not yet built in RTL"), not in the RTL.
-  `jice_top` has no `XTS_EN` parameter and gives the scheduler 0; CFG2 reads XTS_EN 0 in
-  both configurations; a descriptor with ALG 2 ends with DESC_MALFORMED, as does an import
-  whose target usage is XTS; a key-load INSTALL with usage XTS is answered BAD_USAGE. The
-  chain unit builds import and CMAC chains, no XTS tweak chains. Without XTS no install is
-  ever refused for Key1 equal to Key2, so the response BAD_KEY2 and the status KEY_REFUSED
-  are defined but never given. The XTS reference model
-  (`dv/model/jice_xts_ref.sv`, with ciphertext stealing), its vectors (IEEE Std 1619-2018
-  annex vectors typed in, and the cryptography package's XTS through
-  `dv/tests/gen_xts.py`) and the tests `top_xts` and `top_xts_err` are written; the model
-  passes `model_selftest` on both vector files, and the two tests stand commented out in
-  `dv/tests/suite.txt` until XTS is built (run now, they fail: XTS_EN reads 0).
-- **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the CMAC cover points
-  of the chain, tag and write DMA units are not yet in the coverage plan
-  (`dv/coverage/cover_points.txt`), and no synthesis of a build with `CMAC_EN` has been run
-  (the CMAC page's timing is the design's expectation); the CMAC page's known limitations
-  hold (a job waiting for a free chain holds the look-aside token generator; the jobs of a
-  queue behind a long CMAC job complete after it). With `CMAC_EN` the 64-byte GCM target's
-  margin is smaller: `top_perf_la_64b` measures 9.86 cycles per completion against 10 (9.65
-  on the release commit, without CMAC); the cause was not analysed. Inline frames on a
-  context of usage CMAC (refused with POLICY_DENIED by the usage check) are not tested at
-  the top level (`top_il_usage` uses KEK contexts).
+- **AES-XTS, built at zonal-gateway (`XTS_EN` = 1), limits and gaps:** body-controller
+  does not build it (`XTS_EN` = 0: an XTS descriptor ends DESC_MALFORMED, an XTS install
+  BAD_USAGE; `top_xts_dispatch` checks both). CTS_KNOWN The XTS page's known limitations
+  hold: ciphertext stealing holds the look-aside token generator for one AES round trip
+  at the end of such a job; XTS jobs shorter than about 64 blocks back to back wait for
+  their first tweak; a third XTS job waits in the J0 stage while both tweak buffers are
+  held. The chain unit does not see the token generator's stealing return token, so the
+  generator releases an XTS job only after that return is back (an abort or read error in
+  XC2 waits for it; asserted). The zeroize remanence scan does not yet read the key-load
+  sequencer's Key2 register (zeroed with the key, asserted). No synthesis of the whole
+  engine with XTS has been run: `make synth-unit UNIT=jice_fmt CONFIG=zonal-gateway`
+  (formatter with the chain unit, CMAC and XTS) meets 2 ns at the slow corner (74,982
+  cells, worst setup slack +418.6 ps, the worst register-to-register path +923.1 ps);
+  the other units with XTS changes (context store, scheduler, route stage) were not
+  synthesized with it. `make accept` with the XTS and CMAC jobs of its mix was not run.
+- **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the CMAC page's known
+  limitations hold (a job waiting for a free chain holds the look-aside token generator;
+  the jobs of a queue behind a long CMAC job complete after it). With CMAC and XTS built
+  the 64-byte GCM target's margin is small: `top_perf_la_64b` measures 9.86 cycles per
+  completion against 10 (9.65 on the release commit); the cause was not analysed.
+  `make accept` (10,000 GCM jobs with 2,500 CMAC jobs per configuration) was not run; the
+  CI-sized `top_accept` runs 15 CMAC jobs beside its 60 GCM jobs. The CMAC page's
+  `top_cmac_rekey` cannot see dispatch, so a job queued before an install and read after
+  its acceptance may use either key in that test.
 - **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
   `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb) and for `jice_regs`
   (11,706 cells, setup +910.7 / +1,136.9 ps, hold +102.9 / +46.6 ps) and `jice_wdma` (21,124
@@ -280,19 +288,23 @@ a reason each.
   routed) and `jice_regs`: passed (11,722 cells, area 1,548 um^2, setup +907.0 / +1,136.9
   ps, hold +101.3 / +44.2 ps, no DRC violation, every net routed); `jice_fmt` was stopped
   at the start of detailed routing to free the host for the CI run, and `jice_wdma` did not
-  start. `jice_route`, `jice_outseq` and
+  start. A fifth run on a copy of fcb057d, `make pnr CONFIG=body-controller UNIT="jice_fmt
+  jice_wdma jice_tag"`: `jice_fmt` was killed (signal 9, out of memory at 7.1 GB peak) in
+  detailed routing after 44 minutes, beside the session's simulation builds; LAYOUT_WDMA
+  `jice_route`, `jice_outseq` and
   `jice_regs` have layouts of the release commit; the other nine units do not. The release
   check of the requirement is therefore not met.
-- **AES inverse cipher used by key import only:** the chain unit's unwrap steps are the only
-  inverse tokens (CMAC runs the forward cipher; XTS, the other user, is not built); the
-  top-level import tests (`top_import`, `top_import_fail`, `top_import_traffic`,
-  `top_import_err`, `top_perf_import`) run the inverse cipher through `jice_top`, and the AES unit bench tests
-  it alone (`aes_fips_inv`, `aes_random_inv`, `aes_reset_inv`, both configurations). The
-  inverse-cipher key of every install goes from the AES unit's output through the route
+- **AES inverse cipher, users and layout:** the key import's unwrap steps and XTS
+  decryption are the inverse tokens (CMAC runs the forward cipher); the top-level import
+  tests (`top_import`, `top_import_fail`, `top_import_traffic`, `top_import_err`,
+  `top_perf_import`) and the XTS decryption tests (`top_xts`, `top_xts_err`,
+  `top_perf_xts_4k_dec`, zonal-gateway) run it through `jice_top`, and the AES unit bench
+  tests it alone (`aes_fips_inv`, `aes_random_inv`, `aes_reset_inv`, both configurations).
+  The inverse-cipher key of every install goes from the AES unit's output through the route
   stage into the context store. The unit with the inverse cipher is synthesized alone at
   zonal-gateway (`make synth-unit UNIT=jice_aes CONFIG=zonal-gateway`: 213,586 cells,
-  +995.8 ps, against 169,489 cells forward-only) but not laid out (the `jice_aes` layout figures
-  are from before it).
+  +995.8 ps, against 169,489 cells forward-only) but not laid out (the `jice_aes` layout
+  figures are from before it).
 - **PN recovery bypass reached at one timing only:** `top_il_xpn_inflight`'s bypass cases
   (a frame recovered again after its wait, a new frame of its context checked in the next
   cycle) hit the bypass of `jice_stream_pnrec.sv` at one TREADY offset of the 65 swept per
@@ -357,18 +369,24 @@ a reason each.
   the random rounds of `top_il_pn_raise` never move the lowest acceptable PN across a
   multiple of 2^31 (only its directed held-verdict case tests a raise's effect on an XPN
   recovery).
-- **Next-release features specified, not built:** AES-XTS (item above); of key import and
-  AES-CMAC everything is built. The sections marked "Specified; not yet built in RTL" in
-  the formats, registers, interfaces, integration and unit pages say which part of each is
-  not built; `sw/` has the key import's driver functions (`jice_import_post`,
-  `jice_import_blob_len`, `jice_algs_get`; compiled by `make lint`, not run by any test) but
-  none for CMAC or XTS (the integration guide's "Next release" section lists them).
-- **Safety mechanisms not built (next release), except the code cells:** the SECDED (Hsiao)
+- **Next-release features, driver:** of key import, AES-CMAC and AES-XTS everything is
+  built; the sections still marked "Specified; not yet built in RTL" in the formats,
+  registers, interfaces, integration and unit pages belong to the safety mechanisms (item
+  below). `sw/` has the key import's and XTS's driver functions (`jice_import_post`,
+  `jice_import_blob_len`, `jice_algs_get`, `jice_xts_post`, `jice_xts_tweak_add`; compiled
+  by `make lint`, not run by any test) but none for CMAC jobs (`jice_desc_post` with its
+  ALG field posts them; the integration guide lists the fields).
+- **Safety mechanisms not built (next release), except the code cells:** specified in full
+  (specification, "Safety mechanisms: ECC, error handling, scrubbing and diagnostics":
+  array classes, widths and macro mapping, read latency, error handling per class, FAULT
+  state, write-back and scrubbing, injection, key-load port parity, registers and pins,
+  test plan), with its open points listed on that page. The SECDED (Hsiao)
   encoder and decoder (`jice_secded_enc`, `jice_secded_dec`, specification "Common cells",
   "SECDED code cells") and the RAM wrappers' `ECC` and `OUT_REG` options are built and
   verified by the `secded` bench (`secded_encode`, `secded_single`, `secded_double`,
   `secded_ram`, both configurations, against an independent model and a Python-generated
-  vector file) and by SymbiYosys proofs at 8, 64, 72 and 130 bits (`make formal`); every
+  vector file) and by SymbiYosys proofs at 8, 64, 72 and 130 bits (`make formal`); the two
+  wrappers share one code and output stage (`jice_ram_ecc`); every
   array of the engine is still instantiated with `ECC` = 0, so no stored bit is protected
   yet. Not built: error handling per array class (ECC_ERR, context FAULT), scrubbing,
   error injection, correctable counters, alarm pins and the key-load port's parity. The
