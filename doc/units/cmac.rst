@@ -571,7 +571,8 @@ Cover points
 
 As built (``JICE_COVER``; listed in ``dv/coverage/cover_points.txt`` with those of the MAC
 writer ``jice_wdma_macw``, the route stage's ``mac_c`` and the scheduler's ``c_cmac_ok``, so
-``make coverage`` requires each of them in both configurations): ``jice_fmt_chain``:
+``make coverage`` requires each of them in both configurations, except ``c_cm_abort_load``,
+which no test reaches at body-controller and which is not listed): ``jice_fmt_chain``:
 ``c_cm_gen``, ``c_cm_ver``, ``c_cm_two_ready``, ``c_cm_err_pld``, ``c_cm_err_sg``, ``c_cm_err_tag``,
 ``c_cm_abort_load``, ``c_cm_abort_run``, ``c_cm_kill_tok``, ``c_cm_sgm``, ``c_cm_endw_tok``,
 ``c_cm_res_two``; ``jice_fmt_chain_cmac``: ``c_byp`` (bypass fold), ``c_fold_late`` (a fold

@@ -1,17 +1,18 @@
 AES-XTS: tweak chains and ciphertext stealing
 =============================================
 
-Built in RTL: the chain unit's part, "Tweak chains" below (``rtl/fmt/jice_fmt_chain_xts.sv``
-and its hooks in ``jice_fmt_chain``, with the chain unit's parameter ``XTS_EN``), and the
-formatter's job side: the intake's key choice, the J0 stage's XTS open, the token
-generator's XTS states (``jice_fmt_la_xts``) and the wiring of ``xopen_*``, ``xtw_*`` and
-``xrel_*`` inside ``jice_fmt``, with the parameter ``XTS_EN`` of ``jice_fmt`` (default 0);
-"As built" notes in "Tweak chains" and "Token generator: XTS states". Built also: the
-route stage's part ("Route stage for XTS tokens" below), the ``jice_top`` parameter
-``XTS_EN`` (given to the formatter, the scheduler and the context store) and the driver's
-``jice_xts_post`` (:doc:`../integration`). The XTS top-level tests are not yet in the
-suite. Specified; not yet built in RTL: everything else on this page, unless its unit's
-page says it is built.
+Built in RTL (zonal-gateway, ``XTS_EN`` = 1): the chain unit's part, "Tweak chains" below
+(``rtl/fmt/jice_fmt_chain_xts.sv`` and its hooks in ``jice_fmt_chain``); the formatter's
+job side: the intake's key choice, the J0 stage's XTS open, the token generator's XTS
+states (``jice_fmt_la_xts``) and the wiring of ``xopen_*``, ``xtw_*`` and ``xrel_*`` inside
+``jice_fmt``; the route stage's part ("Route stage for XTS tokens" below); the context
+store's XTS install and Key1 = Key2 refusal and the scheduler's XTS descriptor checks
+(:doc:`ctx`, :doc:`sched`); the ``jice_top`` parameter ``XTS_EN`` and the driver's
+``jice_xts_post`` (:doc:`../integration`). "As built" notes where the RTL differs in
+detail. Tested through ``jice_top`` by ``top_xts``, ``top_xts_err``, ``top_xts_key``,
+``top_xts_dispatch``, the ``top_perf_xts_*`` targets and the XTS jobs of ``top_random`` and
+``top_accept``, and in the chain unit bench by ``chain_xts``, ``chain_xts_rel``,
+``chain_xts_carry`` and ``chain_xts_cts`` (:doc:`../verification`).
 
 AES-XTS jobs (descriptor ALG 2, ``ALG_XTS``) encrypt or decrypt a payload of one or more
 data units with XTS-AES-128 or XTS-AES-256 as IEEE Std 1619-2018, "IEEE Standard for

@@ -261,9 +261,11 @@ a reason each.
   the 64-byte GCM target's margin is small: `top_perf_la_64b` measures 9.86 cycles per
   completion against 10 (9.65 on the release commit); the cause was not analysed.
   `make accept` (10,000 GCM jobs with 2,500 CMAC jobs per configuration) was not run; the
-  CI-sized `top_accept` runs 15 CMAC jobs beside its 60 GCM jobs. The CMAC page's
-  `top_cmac_rekey` cannot see dispatch, so a job queued before an install and read after
-  its acceptance may use either key in that test.
+  CI-sized `top_accept` runs 15 CMAC jobs beside its 60 GCM jobs. The cover point
+  `jice_fmt_chain.c_cm_abort_load` (a CMAC chain aborted before its first step) is reached
+  by no test at body-controller and is not in the coverage plan; every other CMAC cover
+  point is required. `top_cmac_rekey` cannot see dispatch, so a job queued before an
+  install and read after its acceptance may use either key in that test.
 - **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
   `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb) and for `jice_regs`
   (11,706 cells, setup +910.7 / +1,136.9 ps, hold +102.9 / +46.6 ps) and `jice_wdma` (21,124
