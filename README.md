@@ -202,15 +202,15 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 |---|---|---|---|
 | `make ci`, both configurations | pass, about half an hour | 399 passed, 0 failed (lint 6, elab 2, formal 7, tests 133, coverage 221, mutants 30); 29 min 48 s on a clean clone with an empty HOME (release commit fcb057d, other release checks beside it) | `.ci/run` (calls `make ci`) |
 | `.ci/run` (`make ci`) with key import built, both configurations | pass | 538 passed, 0 failed (lint 6, elab 2, formal 39, tests 173, coverage 288, mutants 30); about 58 minutes on a clean clone with an empty HOME, beside a layout run (commit 7c60eba) | `.ci/run` |
-| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 | `make test TESTS='^top_perf_la_4k$'` |
-| 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | 9.65 (release commit fcb057d); 9.85 with key import built (commit b825dde: the scheduler's ring-order completions and import checks) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
-| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 8.67 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
-| the same with 64-byte messages | <= 20 cycles/completion | 16.25 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
-| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
-| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,118 against 15,771 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
-| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 10.23 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
-| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.962 / 0.953 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc|dec)$'` |
-| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | CTS_FIG | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
+| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 (release commit fcb057d); 0.979 with CMAC and XTS built and the memory model's in-order read setting | `make test TESTS='^top_perf_la_4k$'` |
+| 64-byte jobs, 16-byte AAD, new key each job, eight queues | <= 10 cycles/completion | 9.65 (release commit fcb057d); 9.85 with key import built (commit b825dde: the scheduler's ring-order completions and import checks); 9.44 with CMAC and XTS built (9.86 before the memory model's in-order read setting was fixed) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
+| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 7.47 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
+| the same with 64-byte messages | <= 20 cycles/completion | 15.93 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
+| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,774 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
+| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,113 against 15,770 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
+| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.82 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
+| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.959 / 0.959 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc|dec)$'` |
+| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | not met: encryption 59, decryption 69 cycles added (4,096 bytes 461, 4,095 bytes 530 cycles); listed in `dv/tests/known_failures.txt` | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
 | inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | ICV after the last payload beat | <= 16 cycles | 7 (64-byte frames), 9 (1,518-byte frames) | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | inline 64-byte frames / 1,518-byte frames | one per 13 cycles / >= 0.92 egress beats per cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
@@ -242,7 +242,15 @@ a reason each.
 
 - **AES-XTS, built at zonal-gateway (`XTS_EN` = 1), limits and gaps:** body-controller
   does not build it (`XTS_EN` = 0: an XTS descriptor ends DESC_MALFORMED, an XTS install
-  BAD_USAGE; `top_xts_dispatch` checks both). CTS_KNOWN The XTS page's known limitations
+  BAD_USAGE; `top_xts_dispatch` checks both). Target missed, first attempt: a 4 KiB unit ending in a stolen block adds 69
+  cycles in decryption against the target of AES latency + 8 = 65 (`top_perf_xts_cts`,
+  listed in `dv/tests/known_failures.txt`; encryption adds 59). Probes in the token
+  generator, route stage and output sequencer show the stealing path itself at the
+  specification's L + 4 = 61 cycles in both directions; the rest of the figure is the
+  memory model's random write-response latency (1 to 12 cycles) and the order of the
+  job's read returns, which the measurement does not separate. (The memory model's
+  performance setting picked a random ready burst instead of the oldest; fixed, which
+  moved this figure from 111 to 69 and the 64-byte GCM figure from 9.86 to 9.44.) The XTS page's known limitations
   hold: ciphertext stealing holds the look-aside token generator for one AES round trip
   at the end of such a job; XTS jobs shorter than about 64 blocks back to back wait for
   their first tweak; a third XTS job waits in the J0 stage while both tweak buffers are
@@ -258,8 +266,9 @@ a reason each.
 - **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the CMAC page's known
   limitations hold (a job waiting for a free chain holds the look-aside token generator;
   the jobs of a queue behind a long CMAC job complete after it). With CMAC and XTS built
-  the 64-byte GCM target's margin is small: `top_perf_la_64b` measures 9.86 cycles per
-  completion against 10 (9.65 on the release commit); the cause was not analysed.
+  the 64-byte GCM target's margin is small: `top_perf_la_64b` measures 9.44 cycles per
+  completion against 10 (9.65 on the release commit, whose figure was taken with the
+  memory model picking read bursts at random).
   `make accept` (10,000 GCM jobs with 2,500 CMAC jobs per configuration) was not run; the
   CI-sized `top_accept` runs 15 CMAC jobs beside its 60 GCM jobs. The cover point
   `jice_fmt_chain.c_cm_abort_load` (a CMAC chain aborted before its first step) is reached
