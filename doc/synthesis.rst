@@ -552,7 +552,13 @@ figures of the table above to the cell and the picosecond (their RTL is that of
 utilization, no DRC violation, setup +907.0 / +1,136.9 ps and hold +101.3 / +44.2 ps (WC /
 BC). ``jice_tag`` of the first run was stopped in global routing when the host ran out of
 memory; ``jice_fmt`` of the second run was stopped at the start of detailed routing to free
-the host for a CI run, and ``jice_wdma`` did not start.
+the host for a CI run, and ``jice_wdma`` did not start. A third run on a copy of
+``fcb057d``, ``make pnr CONFIG=body-controller UNIT="jice_fmt jice_wdma jice_tag"``:
+``jice_fmt`` was killed (signal 9, out of memory at a peak of 7.1 GB) in detailed routing
+after 44 minutes, beside simulation builds; ``jice_wdma`` passed every check of
+``syn/pnr.sh``: 21,084 cells, no macro, area 2,994 um2, 42% utilization, no DRC violation,
+every net routed, setup +116.5 / +487.2 ps and hold +99.6 / +48.8 ps (WC / BC);
+``jice_tag`` was still running when this page was written.
 
 Netlist checks
 ~~~~~~~~~~~~~~

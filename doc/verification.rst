@@ -1342,6 +1342,37 @@ AES-XTS verification side (chain bench XTS tests, top-level XTS tests; no XTS RT
   of a project commit. Not run: the rest of the suite, ``make lint``, ``make elab``,
   ``make coverage``, ``make accept``.
 
+AES-XTS integrated (the XTS RTL of every unit, the tests, ``XTS_EN`` = 1 at zonal-gateway)
+  On the integrated tree, before the two bench fixes below: ``make test`` (every suite
+  test, both configurations, ``JOBS=4``): 195 passed, 5 failed, all at zonal-gateway:
+  ``top_malformed`` (the context store's ``imp_take_gnt_a``: the scheduler took an import
+  in a cycle whose registered reservation request had dropped for one cycle, so the
+  sequencer had left the reservation; the take now needs the request, "Scheduler", import
+  rules), ``top_import_fail`` (its bench expected XTS installs to be refused with
+  ``BAD_USAGE``; with ``XTS_EN`` it now asks for XTS with XPN, refused), ``top_xts`` (the
+  round trips read the first job's output after the queue sequence had freed it: all
+  zeros; the output is now kept at the completion), ``top_xts_err`` (its zeroize had no job
+  in flight; rewritten so jobs are in flight on purpose and each job's end is checked
+  against its dispatch) and ``top_perf_xts_cts``. After the fixes, ``make test
+  CONFIG=zonal-gateway
+  TESTS='^(top_malformed|top_import_fail|top_xts|top_xts_err|top_import|top_import_traffic|top_cmac_mix)$'
+  JOBS=4``: 7 passed, 0 failed (``top_xts``: 8 IEEE annex vectors, 113 cryptography-package
+  vectors of which 31 multi-unit, both directions, 200 random XTS jobs and their 200 round
+  trips). ``top_perf_xts_cts``: probes in a copy (not committed) put the stealing path at
+  *L* + 4 in both directions; the measurement also held the memory model's read return
+  order, which its performance setting picked at random (now the oldest ready burst) and
+  its random write-response latency; after that fix ``make test CONFIG=zonal-gateway
+  TESTS='^top_perf_.*$' JOBS=4``: 10 passed, 1 failed, ``top_perf_xts_cts`` with 59
+  cycles added in encryption and 69 in decryption against 65 (listed in
+  ``dv/tests/known_failures.txt``); ``top_perf_xts_4k_enc`` and ``_dec`` 0.959 output beats
+  per cycle, ``top_perf_la_64b`` 9.44 cycles per completion, ``top_perf_la_4k`` 0.979,
+  ``top_perf_cmac_16b`` 7.47, ``_64b`` 15.93, ``_4k`` 15,774 cycles, ``_4k8`` 1.02 x,
+  ``_mix`` 9.82, ``top_perf_import`` 1,558 cycles. ``make lint``: pass (both
+  configurations). ``make synth-unit UNIT=jice_fmt CONFIG=zonal-gateway``: 74,982 cells,
+  setup met at the slow corner (worst +418.6 ps, port to port; register to register
+  +923.1 ps). Not run for this entry: ``make accept``, ``make synth`` of the whole engine,
+  ``make gls``, ``make mutants`` (the CI runs the suite, coverage and mutants).
+
 AES-CMAC integrated (the CMAC RTL of both halves, the model and the tests, ``CMAC_EN`` = 1)
   ``make lint``: pass (both configurations); ``make elab``: pass (both configurations).
   ``make test CONFIG=body-controller TESTS='^(model_selftest|chain_.*)$' JOBS=2``: 5 passed,

@@ -189,7 +189,7 @@ next release goes on in later commits, which do not change these figures.
 | inline 64-byte / 1,518-byte frames back to back (in CI) | one per 13 cycles / >= 0.92 egress beats/cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | timing of `jice_top`, zonal-gateway, slow corner, before placement | no negative setup slack at 2 ns | 629,047 cells, 97,836 flops, area 109,001 um2; worst setup slack +328.2 ps, TNS 0 (per-unit table: specification, "Synthesis and timing", "Release 1.0") | `make synth CONFIG=zonal-gateway` |
 | netlist of `jice_top`, body-controller: reset from X in Icarus; job test on the netlist | every control output known; passes | passed: 387,756 cells, setup met (+621.3 ps); reset from X, 421 core-cycle and 82 pclk-cycle checks of the control outputs with no X or Z; 7 GCM jobs (unaligned buffers, IV hash, forged tag) bit-exact on the netlist (309 s in Icarus) | `make gls JOBS=2` |
-| layout, body-controller, every unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met: on `fcb057d`, `jice_route` (2,526 cells, setup +804.1 / +1,139.8 ps, hold +103.2 / +50.8 ps) `jice_outseq` (14,633 cells, setup +403.2 / +619.0 ps, hold +103.9 / +51.5 ps) and `jice_regs` (11,722 cells, setup +907.0 / +1,136.9 ps, hold +101.3 / +44.2 ps) passed; the other units have no layout of that commit. Earlier layouts: `jice_aes` and `jice_route` passed on commit 8f5bfeb, whose files of the two units and of the RAM wrapper they use are those of `fcb057d` (the shared package has changed since only in types they do not use); `jice_tag`, `jice_outseq`, `jice_regs` and `jice_wdma` passed on earlier RTL; the other six units have no finished layout (known issues) | `make pnr CONFIG=body-controller UNIT=...` |
+| layout, body-controller, every unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met: on `fcb057d`, `jice_route` (2,526 cells, setup +804.1 / +1,139.8 ps, hold +103.2 / +50.8 ps) `jice_outseq` (14,633 cells, setup +403.2 / +619.0 ps, hold +103.9 / +51.5 ps) and `jice_regs` (11,722 cells, setup +907.0 / +1,136.9 ps, hold +101.3 / +44.2 ps) and `jice_wdma` (21,084 cells, setup +116.5 / +487.2 ps, hold +99.6 / +48.8 ps) passed; the other units have no layout of that commit. Earlier layouts: `jice_aes` and `jice_route` passed on commit 8f5bfeb, whose files of the two units and of the RAM wrapper they use are those of `fcb057d` (the shared package has changed since only in types they do not use); `jice_tag`, `jice_outseq`, `jice_regs` and `jice_wdma` passed on earlier RTL; the other six units have no finished layout (known issues) | `make pnr CONFIG=body-controller UNIT=...` |
 
 Not met in release 1.0: the layout check above; the known issues below hold for it.
 
@@ -301,9 +301,11 @@ a reason each.
   at the start of detailed routing to free the host for the CI run, and `jice_wdma` did not
   start. A fifth run on a copy of fcb057d, `make pnr CONFIG=body-controller UNIT="jice_fmt
   jice_wdma jice_tag"`: `jice_fmt` was killed (signal 9, out of memory at 7.1 GB peak) in
-  detailed routing after 44 minutes, beside the session's simulation builds; LAYOUT_WDMA
-  `jice_route`, `jice_outseq` and
-  `jice_regs` have layouts of the release commit; the other nine units do not. The release
+  detailed routing after 44 minutes, beside the session's simulation builds; `jice_wdma` passed (21,084 cells, area 2,994
+  um^2, setup +116.5 / +487.2 ps, hold +99.6 / +48.8 ps, no DRC violation, every net
+  routed); `jice_tag` was still running at the end of the session. `jice_route`,
+  `jice_outseq`, `jice_regs` and `jice_wdma` have layouts of the release commit; the other
+  eight units do not. The release
   check of the requirement is therefore not met.
 - **AES inverse cipher, users and layout:** the key import's unwrap steps and XTS
   decryption are the inverse tokens (CMAC runs the forward cipher); the top-level import
