@@ -364,7 +364,7 @@ class jice_axi_mem_agent;
       // With reorder 0 the oldest ready burst (the performance setting: in order);
       // otherwise a random one of them.
       if (cand.size() > 0) begin
-        b = rd_q[(reorder == 0) ? cand[0] : cand[$urandom_range(cand.size()-1, 0)]];
+        b = rd_q[(reorder==0)?cand[0] : cand[$urandom_range(cand.size()-1, 0)]];
       end
       if (rd_cur != null && b == null) b = rd_cur;
     end
