@@ -271,7 +271,9 @@ a reason each.
   completion against 10 (9.65 on the release commit, whose figure was taken with the
   memory model picking read bursts at random).
   `make accept` at zonal-gateway passed with 2,500 CMAC and 2,500 XTS jobs beside the
-  10,000 GCM jobs (Measured results); ACCEPT_BODY The CI-sized `top_accept` runs 15 CMAC
+  10,000 GCM jobs (Measured results); at body-controller (2,500 CMAC jobs on the iterative AES) the run was
+  stopped unfinished after about an hour to leave the host to the CI: not run to
+  completion. The CI-sized `top_accept` runs 15 CMAC
   jobs (and 15 XTS jobs at zonal-gateway) beside its 60 GCM jobs. The cover point
   `jice_fmt_chain.c_cm_abort_load` (a CMAC chain aborted before its first step) is reached
   by no test at body-controller and is not in the coverage plan; every other CMAC cover
