@@ -258,7 +258,11 @@ a reason each.
   held. The chain unit does not see the token generator's stealing return token, so the
   generator releases an XTS job only after that return is back (an abort or read error in
   XC2 waits for it; asserted). The zeroize remanence scan does not yet read the key-load
-  sequencer's Key2 register (zeroed with the key, asserted). No synthesis of the whole
+  sequencer's Key2 register (zeroed with the key, asserted). The coverage plan requires
+  `cg_xts` and the chain unit's XTS points (`c_xt_*`); the `JICE_COVER` points of the
+  token generator (`jice_fmt_la_xts`, `jice_fmt_iv`), the route stage, the context store
+  and the scheduler for XTS are in the RTL but not yet in the plan, and the import of an
+  XTS key pair (`c_pass_xts`) is not listed. No synthesis of the whole
   engine with XTS has been run: `make synth-unit UNIT=jice_fmt CONFIG=zonal-gateway`
   (formatter with the chain unit, CMAC and XTS) meets 2 ns at the slow corner (74,982
   cells, worst setup slack +418.6 ps, the worst register-to-register path +923.1 ps);
