@@ -171,7 +171,7 @@ Register behavior
   APB write completes after ``raise_done_i``. The raise does not use the attribute port
   (``attr_*``): the inline unit reads the context itself.
 * CFG2: the parameter ``CFG2_VALUE`` (built by ``jice_top`` from the field positions of
-  ``jice_reg_pkg``: INLINE_FRAMES, the stream data bytes, CMAC_EN = 0, XTS_EN = 0,
+  ``jice_reg_pkg``: INLINE_FRAMES, the stream data bytes, CMAC_EN, XTS_EN,
   KWRAP_EN, CHAINS).
 
 Interrupts (``jice_irq``)
