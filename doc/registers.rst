@@ -63,8 +63,10 @@ Offset   Name           Access  Fields
 =======  =============  ======  ==============================================================
 +0x00    Q_CTRL         RW      [0] ENABLE; [1] STOP: dispatch no more jobs; [2] FLUSH: write
                                 1 while STOP is set: in-flight jobs end ABORTED, prefetched
-                                descriptors are dropped, DR_CONS is set to DR_PROD; reads 1
-                                until done (a write of 1 while STOP is 0 is ignored);
+                                descriptors are dropped, DR_CONS is set to DR_PROD, also on
+                                a halted queue, whose halt stays until the restart; reads 1
+                                until done, and clearing STOP meanwhile does not cut it short
+                                (a write of 1 while STOP is 0 is ignored);
                                 [11:8] WRR weight (0 taken as 1); [14:12] AxPROT;
                                 [19:16] AxCACHE. Reset 0.
 +0x04    Q_STATUS       RO      [0] IDLE: nothing of the queue in flight; [1] HALTED; [2]
@@ -75,14 +77,17 @@ Offset   Name           Access  Fields
 +0x0C    Q_DR_BASE_HI   RW      descriptor ring base [63:32]
 +0x10    Q_DR_SIZE      RW      [3:0] log2 of the ring entries, 1..15
 +0x14    Q_DR_PROD      RW      [15:0] producer index (doorbell): index of the next entry
-                                software will fill, modulo the ring size
+                                software will fill; read back as written; the engine takes
+                                it modulo the ring size
 +0x18    Q_DR_CONS      RO      [15:0] consumer index: descriptors fetched by the engine; the
                                 entries before it may be reused
 +0x1C    Q_CR_BASE_LO   RW      completion ring base [31:4]; [3:0] read 0
 +0x20    Q_CR_BASE_HI   RW      completion ring base [63:32]
 +0x24    Q_CR_SIZE      RW      [3:0] log2 of the ring entries, 1..15
 +0x28    Q_CR_PROD      RO      [15:0] completions written, each after its B response
-+0x2C    Q_CR_CONS      RW      [15:0] software consumer index: entries before it are free
++0x2C    Q_CR_CONS      RW      [15:0] software consumer index: entries before it are free;
+                                read back as written; the engine takes it modulo the ring
+                                size
 +0x30    Q_COAL_CNT     RW      [7:0] completions (with the descriptor IRQ bit) per interrupt;
                                 0 taken as 1
 +0x34    Q_COAL_TIMER   RW      [23:0] core cycles after the first pending completion at which
@@ -307,7 +312,8 @@ Interrupt coalescing
 Per queue, each completion written with the descriptor IRQ bit set (after its B response)
 increments a pending count. The queue's IRQ_STATUS bit is set when the count reaches
 Q_COAL_CNT, or when Q_COAL_TIMER is not zero and that many core cycles have passed since the
-first pending completion; either clears the count and stops the timer.
+first pending completion; either clears the count and stops the timer. Clearing the bit
+leaves the pending count and the timer as they are.
 
 Safety registers
 ----------------
