@@ -9,18 +9,15 @@ the lowest address. Inside the engine a 128-bit block holds byte 0 of its string
 
 Built in RTL, in both shipped configurations: the descriptor's algorithm field (ALG) with
 the key import descriptor (ALG 3 and 4), the CMAC descriptor (ALG 1, with ``CMAC_EN``), the
-data-unit size field ``DU_SIZE`` (checked to be zero), context usage (GCM, CMAC with
-``CMAC_EN``, and KEK), the status ``UNWRAP_FAIL``, the error phase ``BLOB``, and the
-key-load port's ``usage`` field and 3-bit response with ``BAD_USAGE``. Built in the
-scheduler and the context store with their parameter ``XTS_EN`` (default 0): the XTS
-descriptor checks, the usage XTS, the key-load port's ``key2`` field, the ``BAD_KEY2``
-response and the refused import that the chain unit ends with ``KEY_REFUSED``. Not yet
-built in RTL: the XTS jobs themselves (the formatter's XTS chains and tokens) and the
-top-level ``XTS_EN``; ``jice_top`` gives ``XTS_EN`` = 0, so in both shipped configurations
-ALG 2 ends with ``DESC_MALFORMED``, an INSTALL with usage XTS is answered ``BAD_USAGE``, an
-import with it ends with ``DESC_MALFORMED``, ``key2`` is ignored and ``BAD_KEY2`` and
-``KEY_REFUSED`` are never given. Everything else on this page describes the built
-engine.
+data-unit size field ``DU_SIZE``, context usage (GCM, CMAC with ``CMAC_EN``, and KEK), the
+status ``UNWRAP_FAIL``, the error phase ``BLOB``, and the key-load port's ``usage`` field and
+3-bit response with ``BAD_USAGE``. Built with ``XTS_EN`` (zonal-gateway): the XTS
+descriptor (ALG 2) and its jobs, the usage XTS, the key-load port's ``key2`` field, the
+``BAD_KEY2`` response and the refused import that the chain unit ends with
+``KEY_REFUSED``. At body-controller (``XTS_EN`` = 0) ALG 2 ends with ``DESC_MALFORMED``,
+an INSTALL with usage XTS is answered ``BAD_USAGE``, an import with it ends with
+``DESC_MALFORMED``, ``key2`` is ignored and ``BAD_KEY2`` and ``KEY_REFUSED`` are never
+given. Everything else on this page describes the built engine.
 
 .. contents::
    :local:
@@ -92,9 +89,7 @@ Value  Name                 Job                                         Usage ne
 A job whose ALG is reserved, or names an algorithm whose enable parameter is 0 in the
 configuration (``CMAC_EN``, ``XTS_EN``, ``KWRAP_EN`` of ``jice_top``; zonal-gateway has all
 three, body-controller CMAC and key import but no XTS; ``CFG2`` reads them back,
-:doc:`registers`), ends with ``DESC_MALFORMED`` at dispatch. As built, ``jice_top`` has
-``KWRAP_EN`` only (1 in both shipped configurations) and no CMAC or XTS: ALG 1 and 2 end
-with ``DESC_MALFORMED`` in every configuration. A job whose algorithm needs
+:doc:`registers`), ends with ``DESC_MALFORMED`` at dispatch. A job whose algorithm needs
 another usage than its context's ends with ``POLICY_DENIED`` (phase ``DISPATCH``, found by
 the formatter after the context read): a KEK context serves key import only, and key import
 takes only a KEK. The fields of a CMAC and an XTS descriptor are in "CMAC descriptor (ALG
@@ -505,7 +500,8 @@ request, in order; ``kreq_ready_o`` is low while a command is in progress.
 Request field   Meaning
 ==============  =====================================================================
 cmd             0 INSTALL, 1 ZEROIZE (one context), 2 ZEROIZE_ALL, 3 reserved
-ctx             context index (INSTALL, ZEROIZE)
+ctx             context index (INSTALL, ZEROIZE); ZEROIZE_ALL ignores it and echoes it
+                in the response
 key_size        0 AES-128, 1 AES-192, 2 AES-256
 key             key bytes from bit 255 down: AES-128 in [255:128], AES-192 in [255:64],
                 unused bits ignored
