@@ -12,8 +12,8 @@ High-Performance AES-GCM Authenticated Encryption Hardware Core in 90 nm CMOS" (
 et al.; the composite-field S-box and the Karatsuba multiplier).
 
 Of the section "Next release: return path, algorithms and key import", key import and AES-CMAC
-are built in RTL in both shipped configurations; AES-XTS is specified; not yet built in RTL
-(that section says which parts). The other sections describe the built engine.
+are built in RTL in both shipped configurations, AES-XTS at zonal-gateway (``XTS_EN`` = 1).
+The other sections describe the built engine.
 
 .. contents::
    :local:
@@ -246,7 +246,9 @@ Performance
 The requirement's targets at zonal-gateway, against a memory with a 50-cycle read latency:
 4 KiB AES-256-GCM jobs with 32-byte AAD at 0.92 output beats per cycle or more, and 64-byte
 jobs with 16-byte AAD and a new key every job across eight queues at one completion per 10
-cycles or fewer.
+cycles or fewer. The performance tests' memory answers each read burst's first R beat 50
+cycles after its AR handshake at the earliest, bursts in AR order at one beat per cycle,
+with no backpressure.
 
 A 64-byte job with a 96-bit inline IV needs 9 R beats (4 descriptor beats, 1 AAD, 4
 payload), 2.25 read bursts (a quarter of a four-descriptor burst, the AAD, the payload), one
@@ -349,13 +351,13 @@ return path and the chain unit for import and CMAC chains, the reads tagged by c
 import, AES-CMAC (``CMAC_EN`` = 1 in both shipped configurations: usage CMAC, the CMAC
 descriptor, the message reads, the chain MAC compare in the tag unit and the MAC writer of
 the write DMA) and the completions in ring order per queue, with the chain-job detach in
-the output sequencer and the write DMA. Specified; not yet built in RTL: AES-XTS and every
-part that only it uses, except the ``jice_top`` parameter ``XTS_EN`` (1 at zonal-gateway;
-0 at body-controller, where ALG 2 ends with ``DESC_MALFORMED`` and usage XTS is refused),
-the route stage's XTS rows and the driver's XTS post. This
-section gives the structure of CMAC and XTS and what they build on: the AES
-inverse cipher, the return path and the chain unit, the descriptor's algorithm field and the
-contexts' usage, and key import.
+the output sequencer and the write DMA. AES-XTS is built at zonal-gateway (``XTS_EN`` = 1:
+usage XTS with Key2, the XTS descriptor, the tweak chains, the token generator's XTS states
+and the route stage's XTS rows); body-controller leaves it out (``XTS_EN`` = 0: ALG 2 ends
+with ``DESC_MALFORMED``, an install of usage XTS with ``BAD_USAGE``). This section gives
+the structure of CMAC and XTS and what they build on: the AES inverse cipher, the return
+path and the chain unit, the descriptor's algorithm field and the contexts' usage, and key
+import.
 
 .. code-block:: text
 
