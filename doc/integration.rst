@@ -2,15 +2,13 @@ Integration guide
 =================
 
 Of the section "Next release: algorithms and key import", key import and AES-CMAC are
-built in RTL in both shipped configurations; AES-XTS is the ``jice_top`` parameter
-``XTS_EN`` (its elaboration checks and CFG2 readback; given to the scheduler, the context
-store and the formatter), which zonal-gateway sets to 1 and body-controller to 0. ``sw/`` has the key
-import's driver functions (``jice_algs_get``, ``jice_import_blob_len``,
-``jice_import_post``, the ``alg`` field of ``struct jice_job`` and the ``usage`` field of
-``struct jice_ctx_info``) and the XTS ones (``jice_xts_post``, ``jice_xts_tweak_add``);
-they are compiled by ``make lint`` (``lint-sw``) and not run by a test (the top-level tests
-build their descriptors in the testbench); there are none for CMAC. The other sections
-describe the built block.
+built in RTL in both shipped configurations, AES-XTS at zonal-gateway (``XTS_EN`` = 1;
+body-controller sets 0 and leaves it out). ``sw/`` has the key import's driver functions
+(``jice_algs_get``, ``jice_import_blob_len``, ``jice_import_post``, the ``alg`` field of
+``struct jice_job`` and the ``usage`` field of ``struct jice_ctx_info``) and the XTS ones
+(``jice_xts_post``, ``jice_xts_tweak_add``); they are compiled by ``make lint``
+(``lint-sw``) and not run by a test (the top-level tests build their descriptors in the
+testbench); there are none for CMAC. The other sections describe the built block.
 
 .. contents::
    :local:
@@ -174,21 +172,23 @@ Next release: algorithms and key import
 ---------------------------------------
 
 Built in RTL: key import by KW and KWP (descriptor ALG 3 and 4, :doc:`formats`, "Key
-import descriptor") and AES-CMAC (descriptor ALG 1, :doc:`formats`, "CMAC descriptor (ALG
-1)"), with the ``jice_top`` parameters ``KWRAP_EN``, ``CMAC_EN`` and ``CHAINS`` and their
+import descriptor"), AES-CMAC (descriptor ALG 1, :doc:`formats`, "CMAC descriptor (ALG
+1)") and AES-XTS (descriptor ALG 2, :doc:`formats`, "XTS descriptor (ALG 2)"), with the
+``jice_top`` parameters ``KWRAP_EN``, ``CMAC_EN``, ``XTS_EN`` and ``CHAINS`` and their
 elaboration checks, which both shipped configurations set to ``KWRAP_EN`` = 1, ``CMAC_EN``
-= 1 and ``CHAINS`` 16 (zonal-gateway) and 4 (body-controller), so CFG2 reads KWRAP_EN 1,
-CMAC_EN 1 and CHAINS 16 or 4; and the key-load port's wider ports ``key_req_usage_i`` (2
-bits), ``key_req_key2_i`` (256 bits) and ``key_rsp_status_o`` (3 bits): an INSTALL with
-usage GCM, KEK or (with ``CMAC_EN``) CMAC is carried out, one with usage XTS (and XPN with
-usage other than GCM, XTS with AES-192) is answered ``BAD_USAGE`` (4); ``key_req_key2_i``
-is ignored and ``BAD_KEY2`` (5) is never given. Specified; not yet built in RTL: AES-XTS
-(``XTS_EN`` is a parameter of ``jice_top``, read back in CFG2 and given to the scheduler,
-the context store and the formatter; zonal-gateway sets 1, body-controller 0, where CFG2
-reads XTS_EN 0 and XTS descriptors end with ``DESC_MALFORMED``). ``sw/jice_regs.h`` has the
-CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``, ``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS
-bits). ``sw/jice_drv.h`` has the declarations below except the CMAC ones
-(``struct jice_cmac_job``, ``jice_cmac_post``); ``jice_desc_post`` posts the GCM jobs
+= 1 and ``CHAINS`` 16 (zonal-gateway) and 4 (body-controller), ``XTS_EN`` 1 at
+zonal-gateway and 0 at body-controller (where XTS descriptors end with
+``DESC_MALFORMED``), so CFG2 reads KWRAP_EN 1, CMAC_EN 1, XTS_EN 1 or 0 and CHAINS 16 or
+4; and the key-load port's wider ports ``key_req_usage_i`` (2 bits), ``key_req_key2_i``
+(256 bits) and ``key_rsp_status_o`` (3 bits): an INSTALL with usage GCM, KEK, (with
+``CMAC_EN``) CMAC or (with ``XTS_EN``) XTS is carried out; one with usage XTS without
+``XTS_EN``, XTS with AES-192, or XPN with usage other than GCM is answered ``BAD_USAGE``
+(4); an XTS install takes Key2 from ``key_req_key2_i`` and is answered ``BAD_KEY2`` (5)
+when Key2 equals Key1 over the key size; other usages ignore ``key_req_key2_i``.
+``sw/jice_regs.h`` has the CFG2 field names (``JICE_CFG2_KWRAP_EN_BIT``,
+``JICE_CFG2_CHAINS_LSB`` and the CMAC and XTS bits). ``sw/jice_drv.h`` has the
+declarations below except the CMAC ones (``struct jice_cmac_job``, ``jice_cmac_post``);
+``jice_desc_post`` posts the GCM jobs
 (and any ``alg`` its caller sets), ``jice_import_post`` imports and ``jice_xts_post`` XTS
 jobs, and every completion is read by ``jice_cpl_poll``.
 
@@ -219,13 +219,13 @@ an XTS job; ``jice_xts_post`` refuses the job (``JICE_EINVAL``) when CFG2.XTS_EN
 ``XTS_EN`` = 0 an ALG 2 descriptor ends with ``DESC_MALFORMED``.
 
 Key-load port: ``kreq_t`` gains ``usage`` (2 bits) and ``key2`` (256 bits) and ``krsp_t``'s
-status becomes 3 bits (``BAD_USAGE`` = 4) (:doc:`formats`, "Key-load port"). An HSM written
-for the first release drives ``usage`` and ``key2`` with zeros and gets the same responses
-as before.
+status becomes 3 bits (``BAD_USAGE`` = 4, ``BAD_KEY2`` = 5) (:doc:`formats`, "Key-load
+port"). An HSM written for the first release drives ``usage`` and ``key2`` with zeros and
+gets the same responses as before.
 
 Software. ``sw/jice_regs.h`` stays generated from ``jice_reg_pkg`` (the CFG2 and CTX_STATUS
-fields above come with it). ``sw/jice_drv.h`` adds, names and arguments only (the code is
-written with the feature):
+fields above come with it). ``sw/jice_drv.h`` adds, names and arguments (``sw/jice_drv.c``
+has the code of all but the CMAC ones, which are not yet written):
 
 .. code-block:: c
 

@@ -8,8 +8,8 @@ backpressure: its consumer takes every beat. All units are in the core clock dom
 (``clk_i``, ``rst_ni``) except the APB side of the register file.
 
 The section "Next release: chain unit, key import and algorithms" is built in RTL for key
-import and AES-CMAC, in the scheduler and the context store for XTS (``XTS_EN``), and
-specified; not yet built in RTL for the rest of XTS (that section says which ports). The other sections describe the built ports.
+import and AES-CMAC, and for AES-XTS with ``XTS_EN`` (zonal-gateway). The other sections
+describe the built ports.
 
 .. contents::
    :local:
