@@ -1689,7 +1689,9 @@ Cycle  Event                                                                    
 =====  ===========================================================================  =======
 
 First ingress beat to first egress beat: 68 cycles against the requirement's 72 (measured:
-68 cycles, ``make test TESTS='^top_il_perf$' CONFIG=zonal-gateway``). One more
+68 cycles, ``make test TESTS='^top_il_perf$' CONFIG=zonal-gateway``). The bound is for
+frames of at least one beat (16 bytes); a shorter frame's first egress beat carries ICV
+bytes and leaves with the tag. One more
 cycle each when the context store's port is granted to an internal operation in cycle 2
 (:doc:`ctx`, one cycle at most: an attribute access or a PN update of the inline unit) or
 the spacing rule holds the frame's first GHASH-bound token for a FILL (back-to-back tiny
