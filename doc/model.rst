@@ -11,8 +11,8 @@ from it. It is untimed: it predicts what a job, a frame or a block gives, not wh
 The section "CMAC and XTS semantics" is built in the model: its CMAC part in
 ``jice_cmac_ref`` and the CMAC jobs of ``jice_job_ref``, checked by the model self-test and
 run against the RTL by the top-level CMAC tests; its XTS part in ``jice_xts_ref`` and the
-XTS jobs of ``jice_job_ref``, checked by the model self-test (the XTS RTL is not built, so
-no engine test has run against it). The other sections, "Key import semantics" among them,
+XTS jobs of ``jice_job_ref``, checked by the model self-test and run against the RTL by the
+top-level XTS tests at zonal-gateway. The other sections, "Key import semantics" among them,
 describe the model as it is.
 
 .. contents::
@@ -445,7 +445,7 @@ corrupted blob whose length is in the table gives ``UNWRAP_FAIL`` and every othe
 ``DESC_MALFORMED``. Directed: every import check at dispatch alone with its reason, in
 both a 256-context 40-bit and a 16-context 32-bit configuration, near misses (TGT_CTX 255,
 the policy's reserved bits, an address just below 2^40), the ALG field (5..7 reserved, 1
-and 2 not built, 3 without KWRAP_EN), the order DESC_MALFORMED, CTX_INVALID,
+and 2 without CMAC_EN and XTS_EN, 3 without KWRAP_EN), the order DESC_MALFORMED, CTX_INVALID,
 POLICY_DENIED, each KEK policy check, ALLOW_ENC and ALLOW_IL not needed, blob read
 errors of both kinds and an error of another phase not applied, the completion record and
 ``check_cpl``, an XPN import (SSCI byte order, salt), XPN with KW, XTS Key2 and the

@@ -610,7 +610,8 @@ at the top level by the ``top_import*`` tests against the model (its import sema
        at dispatch: DESC_MALFORMED with no access; a KEK never installed: CTX_INVALID;
        import under a GCM context and GCM jobs on a KEK context, KEK policies: POLICY_DENIED;
        key-load INSTALL with usage CMAC (without CMAC_EN; with it, usage CMAC with XPN) or
-       XTS (not built), XTS-AES-192, XPN with usage KEK: BAD_USAGE
+       XTS (without XTS_EN; with it, XTS with XPN), XTS-AES-192, XPN with usage KEK:
+       BAD_USAGE
      - ``top_import_fail``
      - ``jice_fmt_chain.c_fail_*``, ``c_blob_*``, ``c_imp_nochain``,
        ``jice_ctx_keyport.imp_flush_c``, ``imp_none_c``, ``kill_c``
@@ -658,7 +659,7 @@ at the top level by the ``top_import*`` tests against the model (its import sema
        anywhere, none of a passed one outside the context store)
      - ``jice_ctx_keyport.imp_install_c``, ``imp_flush_c``
      - tested
-   * - Descriptor ALG field: 2 (not built), 1 where CMAC_EN is 0, and 5..7 (reserved)
+   * - Descriptor ALG field: 2 where XTS_EN is 0, 1 where CMAC_EN is 0, and 5..7 (reserved)
        DESC_MALFORMED; 3 and 4 are imports (a valid one completes OK, a GCM descriptor with
        ALG 3 or 4 fails an import check); with CMAC_EN a GCM descriptor with ALG 1 fails a
        CMAC check; DU_SIZE with ALG 0 malformed
@@ -679,14 +680,14 @@ at the top level by the ``top_import*`` tests against the model (its import sema
        over the key-load port and for an imported KEK, 0 for GCM installs, a GCM import
        target, a reinstall with usage GCM, a never-installed context and after a zeroize of
        a KEK, 1 after a reinstall with usage CMAC (``top_regs``, CMAC_EN); bits [3:2] and
-       [15:10] zero. Usage XTS (2) cannot be installed in this release
+       [15:10] zero. Usage XTS (2) is read back by no test
      - ``top_il_usage``, ``top_regs``
      - none
      - tested
    * - AES-XTS jobs, usage XTS, ``BAD_KEY2`` and ``KEY_REFUSED`` (AES-CMAC: next section)
      - the tests of "Next release: AES-XTS" below
      - the XTS cover points below
-     - not built
+     - tested (zonal-gateway)
 
 The import rows above are tested at the top level in both configurations (``top_perf_import``
 at zonal-gateway only); what was run is in :doc:`verification`, "What was run".
@@ -842,9 +843,8 @@ AES-XTS (descriptor ALG 2; :doc:`formats`, "XTS descriptor (ALG 2)"; :doc:`units
 checked at the model against IEEE Std 1619-2018 annex B and the Python cryptography
 package (:doc:`model`), in the chain unit bench (tweak chains, zonal-gateway) and at the
 top level against the model, in the suite's block "XTS". Every XTS test but
-``top_xts_dispatch`` needs ``XTS_EN`` and fails, never skips, where it is 0. The XTS RTL is
-not built: the suite lines of these tests are held out (commented) until it is, and none
-of them has run against the RTL.
+``top_xts_dispatch`` needs ``XTS_EN`` and fails, never skips, where it is 0. The runs are in
+:doc:`verification`, "What was run", "AES-XTS integrated".
 
 .. list-table::
    :header-rows: 1
@@ -864,7 +864,7 @@ of them has run against the RTL.
      - ``chain_xts``, ``chain_xts_rel``, ``chain_xts_carry``, ``chain_xts_cts``
        (zonal-gateway)
      - none (bench checks)
-     - written, run on a scratch model only
+     - tested (zonal-gateway)
    * - XTS jobs through ``jice_top``: IEEE Std 1619-2018 annex B and cryptography vectors
        (XTS-AES-128 and -256, every residue modulo 16, whole, 512-byte and 4 KiB units,
        16 bytes to 9 KiB) in both directions against the published output; random jobs
@@ -872,34 +872,34 @@ of them has run against the RTL.
        round trips of every random job
      - ``top_xts``
      - the XTS cover points below
-     - written, not run (XTS not built)
+     - tested (zonal-gateway)
    * - Read errors on the source list and on payload beats (first, stealing pair, last,
        random), write errors on the data, SLVERR and DECERR; zeroize of an XTS context with
        jobs queued on every queue; stop and flush of queues with multi-unit XTS jobs held
        mid-unit; ``BAD_KEY2`` and XTS-AES-192 at the key-load port
      - ``top_xts_err``
      - the XTS cover points below
-     - written, not run
+     - tested (zonal-gateway)
    * - Key1 = Key2 refused at the key-load port (``BAD_KEY2``, context unchanged) and by
        key import (``KEY_REFUSED``, target untouched); XTS pairs by key import (KW, KWP,
        both XTS key sizes) used by jobs, an annex B vector on an imported pair; XTS key
        rotation under XTS traffic (one pair per job, the key-load ordering)
      - ``top_xts_key``
      - none
-     - written, not run
+     - tested (zonal-gateway)
    * - XTS descriptor checks at dispatch (``DU_SIZE`` 3, ``PLDLEN`` < 16, a last unit
        under 16 bytes, the fields that must be zero or set, ``IV_LEN``, reserved bits):
        ``DESC_MALFORMED``, no data access; without ``XTS_EN`` (body-controller) an XTS
        descriptor ends ``DESC_MALFORMED`` and an XTS install ``BAD_USAGE``
      - ``top_xts_dispatch`` (both configurations)
      - none
-     - written; runs at body-controller (XTS_EN 0)
+     - tested
    * - XTS jobs in the random mix (about 15 percent with ``XTS_EN``) and in the acceptance
        run (2,500 XTS jobs at zonal-gateway beside the 10,000 GCM jobs, their span
        checked)
      - ``top_random``, ``top_accept``, ``top_accept_full`` (``make accept``)
      - none
-     - written, not run with XTS
+     - tested (zonal-gateway)
    * - Performance at zonal-gateway, 50-cycle read latency: XTS-AES-256 4 KiB jobs of
        512-byte units at least 0.92 output beats per cycle, each direction; a 4,095-byte
        unit at most *L* + 8 cycles after the 4,096-byte one, doorbell to completion, each
@@ -907,17 +907,18 @@ of them has run against the RTL.
      - ``top_perf_xts_4k_enc``, ``top_perf_xts_4k_dec``, ``top_perf_xts_cts``
        (zonal-gateway)
      - none
-     - written, not run
+     - known failure (``top_perf_xts_cts``)
 
 XTS cover points (:doc:`units/xts`, "Cover points"), bins of the covergroup ``cg_xts``
 (``dv/env/jice_coverage.sv``), sampled from every XTS job the scoreboard matched with
 status OK: direction x key size (XTS-AES-128, -256), each ``DU_SIZE``, a payload of one
 unit and of several, a last unit shorter than the unit size, stealing with *b* = 1, 8 and
 15, stealing in a last unit of 17 bytes and of 4,095 bytes in each direction; their lines
-in ``dv/coverage/cover_points.txt`` (zonal-gateway) are added once the tests run. The
-cover points of the RTL named in :doc:`units/xts` (XT0 waits, a unit boundary waiting for
-its tweak, the J0 stage waiting for a buffer, read errors in XDATA and XC2, aborts in XT0,
-XDATA, XC2, XC3) are properties of the RTL, not yet written.
+are in ``dv/coverage/cover_points.txt`` (zonal-gateway), with the chain unit's
+``c_xt_*``. The cover points of the RTL named in :doc:`units/xts` (XT0 waits, a unit
+boundary waiting for its tweak, the J0 stage waiting for a buffer, read errors in XDATA
+and XC2, aborts in XT0, XDATA, XC2, XC3) are properties of ``jice_fmt_la_xts`` and
+``jice_fmt_iv``, not yet in the coverage plan.
 
 Configurations
 --------------

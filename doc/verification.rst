@@ -473,9 +473,8 @@ list) did not yet connect the chain unit's XTS ports. Built there with
 ``--coverage-user``, the four runs hit every XTS cover point of ``jice_fmt_chain_xts``
 (``c_xt_carry0``, ``c_xt_carry1``, ``c_xt_carry2``, ``c_xt_wrap``, ``c_xt_full``,
 ``c_xt_rel_tok``, ``c_xt_steal``, ``c_xt_two``), which the coverage plan now lists at
-zonal-gateway. ``make test`` has not run them: the
-configurations do not yet carry ``XTS_EN``, so the bench reads 0 and the tests fail by
-their own check; the suite lines stay commented until the XTS RTL is integrated.
+zonal-gateway. ``make test`` runs them at zonal-gateway ("What was run", "AES-XTS
+integrated").
 
 A watchdog (``+max_cycles``) ends a hung test with TEST FAILED. ``+cand_ready_gated=1``
 (not in the suite) lets the unit see ``cand_ready_i`` only with its own ``cand_valid_o``,
@@ -629,7 +628,7 @@ model, and every test ends with the final checks above.
 ``top_malformed``
   Every descriptor check ends its job ``DESC_MALFORMED`` with no data access (watch rules);
   jobs on an invalid context end ``CTX_INVALID``; policy violations end ``POLICY_DENIED``.
-  The algorithm field: DU_SIZE with ALG 0, ALG 2 (XTS, not built), ALG 1 where CMAC_EN is
+  The algorithm field: DU_SIZE with ALG 0, ALG 2 where XTS_EN is 0, ALG 1 where CMAC_EN is
   0, and 5..7 end ``DESC_MALFORMED``; ALG 3 or 4 on a GCM descriptor fails the first import
   check its fields break, and with CMAC_EN ALG 1 on a GCM descriptor the first CMAC check
   (IV_INLINE, AAD_SG, DST_SG or IV_LEN); a valid import under a KEK completes ``OK`` and
@@ -660,8 +659,8 @@ model, and every test ends with the final checks above.
   powers: accepted only after the first response, jobs queued behind both use one of the new
   keys as the ordering rules allow.
 ``top_regs`` (``+REGS=fields``), ``top_regs_pslverr`` (``+REGS=pslverr``)
-  The register map: reset values (CFG2 with KWRAP_EN, CMAC_EN and CHAINS from the
-  configuration's parameters, XTS_EN 0; CTX_STATUS USAGE 1 after a CMAC install where
+  The register map: reset values (CFG2 with KWRAP_EN, CMAC_EN, XTS_EN and CHAINS from the
+  configuration's parameters; CTX_STATUS USAGE 1 after a CMAC install where
   CMAC_EN is 1), RW fields through their masks, the context attribute window, RW1C
   interrupt status; and PSLVERR on unmapped, unaligned, read-only and partial-strobe
   accesses.

@@ -76,8 +76,7 @@ memory rule, :doc:`common`). ``jice_pkg::CHAIN_W`` = 4 is the width of a chain i
 everywhere. With ``KWRAP_EN``, ``CMAC_EN`` and ``XTS_EN`` all 0 the unit is not built, the
 formatter ties its ports off and ``CHAINS`` is not checked. The three enables are
 parameters of ``jice_top``, read back in ``CFG2`` (:doc:`../registers`, "Algorithms and
-context usage"). As built, ``jice_top`` has ``KWRAP_EN``, ``CMAC_EN`` and ``CHAINS`` (the
-shipped values of the table above for those three) and CFG2 reads XTS_EN 0.
+context usage"), with the shipped values of the table above.
 
 Place in the formatter
 ----------------------
@@ -917,11 +916,10 @@ only; under the module that has them, ``jice_fmt_chain_kw`` or ``jice_fmt_chain`
 ``c_pass_gcm``, ``c_pass_xpn``, ``c_pass_kek``, ``c_fail_icv``, ``c_fail_len``,
 ``c_fail_pad``, ``c_blob_slverr``, ``c_blob_decerr``, ``c_imp_nochain``, and of the
 key-load sequencer ``imp_install_c``, ``imp_flush_c``, ``imp_none_c`` and ``kill_c``. Not
-listed: ``c_pass_cmac``, ``c_pass_xts`` and ``c_refused`` (an import with usage XTS ends
-at the scheduler's checks while ``jice_top`` builds no XTS), the CMAC points (not yet
-listed), and the abort, ``ENDW``,
-wait, ``c_ch_wait_il`` and ``c_chain_wait`` points, which the coverage plan does not
-require.
+listed: ``c_pass_cmac``, ``c_pass_xts`` and ``c_refused`` (an import refused for an XTS
+pair with Key1 equal to Key2, zonal-gateway only), and the abort, ``ENDW``, wait,
+``c_ch_wait_il`` and ``c_chain_wait`` points, which the coverage plan does not require. The
+CMAC points are listed (:doc:`cmac`, "Cover points").
 
 XTS, as built, ``JICE_COVER`` properties of ``jice_fmt_chain_xts``: ``c_xt_carry0``,
 ``c_xt_carry1`` and ``c_xt_carry2`` (the increment carrying out of word 0, 1 and 2 into

@@ -809,9 +809,8 @@ As built (``jice_ctx``, ``jice_ctx_keyport``, ``jice_ctx_hpow``, ``jice_ctx_stor
   by a make target; ``make test`` in both shipped configurations (``XTS_EN`` = 0) with
   ``TESTS='^top_(keys|key_readback|zeroize_remanence|key_latency|import|import_fail|``
   ``import_traffic|import_err|malformed|regs|cmac|il_keys)$'``: 12 passed, 0 failed in
-  each. No test of the suite installs an XTS context, gives ``BAD_KEY2`` or refuses an
-  import yet: the top-level XTS tests need the XTS token generator and the top-level
-  ``XTS_EN``, and run after the integration.
+  each. XTS installs, ``BAD_KEY2`` and refused imports are tested at zonal-gateway by the
+  top-level XTS tests (``top_xts_key``, :doc:`xts`).
 
 Clock gating
 ------------
@@ -852,8 +851,7 @@ Limitations
 * The key import path holds the sequencer from the reservation to ``imp_done_o``: a
   key-load command, a zeroize included, waits for the import ("Key import install").
 * XTS key pairs are built only with ``XTS_EN`` (zonal-gateway; body-controller builds 0,
-  where ``imp_refused_o`` is 0 and ``BAD_KEY2`` is never given); no test of the suite
-  reaches the XTS install paths (the XTS top-level tests are not yet in the suite).
+  where ``imp_refused_o`` is 0 and ``BAD_KEY2`` is never given).
 * The drain interlock relies on ``drain_busy_i`` covering every dispatched job of the context
   until it has finished, and on the scheduler seeing ``ctx_hold_o`` no later than one cycle
   after it rises; a scheduler with a longer dispatch pipeline needs a larger

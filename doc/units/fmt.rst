@@ -464,8 +464,8 @@ Next release: CMAC and XTS jobs
 -------------------------------
 
 Built in RTL for ``ALG_CMAC`` (with ``CMAC_EN``; verified by the top-level CMAC tests,
-:doc:`cmac`) and for ``ALG_XTS`` (with ``XTS_EN``; the XTS top-level tests run only once
-the whole engine has XTS). Changes to the modules above and to the
+:doc:`cmac`) and for ``ALG_XTS`` (with ``XTS_EN``; verified by the top-level XTS tests at
+zonal-gateway, :doc:`xts`). Changes to the modules above and to the
 previous section for ``ALG_CMAC`` (:doc:`cmac`) and ``ALG_XTS`` (:doc:`xts`). As built for
 CMAC: ``fmt_ctx_t.aux`` (256 bits) holds L in ``aux[255:128]`` for a CMAC job and is zero
 for every other job; the prepared record's ``aux`` is 128 bits (the subkey), with ``sg``

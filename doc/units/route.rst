@@ -10,9 +10,8 @@ Of the section "Next release: return path", the route stage's return path, chain
 marker, inverse-cipher key register, CMAC MAC output and XTS rows (the TEXT output XOR
 T_j, the stealing return, the tail and the XTS end marker) are built in RTL, as is the
 output sequencer's part (detached and self-result markers). The key import tests exercise
-the return path and the marker, the top-level CMAC tests the MAC token; no test of this
-commit runs an XTS token through the stage (the token generator's XTS states are not yet
-built, :doc:`xts`). The other sections describe the built stage.
+the return path and the marker, the top-level CMAC tests the MAC token, the top-level XTS
+tests (zonal-gateway) the XTS rows. The other sections describe the built stage.
 
 .. contents::
    :local:
@@ -205,5 +204,4 @@ output (``mac_c``), a chain-end marker written (``cend_c``); XTS: a TEXT token's
 (``xts_text_c``), the stealing return with T1 (``xts_ret_c``), the tail (``xts_tail_c``),
 an XTS end marker written (``sres_c``); in the output sequencer, an XTS end record
 emitted (``sres_out_c``). The XTS cover points are not in the coverage plan
-(``dv/coverage/cover_points.txt``): no test of the suite reaches them until the token
-generator issues XTS tokens.
+(``dv/coverage/cover_points.txt``).

@@ -637,9 +637,9 @@ from its take (``key_use``) to its slot release, so a zeroize of its context wai
 Assertions (with ``XTS_EN``): an XTS job that passes has IV_INLINE, IV_LEN 16, no tag,
 AAD or IV pointer, a DU_SIZE that is not 3, PLDLEN at least 16 and no last unit shorter
 than 16 bytes; without ``XTS_EN`` every XTS job ends ``DESC_MALFORMED``. Cover points
-(with ``XTS_EN``): ``c_xts_ok``, ``c_xts_malformed`` of ``jice_sched_chk``. As built,
-``jice_top`` gives ``XTS_EN`` = 0 (the top-level wiring comes with the integration), so no
-test of the suite has yet dispatched an XTS job that passes its checks. Run: ``make lint``
+(with ``XTS_EN``): ``c_xts_ok``, ``c_xts_malformed`` of ``jice_sched_chk``. ``jice_top``
+gives its ``XTS_EN`` (1 at zonal-gateway, where the top-level XTS tests dispatch XTS jobs
+that pass their checks). Run: ``make lint``
 and ``make test`` (``top_malformed`` among the tests named in :doc:`ctx`, "Next release:
 CMAC and XTS", both shipped configurations, ``XTS_EN`` = 0), and, by hand, Verilator
 ``-Wall``, slang and the Yosys elaboration commands of ``make elab`` on ``jice_sched`` alone
