@@ -618,6 +618,7 @@ package jice_pkg;
   typedef struct packed {
     logic [RING_IDX_W-1:0] dr_cons;      // descriptors taken by the engine
     logic [RING_IDX_W-1:0] cr_prod;      // completions written (after their B response)
+    logic                  cpl_adv;      // pulse: a completion advanced cr_prod
     logic                  halted;       // descriptor read or completion write error
     status_e               halt_status;
     phase_e                halt_phase;

@@ -3,8 +3,9 @@
 //           a registered copy of the scheduler's queue status.
 // Function: q_cfg_o is the registers themselves. A Q_CTRL write with FLUSH and STOP set,
 //           while STOP is already set and no flush is pending, pulses q_flush_o and sets
-//           flush-pending until q_flush_done_i. Q_JOBS counts changes of cr_prod (one per
-//           completion written); any write clears it, keeping an increment of that cycle.
+//           flush-pending until q_flush_done_i. Q_JOBS counts the cpl_adv pulses (one per
+//           completion written; a ring change that re-indexes cr_prod gives none); any
+//           write clears it, keeping an increment of that cycle.
 //           ring_busy_o is high unless the queue is disabled, idle and has no flush
 //           pending; the register file then rejects ring base and size writes (PSLVERR).
 // Latency:  a write takes effect at the edge of its strobe; reads are combinational from
@@ -38,17 +39,16 @@ module jice_reg_queue (
   localparam int unsigned DR_ALIGN = 6;  // descriptor ring base: 64-byte aligned
   localparam int unsigned CR_ALIGN = 4;  // completion ring base: 16-byte aligned
 
-  q_cfg_t                   cfg_q;
-  logic                     flush_pend_q;
-  logic                     flush_q;
-  logic                     flush_req;
-  logic    [           7:0] coal_cnt_q;
-  logic    [          23:0] coal_timer_q;
-  q_stat_t                  stat_q;
-  logic    [RING_IDX_W-1:0] cr_prev_q;
-  logic                     cpl_inc_q;
-  logic    [          31:0] jobs_q;
-  logic                     jobs_clr;
+  q_cfg_t         cfg_q;
+  logic           flush_pend_q;
+  logic           flush_q;
+  logic           flush_req;
+  logic    [ 7:0] coal_cnt_q;
+  logic    [23:0] coal_timer_q;
+  q_stat_t        stat_q;
+  logic           cpl_inc_q;
+  logic    [31:0] jobs_q;
+  logic           jobs_clr;
 
   assign flush_req = we_i && (off_i == Q_CTRL) && wdata_i[QCTRL_FLUSH_BIT] &&
                      wdata_i[QCTRL_STOP_BIT] && cfg_q.stop && !flush_pend_q;
@@ -109,13 +109,11 @@ module jice_reg_queue (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_q    <= '0;
-      cr_prev_q <= '0;
       cpl_inc_q <= 1'b0;
       jobs_q    <= '0;
     end else begin
       stat_q    <= q_stat_i;
-      cr_prev_q <= stat_q.cr_prod;
-      cpl_inc_q <= (stat_q.cr_prod != cr_prev_q);
+      cpl_inc_q <= stat_q.cpl_adv;
       jobs_q    <= jobs_clr ? {31'd0, cpl_inc_q} : jobs_q + {31'd0, cpl_inc_q};
     end
   end

@@ -188,6 +188,7 @@ module jice_sched
   logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_wr;
   logic    [NUM_QUEUES-1:0]                  wr_phase;
   logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_prod;
+  logic    [NUM_QUEUES-1:0]                  cpl_adv;
   status_e [NUM_QUEUES-1:0]                  halt_status;
   phase_e  [NUM_QUEUES-1:0]                  halt_phase;
   logic    [NUM_QUEUES-1:0]                  idle;
@@ -463,6 +464,7 @@ module jice_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (cfg_enable),
+      .cr_base_i     (cfg_cr_base),
       .cr_log2_i     (cfg_cr_log2),
       .cr_cons_i     (cfg_cr_cons),
       .take_i        (take),
@@ -487,6 +489,7 @@ module jice_sched
       .cr_wr_o       (cr_wr),
       .wr_phase_o    (wr_phase),
       .cr_prod_o     (cr_prod),
+      .cpl_adv_o     (cpl_adv),
       .halt_status_o (halt_status),
       .halt_phase_o  (halt_phase),
       .idle_o        (idle),
@@ -499,6 +502,7 @@ module jice_sched
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       q_stat_o[q].dr_cons     = dr_cons[q];
       q_stat_o[q].cr_prod     = cr_prod[q];
+      q_stat_o[q].cpl_adv     = cpl_adv[q];
       q_stat_o[q].halted      = halted[q];
       q_stat_o[q].halt_status = halt_status[q];
       q_stat_o[q].halt_phase  = halt_phase[q];

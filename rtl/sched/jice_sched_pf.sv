@@ -5,12 +5,12 @@
 //           writes arriving descriptors into the queue's entries of the prefetch RAM and
 //           advances dr_cons; gives the head entry to a dispatch take. A descriptor read
 //           error reports a halt and starts dropping; a flush drops the held descriptors
-//           and sets dr_cons to dr_prod; a write of the ring's base or size (accepted only
-//           while the queue is disabled and idle) drops the held descriptors, which are
-//           then those of the old ring; a dropping queue discards its arrivals until its
-//           reservations are back, then sets dr_req to dr_cons. Per entry the context,
-//           the import flag (ALG 3 or 4) and the chain flag (ALG 1, 3 or 4) are kept in
-//           flops beside the RAM, so the head's context and kind need no RAM read.
+//           and sets dr_cons to dr_prod; a change of the ring's base or size (only while
+//           the queue is disabled and idle) drops the held descriptors, of the old ring, and
+//           reduces dr_cons modulo the new size; a dropping queue discards its arrivals
+//           until its reservations are back, then sets dr_req to dr_cons. Per entry the
+//           context, the import flag (ALG 3 or 4) and the chain flag (ALG 1, 3 or 4) are
+//           kept in flops beside the RAM, so the head's context and kind need no RAM read.
 // Latency:  want to drd_req_valid_o 3 cycles, one request in the path at a time; the head
 //           descriptor of a take on desc_o the cycle after the take (RAM output, to be
 //           registered by the user).
@@ -309,9 +309,14 @@ module jice_sched_pf
       end else if (ptake[q]) begin
         dr_req_d[q] = (dr_req_q[q] + RING_IDX_W'(pr_cnt)) & mask_q[q];
       end
+      // A ring change: mask_q already holds the new size (registered with ring_chg_q), and
+      // nothing arrives, so dr_cons becomes its entry in the new ring before the resync
+      // copies it into dr_req.
       dr_cons_d[q] = dr_cons_q[q];
       if (flush_i[q]) begin
         dr_cons_d[q] = dr_prod_i[q] & mask_q[q];
+      end else if (rdrop[q]) begin
+        dr_cons_d[q] = dr_cons_q[q] & mask_q[q];
       end else if (keep[q]) begin
         dr_cons_d[q] = (dr_cons_q[q] + RING_IDX_W'(1)) & mask_q[q];
       end
@@ -382,7 +387,8 @@ module jice_sched_pf
 
   // Ring moves: the register file accepts a base or size write only while the queue is
   // disabled and idle, so nothing is requested or arriving; the change is seen one cycle
-  // after the write and drops every descriptor held, which came from the old ring. The
+  // after the write, with mask_q of the new size, drops every descriptor held, which came
+  // from the old ring, and reduces dr_cons modulo the new size. The
   // queue cannot be enabled again before the next APB access, long after the drop.
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ring_seen_regs
     if (!rst_ni) begin
@@ -543,6 +549,14 @@ module jice_sched_pf
     // descriptor of the old ring is held.
     `JICE_ASSERT(a_ring_move_off, ring_chg_q[gq] |-> !enable_i[gq] && !dtake[gq])
     `JICE_ASSERT(a_ring_move_drop, rdrop[gq] |=> (pf_cnt_q[gq] == '0) && drop_q[gq])
+    // Fetching resumes at dr_cons modulo the new ring size: dr_cons is reduced at the
+    // change, and both indices are inside the ring apart from the change cycle (dr_cons)
+    // and the drop that follows it (dr_req, set from dr_cons by the resync).
+    `JICE_ASSERT(a_ring_move_reindex,
+                 rdrop[gq] |=> (dr_cons_q[gq] == ($past(dr_cons_q[gq]) & mask_q[gq])))
+    `JICE_ASSERT(a_cons_in_ring, !ring_chg_q[gq] |-> ((dr_cons_q[gq] & ~mask_q[gq]) == '0))
+    `JICE_ASSERT(a_req_in_ring,
+                 !ring_chg_q[gq] && !drop_q[gq] |-> ((dr_req_q[gq] & ~mask_q[gq]) == '0))
     `JICE_ASSERT(a_ptr_consistent,
                  (PF_PTR_W'(head_q[gq] + PF_PTR_W'(pf_cnt_q[gq]))) == wr_ptr_q[gq])
   end

@@ -4,10 +4,14 @@
 //           at the B response) and phase bits, the completion-ring-full flag for dispatch,
 //           the halt (descriptor read error, completion write error) with its first status
 //           and phase, the restart (enable low, nothing in flight: indices resynchronised to
-//           cr_prod, then the halt clears), flush completion, completion events and idle.
+//           cr_prod, then the halt clears), the ring change (a change of cr_base or cr_log2,
+//           seen one cycle after it, only while disabled and idle: the indices reduced
+//           modulo the new size, both phase bits set to 1), flush completion, completion
+//           events and idle.
 // Latency:  events update the registers at the next edge; cr_full_o lags cr_disp and
-//           cr_cons by one cycle, cr_prod by two; q_cpl_evt_o and q_flush_done_o are
-//           registered pulses; cap_o registered from the counts (one cycle behind them).
+//           cr_cons by one cycle, cr_prod by two; q_cpl_evt_o, cpl_adv_o and
+//           q_flush_done_o are registered pulses; cap_o registered from the counts (one
+//           cycle behind them).
 // Handshakes: none.
 module jice_sched_qctl
   import jice_pkg::*;
@@ -21,6 +25,7 @@ module jice_sched_qctl
     input  logic                                      rst_ni,
     // configuration
     input  logic    [NUM_QUEUES-1:0]                  enable_i,
+    input  logic    [NUM_QUEUES-1:0][      PTR_W-1:0] cr_base_i,
     input  logic    [NUM_QUEUES-1:0][RING_LOG2_W-1:0] cr_log2_i,
     input  logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_cons_i,
     // events
@@ -47,6 +52,7 @@ module jice_sched_qctl
     output logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_wr_o,
     output logic    [NUM_QUEUES-1:0]                  wr_phase_o,
     output logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_prod_o,
+    output logic    [NUM_QUEUES-1:0]                  cpl_adv_o,       // cr_prod advanced
     output status_e [NUM_QUEUES-1:0]                  halt_status_o,
     output phase_e  [NUM_QUEUES-1:0]                  halt_phase_o,
     output logic    [NUM_QUEUES-1:0]                  idle_o,
@@ -66,6 +72,9 @@ module jice_sched_qctl
   // slots, and the other queues keep the rest.
   localparam int unsigned CHAIN_QCAP = JOB_SLOTS / 2;
   localparam int unsigned CHN_W = $clog2(JOB_SLOTS + 1);
+  localparam int unsigned CPL_ALIGN_W = $clog2(CPL_BYTES);  // ring base: 16-byte aligned
+  localparam int unsigned BASE_W = PTR_W - CPL_ALIGN_W;  // ring base bits above the alignment
+  localparam int unsigned SIZE_W = RING_LOG2_W;
 
   `JICE_STATIC_ASSERT(g_chk_slots, FLIGHT_MAX < (1 << FLIGHT_W),
                       "jice_sched_qctl: JOB_SLOTS + WAIT_MAX must fit the in-flight count")
@@ -106,6 +115,11 @@ module jice_sched_qctl
   logic    [NUM_QUEUES-1:0]                 fdone_q;
   logic    [NUM_QUEUES-1:0]                 evt_d;
   logic    [NUM_QUEUES-1:0]                 evt_q;
+  logic    [NUM_QUEUES-1:0]                 adv_q;
+  // ring base and size as last seen, and a change of them (registered)
+  logic    [NUM_QUEUES-1:0][    BASE_W-1:0] base_seen_q;
+  logic    [NUM_QUEUES-1:0][    SIZE_W-1:0] log2_seen_q;
+  logic    [NUM_QUEUES-1:0]                 ring_chg_q;
   logic    [NUM_QUEUES-1:0]                 idle_d;
   logic    [NUM_QUEUES-1:0]                 idle_q;
   logic    [NUM_QUEUES-1:0][     CHN_W-1:0] chn_cnt_q;  // chain jobs between take and done
@@ -139,7 +153,9 @@ module jice_sched_qctl
 
   // ---------------------------------------------------------------------------------------
   // Completion ring indices. A restart sets cr_disp and cr_wr to cr_prod; the halt clears a
-  // cycle later, so cr_full_q is current before the queue can dispatch.
+  // cycle later, so cr_full_q is current before the queue can dispatch. A ring change comes
+  // with nothing in flight (no take, issue or advance) and mask_q already of the new size:
+  // the indices become their entries in the new ring, whose first lap has phase 1.
   // ---------------------------------------------------------------------------------------
   always_comb begin : p_indices
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -154,7 +170,11 @@ module jice_sched_qctl
       cr_disp_d[q] = cr_disp_q[q];
       cr_wr_d[q]   = cr_wr_q[q];
       wr_phase_d[q] = wr_phase_q[q];
-      if (restart_v[q]) begin
+      if (ring_chg_q[q]) begin
+        cr_disp_d[q]  = cr_disp_q[q] & mask_q[q];
+        cr_wr_d[q]    = cr_wr_q[q] & mask_q[q];
+        wr_phase_d[q] = 1'b1;
+      end else if (restart_v[q]) begin
         cr_disp_d[q]  = cr_prod_q[q];
         cr_wr_d[q]    = cr_prod_q[q];
         wr_phase_d[q] = prod_phase_q[q];
@@ -171,7 +191,10 @@ module jice_sched_qctl
       end
       cr_prod_d[q]    = cr_prod_q[q];
       prod_phase_d[q] = prod_phase_q[q];
-      if (adv_v[q]) begin
+      if (ring_chg_q[q]) begin
+        cr_prod_d[q]    = cr_prod_q[q] & mask_q[q];
+        prod_phase_d[q] = 1'b1;
+      end else if (adv_v[q]) begin
         cr_prod_d[q] = (cr_prod_q[q] + RING_IDX_W'(1)) & mask_q[q];
         if (cr_prod_q[q] == mask_q[q]) begin
           prod_phase_d[q] = !prod_phase_q[q];
@@ -258,6 +281,7 @@ module jice_sched_qctl
       flushing_q    <= '0;
       fdone_q       <= '0;
       evt_q         <= '0;
+      adv_q         <= '0;
       idle_q        <= '1;
       chn_cnt_q     <= '0;
       cap_q         <= '0;
@@ -280,9 +304,28 @@ module jice_sched_qctl
       flushing_q    <= flushing_d;
       fdone_q       <= fdone_d;
       evt_q         <= evt_d;
+      adv_q         <= adv_v;
       idle_q        <= idle_d;
       chn_cnt_q     <= chn_cnt_d;
       cap_q         <= cap_d;
+    end
+  end
+
+  // Ring changes: the register file accepts a base or size write only while the queue is
+  // disabled, idle and not flushing; the change is seen one cycle after the write, in the
+  // cycle mask_q takes the new size.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ring_seen_regs
+    if (!rst_ni) begin
+      base_seen_q <= '0;
+      log2_seen_q <= '0;
+      ring_chg_q  <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        base_seen_q[q] <= cr_base_i[q][PTR_W-1:CPL_ALIGN_W];
+        ring_chg_q[q]  <= (cr_base_i[q][PTR_W-1:CPL_ALIGN_W] != base_seen_q[q]) ||
+                          (cr_log2_i[q] != log2_seen_q[q]);
+      end
+      log2_seen_q <= cr_log2_i;
     end
   end
 
@@ -295,6 +338,7 @@ module jice_sched_qctl
   assign cr_wr_o        = cr_wr_q;
   assign wr_phase_o     = wr_phase_q;
   assign cr_prod_o      = cr_prod_q;
+  assign cpl_adv_o      = adv_q;
   assign halt_status_o  = halt_status_q;
   assign halt_phase_o   = halt_phase_q;
   assign idle_o         = idle_q;
@@ -309,12 +353,10 @@ module jice_sched_qctl
     `JICE_ASSERT(a_flight_range, 32'(in_flight_q[gq]) <= FLIGHT_MAX)
     `JICE_ASSERT(a_no_rel_idle, rel_v[gq] |-> (in_flight_q[gq] != '0))
     `JICE_ASSERT(a_take_space, take_v[gq] |-> !cr_full_q[gq] && !halted_q[gq])
+    // The ring size changes only with nothing in flight, so the count holds in every cycle.
     `JICE_ASSERT(a_flight_ring,
                  !frozen_q[gq] |-> (32'(in_flight_q[gq])
-                 == 32'(RING_IDX_W'((cr_disp_q[gq] - cr_prod_q[gq]) & mask_q[gq])))
-                 || (mask_q[gq] != $past(
-                     mask_q[gq]
-                 )))
+                 == 32'(RING_IDX_W'((cr_disp_q[gq] - cr_prod_q[gq]) & mask_q[gq]))))
     `JICE_ASSERT(a_issue_before_disp, issue_v[gq] |-> (cr_wr_q[gq] != cr_disp_q[gq]))
     // Chain count: no wrap, zero with nothing in flight, no take at the cap.
     `JICE_ASSERT(a_chn_no_under, chn_done_v[gq] |-> (chn_cnt_q[gq] != '0))
@@ -322,6 +364,21 @@ module jice_sched_qctl
     `JICE_ASSERT(a_chn_idle, (in_flight_q[gq] == '0) |-> (chn_cnt_q[gq] == '0))
     `JICE_ASSERT(a_chn_cap,
                  take_v[gq] && (chn_cnt_q[gq] != '0) |-> (32'(in_flight_q[gq]) < CHAIN_QCAP))
+    // Ring change: disabled with nothing in flight; afterwards the indices are their entries
+    // in the new ring and both phase bits 1. The indices stay inside the ring apart from the
+    // change cycle, and cr_prod changes only by a completion or a ring change.
+    `JICE_ASSERT(a_ring_chg_idle, ring_chg_q[gq] |-> !enable_i[gq] && (in_flight_q[gq] == '0))
+    `JICE_ASSERT(a_ring_chg_phase, ring_chg_q[gq] |=> wr_phase_q[gq] && prod_phase_q[gq])
+    `JICE_ASSERT(a_ring_chg_reindex,
+                 ring_chg_q[gq] |=> (cr_prod_q[gq] == ($past(cr_prod_q[gq]) & mask_q[gq])))
+    `JICE_ASSERT(
+        a_ring_chg_equal,
+        ring_chg_q[gq] |=> (cr_wr_q[gq] == cr_prod_q[gq]) && (cr_disp_q[gq] == cr_prod_q[gq]))
+    `JICE_ASSERT(
+        a_idx_in_ring,
+        !ring_chg_q[gq] |-> (((cr_disp_q[gq] | cr_wr_q[gq] | cr_prod_q[gq]) & ~mask_q[gq]) == '0))
+    `JICE_ASSERT(a_prod_change,
+                 (cr_prod_q[gq] != $past(cr_prod_q[gq])) |-> adv_q[gq] || $past(ring_chg_q[gq]))
     `JICE_ASSERT(a_frozen_halted, frozen_q[gq] |-> halted_q[gq] && (halt_phase_q[gq] == PH_CPL_WR))
   end
 
