@@ -419,7 +419,7 @@ All 30 faults of the table drawn on commit ``a3e71e6``
   ``M08`` (control, ``jice_rdma_desc.sv`` 173: the descriptor output FIFO's margin cut by
     one) survives ``top_random`` and is proved equivalent by ``dv/mutants/M08.sby``: the line
     drives only ``space_o``, and with ``drd_ready_i`` at 1, as ``jice_top`` connects it (the
-    scheduler's ``drd_ready_o`` is a constant 1, ``jice_sched_pf.sv`` 464), the FIFO never
+    scheduler's ``drd_ready_o`` is a constant 1, ``jice_sched_pf.sv`` 491), the FIFO never
     holds more than one descriptor, so ``space_o`` is 1 in every cycle after reset in the
     unmutated and in the mutated module (two ``abc pdr`` tasks and a cover task). A check
     of the proof: a margin of four entries (``space_o`` only when the FIFO is empty) fails

@@ -94,18 +94,21 @@ Ring base and size registers (Q_DR_BASE_LO, Q_DR_BASE_HI, Q_DR_SIZE, Q_CR_BASE_L
 Q_CR_BASE_HI, Q_CR_SIZE) accept a write only while the queue is disabled (Q_CTRL.ENABLE = 0),
 idle (Q_STATUS.IDLE = 1) and not flushing (Q_CTRL.FLUSH reads 0); any other write to them
 gets PSLVERR and has no effect. To move or resize a ring: clear ENABLE, wait for IDLE, write
-the ring registers, set DR_PROD to DR_CONS and CR_CONS to CR_PROD, then set ENABLE.
+the ring registers, set DR_PROD to DR_CONS and CR_CONS to CR_PROD, then set ENABLE. A write
+that changes the descriptor ring's base or size sets DR_CONS to DR_CONS mod ``2^DR_SIZE``
+(the new size): fetching resumes at that entry of the new ring. A write that changes the
+completion ring's base or size sets CR_PROD to CR_PROD mod ``2^CR_SIZE``: the next
+completion goes to that entry of the new ring with PHASE 1 (the ring's first pass). Q_JOBS
+does not count these changes of CR_PROD.
 
 Prefetched descriptors. The engine fetches up to four descriptors of a queue ahead of
 dispatch; DR_CONS counts them as consumed. A write to Q_DR_BASE_LO, Q_DR_BASE_HI or
 Q_DR_SIZE that changes the value drops every descriptor prefetched from the queue's old
-ring: they are never dispatched, DR_CONS keeps its value, and fetching resumes at DR_CONS in
-the new ring when ENABLE is set again. The dropped descriptors get no completion (the
-engine treated them as consumed; software that moves a ring abandons the work left in the
-old one, or lets it complete before disabling the queue). Clearing ENABLE alone, or writing
-Q_DR_PROD, drops nothing: a queue disabled and enabled again over the same ring dispatches
-its prefetched descriptors, which are the ring's next entries. A flush also drops them
-(Q_CTRL.FLUSH).
+ring: they are never dispatched and get no completion (the engine treated them as consumed;
+software that moves a ring abandons the work left in the old one, or lets it complete before
+disabling the queue). Clearing ENABLE alone, or writing Q_DR_PROD, drops nothing: a queue
+disabled and enabled again over the same ring dispatches its prefetched descriptors, which
+are the ring's next entries. A flush also drops them (Q_CTRL.FLUSH).
 
 Ring indices run modulo ``2^SIZE``: a ring is empty when producer equals consumer and full
 with ``2^SIZE - 1`` entries. A queue halted by a descriptor read error or a completion write

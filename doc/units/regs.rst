@@ -139,9 +139,10 @@ Register behavior
 * FLUSH: a Q_CTRL write with FLUSH = 1 and STOP = 1, while STOP is already set and no flush is
   pending, sets flush-pending and pulses ``q_flush_o`` once; ``q_flush_done_i`` clears it. A
   write with FLUSH = 1 otherwise has no flush effect (its other fields are still written).
-* Q_JOBS: counts the completions written; a completion is seen as a change of
-  ``q_stat_i.cr_prod`` (one per completion, one completion per cycle at most). Any write
-  clears it; an increment in the clearing cycle is kept.
+* Q_JOBS: counts the completions written, one per ``q_stat_i.cpl_adv`` pulse (one per
+  completion, one completion per cycle at most; the reduction of ``cr_prod`` at a change of
+  the completion ring's base or size gives none). Any write clears it; an increment in the
+  clearing cycle is kept.
 * PN event FIFO: ``jice_fifo`` of depth 16 holding context indices; ``pn_evt_valid_i`` (a
   pulse of the inline unit, one per threshold crossing) pushes ``pn_evt_ctx_i``; with the FIFO
   full the event is dropped and OVERFLOW set; a read of PN_EVT pops one event (or returns
@@ -234,4 +235,4 @@ integrated clock gate cell placed in the RTL, and no module instantiates it.
 Limitations
 -----------
 
-* Q_JOBS depends on ``q_stat_i.cr_prod`` changing once per completion.
+* Q_JOBS depends on ``q_stat_i.cpl_adv`` pulsing once per completion.

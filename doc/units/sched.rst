@@ -90,8 +90,9 @@ Ring indices
 ------------
 
 Every ring index is 16 bits and kept modulo the ring size: ``mask = 2^log2 - 1``,
-registered from the ring size register, and every index update is ``(x + k) & mask``. Per
-queue the scheduler keeps:
+registered from the ring size register, and every index update is ``(x + k) & mask``. A
+change of a ring's base or size reduces that ring's indices modulo the new size ("Ring
+moves" and "Completion ring moves" below). Per queue the scheduler keeps:
 
 =================  =============================================================
 Index              Meaning
@@ -108,8 +109,11 @@ Index              Meaning
 Between them: ``dr_cons <= dr_req`` (descriptors on the way or arriving),
 ``cr_prod <= cr_wr <= cr_disp`` in ring order. ``cr_disp - cr_prod`` is the number of jobs
 of the queue in flight. Completion phase bits: ``wr_phase`` (the phase of the entry at
-``cr_wr``) and ``prod_phase`` (at ``cr_prod``) reset to 1 and flip when their index wraps
-from ``mask`` to 0.
+``cr_wr``) and ``prod_phase`` (at ``cr_prod``) reset to 1, flip when their index wraps from
+``mask`` to 0, and are set to 1 by a change of the completion ring's base or size (the new
+ring's first pass). ``q_stat_o.cpl_adv`` pulses with each advance of ``cr_prod`` by a
+completion, not with its reduction at a ring change; the register file's Q_JOBS counts the
+pulses.
 
 Descriptor prefetch
 -------------------
@@ -173,17 +177,17 @@ the error stay in the buffer and are dispatched once the queue restarts.
 Ring moves. The held descriptors are copies of ring entries at the ring's base; once the
 base or size changes they are stale. The unit keeps each queue's ring base (bits above the
 64-byte alignment) and size as last seen in flops and registers their comparison with
-``q_cfg_i``: in the cycle after a change, the queue's held descriptors are dropped
-(``pf_cnt = 0``, head = write pointer) and the queue drops and resynchronises as above;
-``dr_cons`` keeps its value, so fetching resumes at ``DR_CONS`` in the new ring. The
-register file accepts a base or size write only while the queue is disabled, idle (no
-reservation, not dropping) and not flushing (:doc:`regs`), so nothing is in the request
-path or arriving when the drop happens, and the queue cannot be enabled before the next APB
-access, dozens of core cycles later. Cost: two cycles with the queue marked dropping, and
-about 62 flops and a 62-bit comparison per queue. A Q_DR_PROD write does not drop: the held
-descriptors are entries before ``DR_CONS`` of the same ring, which the engine owns (the
-ring has not moved), so pausing a queue with ENABLE and resuming it dispatches them, as it
-should. Disabling alone does not drop them either.
+``q_cfg_i``: in the cycle after a change, with ``mask`` already of the new size, the queue's
+held descriptors are dropped (``pf_cnt = 0``, head = write pointer), ``dr_cons`` becomes
+``dr_cons & mask``, and the queue drops and resynchronises as above, so fetching resumes at
+entry ``DR_CONS mod 2^DR_SIZE`` of the new ring. The register file accepts a base or size
+write only while the queue is disabled, idle (no reservation, not dropping) and not flushing
+(:doc:`regs`), so nothing is in the request path or arriving when the drop happens, and the
+queue cannot be enabled before the next APB access, dozens of core cycles later. Cost: two
+cycles with the queue marked dropping, and about 62 flops and a 62-bit comparison per queue.
+A Q_DR_PROD write does not drop: the held descriptors are entries before ``DR_CONS`` of the
+same ring, which the engine owns (the ring has not moved), so pausing a queue with ENABLE and
+resuming it dispatches them, as it should. Disabling alone does not drop them either.
 
 A buffer entry is written at least one cycle before it can be read; the write pointer never
 equals the head while the queue holds descriptors (asserted).
@@ -344,6 +348,17 @@ and freezes ``cr_prod`` and ``prod_phase`` (no advance, no event) until the rest
 entries before ``cr_prod`` are the completions known written. The queue's other jobs in
 flight still complete and still request their completion writes.
 
+Completion ring moves. ``jice_sched_qctl`` keeps each queue's completion ring base (bits
+above the 16-byte alignment) and size as last seen in flops and registers their comparison
+with ``q_cfg_i``, as the prefetch does for the descriptor ring (about 64 flops and a 64-bit
+comparison per queue). The register file accepts the write only while the queue is disabled
+and idle, so no job is in flight and ``cr_disp = cr_wr = cr_prod``. In the cycle after a
+change, with ``mask`` already of the new size, the three indices become ``x & mask`` and
+``wr_phase`` and ``prod_phase`` become 1: the next completion is written at entry
+``CR_PROD mod 2^CR_SIZE`` of the new ring with PHASE 1. The reduction of ``cr_prod`` gives
+no ``cpl_adv`` pulse and no ``q_cpl_evt_o``, so neither Q_JOBS nor the interrupt
+coalescing sees it.
+
 Stop, flush, halt, restart
 --------------------------
 
@@ -387,9 +402,10 @@ taken with ``valid_flag`` 0 never count in ``drain_busy_o``.
 Status
 ------
 
-``q_stat_o``: ``dr_cons``, ``cr_prod``, ``halted``, ``halt_status``, ``halt_phase``,
-``in_flight`` (taken, completion B not yet returned), ``idle`` (no job in flight, no descriptor
-reservation, not dropping). All are registers.
+``q_stat_o``: ``dr_cons``, ``cr_prod``, ``cpl_adv`` (a completion advanced ``cr_prod``),
+``halted``, ``halt_status``, ``halt_phase``, ``in_flight`` (taken, completion B not yet
+returned), ``idle`` (no job in flight, no descriptor reservation, not dropping). All are
+registers.
 
 Latency and throughput
 ----------------------
@@ -454,16 +470,21 @@ registered. The prefetch RAM output is registered before the checks.
 Assertions
 ----------
 
-A ring change only while the queue is disabled and takes nothing, and no descriptor held
-after its drop; handshake stability on ``drd_req``, the three job outputs and ``cpl``;
-``drd_valid_i`` only for a queue with a reservation; ``drd_req_cnt_o`` in 1..4 and never
-across a ring wrap or 4 KB; one-hot grants of the three arbiters; ``pf_cnt + pf_resv <= 4``;
-no buffer write to the entry read in the same cycle; free-list consistency (no double
-allocation, no release of a free slot, no overflow, ``busy`` count plus the jobs past their
-slot free whose completion B is due equal to the sum of in-flight counts); a done once per
-job, for a dispatched slot whose ``done`` is clear; a completion only for a queue's FIFO head
-with ``done`` set; no push into a full queue FIFO; ``cpl_rsp`` only with an entry in the B
-FIFO and for its queue; a slot FIFO push only with space; flush only while stopped;
+A ring change only while the queue is disabled and takes nothing (completion ring: and has
+no job in flight), and no descriptor held after its drop; after a ring change ``dr_cons``
+and ``cr_prod`` are their old values modulo the new size, ``cr_wr`` and ``cr_disp`` equal
+``cr_prod``, and both phase bits are 1; every ring index is below its ring size outside the
+change cycle (``dr_req`` also outside the drop that follows); ``cr_prod`` changes only with
+``cpl_adv`` or a ring change; ``cr_disp - cr_prod`` equals the in-flight count in every
+cycle unless ``cr_prod`` is frozen; handshake stability on ``drd_req``, the three job
+outputs and ``cpl``; ``drd_valid_i`` only for a queue with a reservation; ``drd_req_cnt_o``
+in 1..4 and never across a ring wrap or 4 KB; one-hot grants of the three arbiters; ``pf_cnt
++ pf_resv <= 4``; no buffer write to the entry read in the same cycle; free-list consistency
+(no double allocation, no release of a free slot, no overflow, ``busy`` count plus the jobs
+past their slot free whose completion B is due equal to the sum of in-flight counts); a done
+once per job, for a dispatched slot whose ``done`` is clear; a completion only for a queue's
+FIFO head with ``done`` set; no push into a full queue FIFO; ``cpl_rsp`` only with an entry
+in the B FIFO and for its queue; a slot FIFO push only with space; flush only while stopped;
 in-flight counts at most ``JOB_SLOTS`` + 12 (the slots, three completion stages, the B FIFO,
 the release register); the assertions of the two sections below.
 
@@ -662,6 +683,6 @@ Known limitations
 * The ring base registers are not checked against ``AXI_ADDR_W``; the read and write DMA
   drive the low ``AXI_ADDR_W`` bits of the address.
 * A ring's base and size are compared with their last seen values every cycle; a change
-  drops the prefetched descriptors but does not check that the queue was disabled and idle
-  (the register file refuses the write otherwise, and an assertion checks that the queue
-  is disabled).
+  drops the prefetched descriptors and reduces the ring's indices but does not check that
+  the queue was disabled and idle (the register file refuses the write otherwise, and
+  assertions check it).
