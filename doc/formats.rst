@@ -366,7 +366,7 @@ Bytes      Field         Meaning
 10         CTX           context index of the descriptor
 11 [6:0]   reserved      zero
 11 [7]     PHASE         1 on the first pass through the ring, flips on each wrap; 1 again
-                         on the first pass after a change of the ring's base or size
+                         on the first pass after a write of the ring's base or size
 12..15     BYTES         destination bytes written with an OKAY response (payload + tag)
 =========  ============  ===============================================================
 

@@ -94,16 +94,16 @@ Ring base and size registers (Q_DR_BASE_LO, Q_DR_BASE_HI, Q_DR_SIZE, Q_CR_BASE_L
 Q_CR_BASE_HI, Q_CR_SIZE) accept a write only while the queue is disabled (Q_CTRL.ENABLE = 0),
 idle (Q_STATUS.IDLE = 1) and not flushing (Q_CTRL.FLUSH reads 0); any other write to them
 gets PSLVERR and has no effect. To move or resize a ring: clear ENABLE, wait for IDLE, write
-the ring registers, set DR_PROD to DR_CONS and CR_CONS to CR_PROD, then set ENABLE. A write
-that changes the descriptor ring's base or size sets DR_CONS to DR_CONS mod ``2^DR_SIZE``
-(the new size): fetching resumes at that entry of the new ring. A write that changes the
-completion ring's base or size sets CR_PROD to CR_PROD mod ``2^CR_SIZE``: the next
-completion goes to that entry of the new ring with PHASE 1 (the ring's first pass). Q_JOBS
-does not count these changes of CR_PROD.
+the ring registers, set DR_PROD to DR_CONS and CR_CONS to CR_PROD, then set ENABLE. Each
+write of the descriptor ring's base or size, also of the value it already holds, sets
+DR_CONS to DR_CONS mod ``2^DR_SIZE`` (the new size): fetching resumes at that entry of the
+new ring. Each write of the completion ring's base or size sets CR_PROD to CR_PROD mod
+``2^CR_SIZE``: the next completion goes to that entry of the new ring with PHASE 1 (the
+ring's first pass). Q_JOBS does not count these changes of CR_PROD.
 
 Prefetched descriptors. The engine fetches up to four descriptors of a queue ahead of
 dispatch; DR_CONS counts them as consumed. A write to Q_DR_BASE_LO, Q_DR_BASE_HI or
-Q_DR_SIZE that changes the value drops every descriptor prefetched from the queue's old
+Q_DR_SIZE, whatever its value, drops every descriptor prefetched from the queue's old
 ring: they are never dispatched and get no completion (the engine treated them as consumed;
 software that moves a ring abandons the work left in the old one, or lets it complete before
 disabling the queue). Clearing ENABLE alone, or writing Q_DR_PROD, drops nothing: a queue

@@ -133,14 +133,16 @@ Register behavior
 * STATUS: IDLE from ``idle_i``, KEY_BUSY from ``key_busy_i``, halted bits from the queues'
   ``q_stat_i``; all sampled into registers every cycle.
 * Per queue: ``q_cfg_o`` is the queue's registers directly (register outputs). A Q_DR_PROD
-  write is the doorbell: ``q_cfg_o.dr_prod`` takes the written value. Q_STATUS, Q_DR_CONS
+  write is the doorbell: ``q_cfg_o.dr_prod`` takes the written value. ``q_cfg_o.dr_ring_wr``
+  and ``cr_ring_wr`` pulse for one cycle, with the new value, after each accepted write of a
+  descriptor or completion ring base or size register. Q_STATUS, Q_DR_CONS
   and Q_CR_PROD read a registered copy of ``q_stat_i`` (one cycle old); FLUSHING and
   Q_CTRL.FLUSH read the flush-pending bit.
 * FLUSH: a Q_CTRL write with FLUSH = 1 and STOP = 1, while STOP is already set and no flush is
   pending, sets flush-pending and pulses ``q_flush_o`` once; ``q_flush_done_i`` clears it. A
   write with FLUSH = 1 otherwise has no flush effect (its other fields are still written).
 * Q_JOBS: counts the completions written, one per ``q_stat_i.cpl_adv`` pulse (one per
-  completion, one completion per cycle at most; the reduction of ``cr_prod`` at a change of
+  completion, one completion per cycle at most; the reduction of ``cr_prod`` at a write of
   the completion ring's base or size gives none). Any write clears it; an increment in the
   clearing cycle is kept.
 * PN event FIFO: ``jice_fifo`` of depth 16 holding context indices; ``pn_evt_valid_i`` (a

@@ -91,7 +91,7 @@ Ring indices
 
 Every ring index is 16 bits and kept modulo the ring size: ``mask = 2^log2 - 1``,
 registered from the ring size register, and every index update is ``(x + k) & mask``. A
-change of a ring's base or size reduces that ring's indices modulo the new size ("Ring
+write of a ring's base or size reduces that ring's indices modulo the new size ("Ring
 moves" and "Completion ring moves" below). Per queue the scheduler keeps:
 
 =================  =============================================================
@@ -110,7 +110,7 @@ Between them: ``dr_cons <= dr_req`` (descriptors on the way or arriving),
 ``cr_prod <= cr_wr <= cr_disp`` in ring order. ``cr_disp - cr_prod`` is the number of jobs
 of the queue in flight. Completion phase bits: ``wr_phase`` (the phase of the entry at
 ``cr_wr``) and ``prod_phase`` (at ``cr_prod``) reset to 1, flip when their index wraps from
-``mask`` to 0, and are set to 1 by a change of the completion ring's base or size (the new
+``mask`` to 0, and are set to 1 by a write of the completion ring's base or size (the new
 ring's first pass). ``q_stat_o.cpl_adv`` pulses with each advance of ``cr_prod`` by a
 completion, not with its reduction at a ring change; the register file's Q_JOBS counts the
 pulses.
@@ -175,16 +175,17 @@ the next fetch starts at the first descriptor not yet fetched. Descriptors fetch
 the error stay in the buffer and are dispatched once the queue restarts.
 
 Ring moves. The held descriptors are copies of ring entries at the ring's base; once the
-base or size changes they are stale. The unit keeps each queue's ring base (bits above the
-64-byte alignment) and size as last seen in flops and registers their comparison with
-``q_cfg_i``: in the cycle after a change, with ``mask`` already of the new size, the queue's
+base or size is written they are taken as stale. The register file gives a pulse
+(``q_cfg_i.dr_ring_wr``) with each accepted write of Q_DR_BASE_LO, Q_DR_BASE_HI or
+Q_DR_SIZE, whatever its value, and the unit registers it: in the cycle after the pulse,
+with ``mask`` already of the new size, the queue's
 held descriptors are dropped (``pf_cnt = 0``, head = write pointer), ``dr_cons`` becomes
 ``dr_cons & mask``, and the queue drops and resynchronises as above, so fetching resumes at
 entry ``DR_CONS mod 2^DR_SIZE`` of the new ring. The register file accepts a base or size
 write only while the queue is disabled, idle (no reservation, not dropping) and not flushing
 (:doc:`regs`), so nothing is in the request path or arriving when the drop happens, and the
 queue cannot be enabled before the next APB access, dozens of core cycles later. Cost: two
-cycles with the queue marked dropping, and about 62 flops and a 62-bit comparison per queue.
+cycles with the queue marked dropping and one flop per queue.
 A Q_DR_PROD write does not drop: the held descriptors are entries before ``DR_CONS`` of the
 same ring, which the engine owns (the ring has not moved), so pausing a queue with ENABLE and
 resuming it dispatches them, as it should. Disabling alone does not drop them either.
@@ -348,12 +349,12 @@ and freezes ``cr_prod`` and ``prod_phase`` (no advance, no event) until the rest
 entries before ``cr_prod`` are the completions known written. The queue's other jobs in
 flight still complete and still request their completion writes.
 
-Completion ring moves. ``jice_sched_qctl`` keeps each queue's completion ring base (bits
-above the 16-byte alignment) and size as last seen in flops and registers their comparison
-with ``q_cfg_i``, as the prefetch does for the descriptor ring (about 64 flops and a 64-bit
-comparison per queue). The register file accepts the write only while the queue is disabled
-and idle, so no job is in flight and ``cr_disp = cr_wr = cr_prod``. In the cycle after a
-change, with ``mask`` already of the new size, the three indices become ``x & mask`` and
+Completion ring moves. ``jice_sched_qctl`` registers the register file's pulse
+``q_cfg_i.cr_ring_wr`` (each accepted write of Q_CR_BASE_LO, Q_CR_BASE_HI or Q_CR_SIZE,
+whatever its value: the shipped driver's ring setup zeroes the completion ring and expects
+PHASE 1 also when it writes the ring it had). The register file accepts the write only while
+the queue is disabled and idle, so no job is in flight and ``cr_disp = cr_wr = cr_prod``. In
+the cycle after the pulse, with ``mask`` already of the new size, the three indices become ``x & mask`` and
 ``wr_phase`` and ``prod_phase`` become 1: the next completion is written at entry
 ``CR_PROD mod 2^CR_SIZE`` of the new ring with PHASE 1. The reduction of ``cr_prod`` gives
 no ``cpl_adv`` pulse and no ``q_cpl_evt_o``, so neither Q_JOBS nor the interrupt
@@ -682,7 +683,6 @@ Known limitations
 
 * The ring base registers are not checked against ``AXI_ADDR_W``; the read and write DMA
   drive the low ``AXI_ADDR_W`` bits of the address.
-* A ring's base and size are compared with their last seen values every cycle; a change
-  drops the prefetched descriptors and reduces the ring's indices but does not check that
-  the queue was disabled and idle (the register file refuses the write otherwise, and
-  assertions check it).
+* A ring's write pulse drops the prefetched descriptors and reduces the ring's indices
+  but does not check that the queue was disabled and idle (the register file refuses the
+  write otherwise, and assertions check it).

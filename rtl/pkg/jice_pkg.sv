@@ -604,15 +604,17 @@ package jice_pkg;
   typedef struct packed {
     logic                   enable;
     logic                   stop;
-    logic [WEIGHT_W-1:0]    weight;   // 0 is taken as 1
+    logic [WEIGHT_W-1:0]    weight;      // 0 is taken as 1
     logic [2:0]             axprot;
     logic [3:0]             axcache;
-    logic [PTR_W-1:0]       dr_base;  // descriptor ring base, 64-byte aligned
-    logic [RING_LOG2_W-1:0] dr_log2;  // descriptor ring entries = 2^dr_log2
-    logic [RING_IDX_W-1:0]  dr_prod;  // software producer index (doorbell)
-    logic [PTR_W-1:0]       cr_base;  // completion ring base, 16-byte aligned
+    logic [PTR_W-1:0]       dr_base;     // descriptor ring base, 64-byte aligned
+    logic [RING_LOG2_W-1:0] dr_log2;     // descriptor ring entries = 2^dr_log2
+    logic [RING_IDX_W-1:0]  dr_prod;     // software producer index (doorbell)
+    logic [PTR_W-1:0]       cr_base;     // completion ring base, 16-byte aligned
     logic [RING_LOG2_W-1:0] cr_log2;
-    logic [RING_IDX_W-1:0]  cr_cons;  // software consumer index
+    logic [RING_IDX_W-1:0]  cr_cons;     // software consumer index
+    logic                   dr_ring_wr;  // pulse: dr_base or dr_log2 written (a new ring)
+    logic                   cr_ring_wr;  // pulse: cr_base or cr_log2 written (a new ring)
   } q_cfg_t;
 
   typedef struct packed {

@@ -5,7 +5,9 @@
 //           while STOP is already set and no flush is pending, pulses q_flush_o and sets
 //           flush-pending until q_flush_done_i. Q_JOBS counts the cpl_adv pulses (one per
 //           completion written; a ring change that re-indexes cr_prod gives none); any
-//           write clears it, keeping an increment of that cycle.
+//           write clears it, keeping an increment of that cycle. A write of a ring's base
+//           or size register gives that ring's pulse (dr_ring_wr, cr_ring_wr) with the new
+//           value: the scheduler starts the ring anew.
 //           ring_busy_o is high unless the queue is disabled, idle and has no flush
 //           pending; the register file then rejects ring base and size writes (PSLVERR).
 // Latency:  a write takes effect at the edge of its strobe; reads are combinational from
@@ -49,10 +51,16 @@ module jice_reg_queue (
   logic           cpl_inc_q;
   logic    [31:0] jobs_q;
   logic           jobs_clr;
+  logic           dr_ring_we;  // write to a descriptor ring base or size register
+  logic           cr_ring_we;  // write to a completion ring base or size register
 
   assign flush_req = we_i && (off_i == Q_CTRL) && wdata_i[QCTRL_FLUSH_BIT] &&
                      wdata_i[QCTRL_STOP_BIT] && cfg_q.stop && !flush_pend_q;
   assign jobs_clr = we_i && (off_i == Q_JOBS);
+  assign dr_ring_we = we_i && ((off_i == Q_DR_BASE_LO) || (off_i == Q_DR_BASE_HI) ||
+                               (off_i == Q_DR_SIZE));
+  assign cr_ring_we = we_i && ((off_i == Q_CR_BASE_LO) || (off_i == Q_CR_BASE_HI) ||
+                               (off_i == Q_CR_SIZE));
 
   // ---------------------------------------------------------------------------------------
   // Configuration registers
@@ -62,27 +70,34 @@ module jice_reg_queue (
       cfg_q        <= '0;
       coal_cnt_q   <= '0;
       coal_timer_q <= '0;
-    end else if (we_i) begin
-      case (off_i)
-        Q_CTRL: begin
-          cfg_q.enable  <= wdata_i[QCTRL_ENABLE_BIT];
-          cfg_q.stop    <= wdata_i[QCTRL_STOP_BIT];
-          cfg_q.weight  <= wdata_i[QCTRL_WEIGHT_LSB+:WEIGHT_W];
-          cfg_q.axprot  <= wdata_i[QCTRL_AXPROT_LSB+:3];
-          cfg_q.axcache <= wdata_i[QCTRL_AXCACHE_LSB+:4];
-        end
-        Q_DR_BASE_LO: cfg_q.dr_base[31:0] <= {wdata_i[31:DR_ALIGN], {DR_ALIGN{1'b0}}};
-        Q_DR_BASE_HI: cfg_q.dr_base[63:32] <= wdata_i;
-        Q_DR_SIZE:    cfg_q.dr_log2 <= wdata_i[RING_LOG2_W-1:0];
-        Q_DR_PROD:    cfg_q.dr_prod <= wdata_i[RING_IDX_W-1:0];
-        Q_CR_BASE_LO: cfg_q.cr_base[31:0] <= {wdata_i[31:CR_ALIGN], {CR_ALIGN{1'b0}}};
-        Q_CR_BASE_HI: cfg_q.cr_base[63:32] <= wdata_i;
-        Q_CR_SIZE:    cfg_q.cr_log2 <= wdata_i[RING_LOG2_W-1:0];
-        Q_CR_CONS:    cfg_q.cr_cons <= wdata_i[RING_IDX_W-1:0];
-        Q_COAL_CNT:   coal_cnt_q <= wdata_i[7:0];
-        Q_COAL_TIMER: coal_timer_q <= wdata_i[23:0];
-        default: ;
-      endcase
+    end else begin
+      // Ring write pulses, with the written value: every accepted write starts the ring
+      // anew, also one of the value it already holds (the driver's ring setup zeroes the
+      // completion ring and expects PHASE 1 whatever the old ring's lap count).
+      cfg_q.dr_ring_wr <= dr_ring_we;
+      cfg_q.cr_ring_wr <= cr_ring_we;
+      if (we_i) begin
+        case (off_i)
+          Q_CTRL: begin
+            cfg_q.enable  <= wdata_i[QCTRL_ENABLE_BIT];
+            cfg_q.stop    <= wdata_i[QCTRL_STOP_BIT];
+            cfg_q.weight  <= wdata_i[QCTRL_WEIGHT_LSB+:WEIGHT_W];
+            cfg_q.axprot  <= wdata_i[QCTRL_AXPROT_LSB+:3];
+            cfg_q.axcache <= wdata_i[QCTRL_AXCACHE_LSB+:4];
+          end
+          Q_DR_BASE_LO: cfg_q.dr_base[31:0] <= {wdata_i[31:DR_ALIGN], {DR_ALIGN{1'b0}}};
+          Q_DR_BASE_HI: cfg_q.dr_base[63:32] <= wdata_i;
+          Q_DR_SIZE:    cfg_q.dr_log2 <= wdata_i[RING_LOG2_W-1:0];
+          Q_DR_PROD:    cfg_q.dr_prod <= wdata_i[RING_IDX_W-1:0];
+          Q_CR_BASE_LO: cfg_q.cr_base[31:0] <= {wdata_i[31:CR_ALIGN], {CR_ALIGN{1'b0}}};
+          Q_CR_BASE_HI: cfg_q.cr_base[63:32] <= wdata_i;
+          Q_CR_SIZE:    cfg_q.cr_log2 <= wdata_i[RING_LOG2_W-1:0];
+          Q_CR_CONS:    cfg_q.cr_cons <= wdata_i[RING_IDX_W-1:0];
+          Q_COAL_CNT:   coal_cnt_q <= wdata_i[7:0];
+          Q_COAL_TIMER: coal_timer_q <= wdata_i[23:0];
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -175,12 +190,7 @@ module jice_reg_queue (
   `JICE_ASSERT(flush_stopped_a, q_flush_o |-> cfg_q.stop)
   `JICE_ASSERT_KNOWN(we_known_a, we_i)
   // The register file never writes a ring base or size while the queue can use it.
-`ifndef SYNTHESIS
-  logic ring_we;  // write to a ring base or size register
-  assign ring_we  = we_i && ((off_i == Q_DR_BASE_LO) || (off_i == Q_DR_BASE_HI) ||
-                             (off_i == Q_DR_SIZE) || (off_i == Q_CR_BASE_LO) ||
-                             (off_i == Q_CR_BASE_HI) || (off_i == Q_CR_SIZE));
-`endif
-  `JICE_ASSERT(ring_locked_a, ring_we |-> !ring_busy_o)
+  `JICE_ASSERT(ring_locked_a, (dr_ring_we || cr_ring_we) |-> !ring_busy_o)
+  `JICE_ASSERT(ring_wr_excl_a, !(cfg_q.dr_ring_wr && cfg_q.cr_ring_wr))
 
 endmodule : jice_reg_queue

@@ -128,6 +128,8 @@ module jice_sched
   logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cfg_dr_prod;
   logic    [NUM_QUEUES-1:0][      PTR_W-1:0] cfg_cr_base;
   logic    [NUM_QUEUES-1:0][RING_LOG2_W-1:0] cfg_cr_log2;
+  logic    [NUM_QUEUES-1:0]                  cfg_dr_ring_wr;
+  logic    [NUM_QUEUES-1:0]                  cfg_cr_ring_wr;
   logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cfg_cr_cons;
   logic    [NUM_QUEUES-1:0]                  flush;
   // prefetch
@@ -209,6 +211,8 @@ module jice_sched
       cfg_dr_prod[q] = q_cfg_i[q].dr_prod;
       cfg_cr_base[q] = q_cfg_i[q].cr_base;
       cfg_cr_log2[q] = q_cfg_i[q].cr_log2;
+      cfg_dr_ring_wr[q] = q_cfg_i[q].dr_ring_wr;
+      cfg_cr_ring_wr[q] = q_cfg_i[q].cr_ring_wr;
       cfg_cr_cons[q] = q_cfg_i[q].cr_cons;
     end
   end
@@ -229,6 +233,7 @@ module jice_sched
       .enable_i         (cfg_enable),
       .dr_base_i        (cfg_dr_base),
       .dr_log2_i        (cfg_dr_log2),
+      .dr_ring_wr_i     (cfg_dr_ring_wr),
       .dr_prod_i        (cfg_dr_prod),
       .axprot_i         (cfg_prot),
       .axcache_i        (cfg_cache),
@@ -464,7 +469,7 @@ module jice_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (cfg_enable),
-      .cr_base_i     (cfg_cr_base),
+      .cr_ring_wr_i  (cfg_cr_ring_wr),
       .cr_log2_i     (cfg_cr_log2),
       .cr_cons_i     (cfg_cr_cons),
       .take_i        (take),

@@ -5,7 +5,7 @@
 //           writes arriving descriptors into the queue's entries of the prefetch RAM and
 //           advances dr_cons; gives the head entry to a dispatch take. A descriptor read
 //           error reports a halt and starts dropping; a flush drops the held descriptors
-//           and sets dr_cons to dr_prod; a change of the ring's base or size (only while
+//           and sets dr_cons to dr_prod; a write of the ring's base or size (only while
 //           the queue is disabled and idle) drops the held descriptors, of the old ring, and
 //           reduces dr_cons modulo the new size; a dropping queue discards its arrivals
 //           until its reservations are back, then sets dr_req to dr_cons. Per entry the
@@ -31,6 +31,7 @@ module jice_sched_pf
     input logic [NUM_QUEUES-1:0] enable_i,
     input logic [NUM_QUEUES-1:0][PTR_W-1:0] dr_base_i,
     input logic [NUM_QUEUES-1:0][RING_LOG2_W-1:0] dr_log2_i,
+    input logic [NUM_QUEUES-1:0] dr_ring_wr_i,  // pulse with a written base or size
     input logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] dr_prod_i,
     input logic [NUM_QUEUES-1:0][2:0] axprot_i,
     input logic [NUM_QUEUES-1:0][3:0] axcache_i,
@@ -78,8 +79,6 @@ module jice_sched_pf
   localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);  // 12
   localparam int unsigned ADD_W = 32;  // split of address adds
   localparam int unsigned HI_W = PTR_W - ADD_W;
-  localparam int unsigned BASE_W = PTR_W - DESC_ALIGN_W;  // ring base bits above the alignment
-  localparam int unsigned SIZE_W = RING_LOG2_W;
 
   // ---------------------------------------------------------------------------------------
   // Elaboration checks
@@ -108,9 +107,7 @@ module jice_sched_pf
   logic [NUM_QUEUES-1:0]                            stale_d;
   logic [NUM_QUEUES-1:0]                            drop_q;
   logic [NUM_QUEUES-1:0]                            drop_d;
-  // ring base and size as last seen, and a change of them (registered)
-  logic [NUM_QUEUES-1:0][    BASE_W-1:0]            base_seen_q;
-  logic [NUM_QUEUES-1:0][    SIZE_W-1:0]            log2_seen_q;
+  // a write of the ring's base or size, seen one cycle later (a new ring)
   logic [NUM_QUEUES-1:0]                            ring_chg_q;
   logic [NUM_QUEUES-1:0]                            rdrop;  // ring moved: drop held entries
   // per-queue buffer state
@@ -386,22 +383,16 @@ module jice_sched_pf
   end
 
   // Ring moves: the register file accepts a base or size write only while the queue is
-  // disabled and idle, so nothing is requested or arriving; the change is seen one cycle
+  // disabled and idle, so nothing is requested or arriving; its pulse is seen one cycle
   // after the write, with mask_q of the new size, drops every descriptor held, which came
-  // from the old ring, and reduces dr_cons modulo the new size. The
-  // queue cannot be enabled again before the next APB access, long after the drop.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ring_seen_regs
+  // from the old ring, and reduces dr_cons modulo the new size. Every write counts, also
+  // one of the value already held. The queue cannot be enabled again before the next APB
+  // access, long after the drop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ring_chg_regs
     if (!rst_ni) begin
-      base_seen_q <= '0;
-      log2_seen_q <= '0;
-      ring_chg_q  <= '0;
+      ring_chg_q <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        base_seen_q[q] <= dr_base_i[q][PTR_W-1:DESC_ALIGN_W];
-        ring_chg_q[q]  <= (dr_base_i[q][PTR_W-1:DESC_ALIGN_W] != base_seen_q[q]) ||
-                          (dr_log2_i[q] != log2_seen_q[q]);
-      end
-      log2_seen_q <= dr_log2_i;
+      ring_chg_q <= dr_ring_wr_i;
     end
   end
 

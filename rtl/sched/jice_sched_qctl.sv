@@ -4,7 +4,7 @@
 //           at the B response) and phase bits, the completion-ring-full flag for dispatch,
 //           the halt (descriptor read error, completion write error) with its first status
 //           and phase, the restart (enable low, nothing in flight: indices resynchronised to
-//           cr_prod, then the halt clears), the ring change (a change of cr_base or cr_log2,
+//           cr_prod, then the halt clears), the ring change (a write of cr_base or cr_log2,
 //           seen one cycle after it, only while disabled and idle: the indices reduced
 //           modulo the new size, both phase bits set to 1), flush completion, completion
 //           events and idle.
@@ -25,7 +25,7 @@ module jice_sched_qctl
     input  logic                                      rst_ni,
     // configuration
     input  logic    [NUM_QUEUES-1:0]                  enable_i,
-    input  logic    [NUM_QUEUES-1:0][      PTR_W-1:0] cr_base_i,
+    input  logic    [NUM_QUEUES-1:0]                  cr_ring_wr_i,    // base or size written
     input  logic    [NUM_QUEUES-1:0][RING_LOG2_W-1:0] cr_log2_i,
     input  logic    [NUM_QUEUES-1:0][ RING_IDX_W-1:0] cr_cons_i,
     // events
@@ -72,9 +72,6 @@ module jice_sched_qctl
   // slots, and the other queues keep the rest.
   localparam int unsigned CHAIN_QCAP = JOB_SLOTS / 2;
   localparam int unsigned CHN_W = $clog2(JOB_SLOTS + 1);
-  localparam int unsigned CPL_ALIGN_W = $clog2(CPL_BYTES);  // ring base: 16-byte aligned
-  localparam int unsigned BASE_W = PTR_W - CPL_ALIGN_W;  // ring base bits above the alignment
-  localparam int unsigned SIZE_W = RING_LOG2_W;
 
   `JICE_STATIC_ASSERT(g_chk_slots, FLIGHT_MAX < (1 << FLIGHT_W),
                       "jice_sched_qctl: JOB_SLOTS + WAIT_MAX must fit the in-flight count")
@@ -116,9 +113,7 @@ module jice_sched_qctl
   logic    [NUM_QUEUES-1:0]                 evt_d;
   logic    [NUM_QUEUES-1:0]                 evt_q;
   logic    [NUM_QUEUES-1:0]                 adv_q;
-  // ring base and size as last seen, and a change of them (registered)
-  logic    [NUM_QUEUES-1:0][    BASE_W-1:0] base_seen_q;
-  logic    [NUM_QUEUES-1:0][    SIZE_W-1:0] log2_seen_q;
+  // a write of the ring's base or size, seen one cycle later (a new ring)
   logic    [NUM_QUEUES-1:0]                 ring_chg_q;
   logic    [NUM_QUEUES-1:0]                 idle_d;
   logic    [NUM_QUEUES-1:0]                 idle_q;
@@ -312,20 +307,13 @@ module jice_sched_qctl
   end
 
   // Ring changes: the register file accepts a base or size write only while the queue is
-  // disabled, idle and not flushing; the change is seen one cycle after the write, in the
-  // cycle mask_q takes the new size.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ring_seen_regs
+  // disabled, idle and not flushing; its pulse is seen one cycle after the write, in the
+  // cycle mask_q takes the new size. Every write counts, also one of the value already held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ring_chg_regs
     if (!rst_ni) begin
-      base_seen_q <= '0;
-      log2_seen_q <= '0;
-      ring_chg_q  <= '0;
+      ring_chg_q <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        base_seen_q[q] <= cr_base_i[q][PTR_W-1:CPL_ALIGN_W];
-        ring_chg_q[q]  <= (cr_base_i[q][PTR_W-1:CPL_ALIGN_W] != base_seen_q[q]) ||
-                          (cr_log2_i[q] != log2_seen_q[q]);
-      end
-      log2_seen_q <= cr_log2_i;
+      ring_chg_q <= cr_ring_wr_i;
     end
   end
 
