@@ -168,9 +168,12 @@ clean:
 # synth: ORFS synthesis and OpenSTA timing on ASAP7 at the slow corner (specification,
 #   "Synthesis and timing")
 #   make synth      [CONFIG=...]             jice_top (default CONFIG=zonal-gateway)
-#   make synth-unit UNIT=<module> [CONFIG=...] [SDC=file]  one unit as top, the
-#                  configuration's values mapped onto its parameters (SDC: syn/unit.sdc)
-# The flow runs in $(BUILD)/synth/<config>/<top>/; $FLOW_HOME names the ORFS flow folder.
+#   make synth-unit UNIT=<module>[:<instance>] [CONFIG=...] [SDC=file]  one unit as top,
+#                  with every parameter as jice_top of the configuration gives it to its
+#                  instance (syn/unit_params.py; a unit with several instances names one);
+#                  SDC: syn/unit.sdc (syn/jice_top.sdc for jice_regs)
+# The flow runs in $(BUILD)/synth/<config>/<top>/ (<module>.<instance> when an instance is
+# named); $FLOW_HOME names the ORFS flow folder.
 # ------------------------------------------------------------------------------------------
 SYNTH_CFG := $(or $(CONFIG),zonal-gateway)
 UNIT      ?=
@@ -183,18 +186,20 @@ synth:
 
 synth-unit:
 	@[[ -n "$(UNIT)" ]] || { echo "synth-unit: give the unit's module as UNIT=<module>"; exit 1; }
-	syn/synth.sh $(SYNTH_CFG) $(UNIT) $(BUILD)/synth/$(SYNTH_CFG)/$(UNIT) $(SDC)
+	syn/synth.sh $(SYNTH_CFG) $(UNIT) $(BUILD)/synth/$(SYNTH_CFG)/$(subst :,.,$(UNIT)) $(SDC)
 
 # ------------------------------------------------------------------------------------------
 # pnr: layout with the stock ORFS flow, the release check (specification, "Synthesis and
 #   timing", "Layout")
-#   make pnr [CONFIG=body-controller] [UNIT="<module>..."]  the smallest shipped configuration
-#                  by default; UNIT names the tops to lay out (default PNR_TOPS)
-# Each top runs in $(BUILD)/pnr/<config>/<top>/ with syn/config.mk and its SDC.
+#   make pnr [CONFIG=body-controller] [UNIT="<module>[:<instance>]..."]  the smallest shipped
+#                  configuration by default; UNIT names the tops to lay out (default
+#                  PNR_TOPS: each unit once, jice_outseq as its look-aside instance)
+# Each top runs in $(BUILD)/pnr/<config>/<top>/ (<module>.<instance> when an instance is
+# named) with syn/config.mk and its SDC.
 # ------------------------------------------------------------------------------------------
 PNR_CFG  := $(or $(CONFIG),body-controller)
 PNR_TOPS := jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_tag \
-  jice_outseq jice_route jice_regs jice_stream
+  jice_outseq:u_outseq_la jice_route jice_regs jice_stream
 
 .PHONY: pnr
 

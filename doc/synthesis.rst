@@ -18,7 +18,9 @@ Run:
 * ORFS synthesis (the flow's ``synth`` step: Yosys with the slang front end, abc mapping to
   the ASAP7 RVT cells at the slow corner, the flow's netlist checks, ``1_synth.odb``).
 * OpenSTA on the synthesized netlist: setup at the slow corner (WC: SS, 0.63 V, 100 C) and,
-  for information, hold at the fast corner (BC: FF), both with ideal clocks.
+  for information, hold at the fast corner (BC: FF), both with ideal clocks; the hold of the
+  worst path from an input port and of the worst path to an output port is reported on its
+  own.
 
 Not run:
 
@@ -29,9 +31,9 @@ Not run:
   by the wire delay of each path, and a path with little slack here may fail after layout.
 * No buffering beyond abc's own: high-fanout nets (the reset above all) exceed the Liberty
   slew and capacitance limits until the layout steps buffer them. The report lists them.
-* No recovery or removal check: the synchronized resets fan out to every flop without a
-  buffer tree before placement (the reset net's slew is several times the Liberty limit), so
-  those checks are left to the layout steps.
+* No recovery or removal check (``syn/sta.tcl`` turns them off): the reset fans out to every
+  flop without a buffer tree before placement (the reset net's slew is several times the
+  Liberty limit), so those checks are left to the layout's sign-off (`Layout: make pnr`_).
 * Hold at the fast corner is computed with ideal clocks (no skew) and is information only:
   hold is fixed by the layout steps after clock tree synthesis, and a hold figure before it
   does not sign anything off.
@@ -44,28 +46,74 @@ Targets
   ``jice_top`` with the configuration's parameters (default ``zonal-gateway``, the main
   configuration) and ``syn/jice_top.sdc``. Flow folder ``build/synth/<config>/jice_top/``.
 
-``make synth-unit UNIT=<module> [CONFIG=...] [SDC=<file>]``
-  One module as top (``syn/unit.sdc`` unless ``SDC`` names another file), with the
-  configuration's values mapped onto the module's parameters:
+``make synth-unit UNIT=<module>[:<instance>] [CONFIG=...] [SDC=<file>]``
+  One module as top (``syn/unit.sdc``, ``syn/jice_top.sdc`` for ``jice_regs``, unless ``SDC``
+  names another file), built exactly as ``jice_top`` of the configuration builds its
+  instance: ``syn/unit_params.py`` (below) gives it every parameter of that instance. A
+  module with more than one instance in ``jice_top`` (``jice_outseq``: ``u_outseq_la`` and
+  ``u_outseq_il``, which differ in ``CHAN``) is named with its instance,
+  ``UNIT=jice_outseq:u_outseq_il``; without it the run fails and lists the instances. Flow
+  folder ``build/synth/<config>/<module>/`` (``<module>.<instance>`` with an instance).
 
-  ==============  ===================================================================
-  Module          Parameters from the configuration
-  ==============  ===================================================================
-  ``jice_top``    every line of ``cfg/<config>.cfg``
-  ``jice_aes``    ``UNROLLED`` = ``AES_UNROLLED``, ``KS_MASK`` = ``AES_KS_MASK``,
-                  ``INV_EN`` = ``AES_INV_EN``
-  ``jice_ghash``  ``LANES`` = ``GHASH_LANES``, ``MUL_STAGES`` = ``GF_MUL_STAGES``,
-                  ``NUM_SLOTS`` = ``JOB_SLOTS + INLINE_FRAMES``
-  the others      the configuration's values of their own parameters, as ``jice_top``
-                  passes them (``syn/synth.sh``); ``jice_route`` has none
-  ==============  ===================================================================
+Parameters of a unit (``syn/unit_params.py CONFIG UNIT [INSTANCE]``): slang elaborates
+``jice_top`` with the configuration's values, the flow's defines (``JICE_ASAP7``,
+``SYNTHESIS``) and its ``--compat=vcs``, the RAM macros left unknown as the flow's Liberty
+black boxes (``--ignore-unknown-modules``), and writes the elaborated design as JSON
+(``--ast-json``). The script finds the module's instances in it, takes the one instance (or
+the one named), and passes every non-local parameter of the module with that instance's
+value, in decimal, whether ``jice_top`` sets it or leaves it at its default: no parameter of
+a unit is left to the unit's own default. Values that ``jice_top`` computes come out as it
+computes them (``jice_regs``' ``CFG0_VALUE`` to ``CFG2_VALUE``, the output buffer depths of
+``jice_fmt`` and ``jice_outseq``, ``NUM_SLOTS`` of ``jice_ghash`` and ``jice_tag``). It then
+elaborates the module alone with exactly those values and compares every parameter, local
+parameters included, with the instance in ``jice_top``. It fails, and with it the synthesis
+or layout, when slang fails, when the module is not in ``jice_top``, when it is there more
+than once and no instance is named, when a parameter is a type or not an integer, and when
+the module alone differs from its instance in any parameter (naming the parameter and both
+values), so a parameter left at its default while ``jice_top`` sets another value stops the
+run. The parameters printed by ``make synth-unit`` (``parameters of u_<unit>:``) for both
+configurations:
 
-  Flow folder ``build/synth/<config>/<module>/``.
+==================  ==========================================================================
+Unit (instance)     body-controller / zonal-gateway
+==================  ==========================================================================
+``jice_sched``      ``NUM_QUEUES`` 2 / 8, ``JOB_SLOTS`` 4 / 24, ``NUM_CTX`` 16 / 256,
+                    ``AXI_ADDR_W`` 32 / 40, ``KS_MASK`` 5 / 7, ``KWRAP_EN`` 1 / 1, ``CMAC_EN``
+                    1 / 1, ``XTS_EN`` 0 / 1
+``jice_ctx``        ``NUM_CTX`` 16 / 256, ``LANES`` 2 / 4, ``KS_MASK`` 5 / 7, ``KWRAP_EN`` 1 / 1,
+                    ``CMAC_EN`` 1 / 1, ``XTS_EN`` 0 / 1
+``jice_fmt``        ``NUM_CTX`` 16 / 256, ``NUM_QUEUES`` 2 / 8, ``LANES`` 2 / 4, ``JOB_SLOTS``
+                    4 / 24, ``KS_MASK`` 5 / 7, ``LA_OBUF_DEPTH`` and ``IL_OBUF_DEPTH`` 16 / 64,
+                    ``CHAINS`` 4 / 16, ``KWRAP_EN`` 1 / 1, ``CMAC_EN`` 1 / 1, ``XTS_EN`` 0 / 1
+``jice_rdma``       ``AXI_DATA_W`` 64 / 128, ``AXI_ADDR_W`` 32 / 40, ``AXI_ID_W`` 4 / 4,
+                    ``RD_MAX_OUTSTANDING`` 4 / 16, ``JOB_SLOTS`` 4 / 24, ``CHAINS`` 4 / 16
+``jice_wdma``       ``AXI_DATA_W`` 64 / 128, ``AXI_ADDR_W`` 32 / 40, ``AXI_ID_W`` 4 / 4,
+                    ``JOB_SLOTS`` 4 / 24, ``CMAC_EN`` 1 / 1
+``jice_stream``     ``STRM_DATA_W`` 64 / 128, ``NUM_CTX`` 16 / 256, ``JOB_SLOTS`` 4 / 24,
+                    ``INLINE_FRAMES`` 4 / 8, ``KS_MASK`` 5 / 7
+``jice_aes``        ``UNROLLED`` 0 / 1, ``KS_MASK`` 5 / 7, ``INV_EN`` 1 / 1, ``COMP_W`` 154 / 154
+``jice_ghash``      ``LANES`` 2 / 4, ``MUL_STAGES`` 2 / 2, ``NUM_SLOTS`` 8 / 32
+``jice_tag``        ``NUM_SLOTS`` 8 / 32, ``LA_DEPTH`` 4 / 24, ``IL_DEPTH`` 4 / 8, ``CMAC_EN``
+                    1 / 1
+``jice_outseq``     ``u_outseq_la``: ``DEPTH`` 16 / 64, ``CHAN`` 0 (``CH_LA``); ``u_outseq_il``:
+                    ``DEPTH`` 16 / 64, ``CHAN`` 1 (``CH_IL``)
+``jice_route``      none
+``jice_regs``       ``NUM_QUEUES`` 2 / 8, ``CFG0_VALUE`` 547496456 / 687350800 (0x20A22208 /
+                    0x28F82410), ``CFG1_VALUE`` 67371024 / 270008576 (0x04040010 /
+                    0x10180100), ``CFG2_VALUE`` 67438596 / 268898312 (0x04050804 /
+                    0x10071008), ``NUM_CTX`` 16 / 256
+==================  ==========================================================================
+
+The CFG words are the fields of the registers page ("CFG0" to "CFG2") filled with the
+configuration's values: at body-controller CFG2 holds ``CHAINS`` 4 in [28:24],
+``KWRAP_EN``, ``XTS_EN``, ``CMAC_EN`` = 1, 0, 1 in [18:16], 8 stream bytes in [15:8] and 4
+inline frames in [7:0].
 
 Both run ``syn/synth.sh``, which:
 
 #. reads the configuration through ``scripts/cfg_params.sh`` (a line it cannot parse stops
-   the run);
+   the run): every line is a parameter of ``jice_top``; for a unit, ``syn/unit_params.py``
+   derives its parameters from ``jice_top`` (above);
 #. flattens ``rtl/jice.f`` (``-f`` lists, ``+incdir+``, ``//`` comments; any other option
    or a missing file stops the run) into the flow's ``VERILOG_FILES`` and
    ``VERILOG_INCLUDE_DIRS``, writes them with the top, its parameters and its SDC into
@@ -105,7 +153,8 @@ when it does not, when a cell type of the netlist has no Liberty area, when a ne
 statement or connection is not understood, when the netlist is not one flat module of the
 top, on a combinational loop, or when the netlist or a Liberty file is missing.
 
-The target fails (non-zero exit) when the flow fails; when the netlist, the cell report, the
+The target fails (non-zero exit) when the parameters of a unit cannot be derived from
+``jice_top`` (above); when the flow fails; when the netlist, the cell report, the
 timing report or any of its sections is missing or incomplete; when OpenSTA exits with an
 error; when ``check_setup`` finds a port without a delay, a register without a clock, a
 register with several clocks or a combinational loop; when a path between the two clocks is
@@ -117,8 +166,10 @@ Sections of ``sta/timing.rpt``: ``check_setup``; setup summary; the 20 worst pat
 endpoint, as one line each; the 20 worst register-to-register paths (flops and RAM macros at
 both ends); the worst path ending in each top-level instance ``u_*`` (``jice_top`` only);
 the five worst paths and the five worst register-to-register paths in full (fanout, slew,
-capacitance per stage); clock crossings (``jice_top`` only); hold summary; Liberty slew and
-capacitance violations (first 20); and a closing ``=== end``.
+capacitance per stage); clock crossings (``jice_top`` only); hold summary; the worst hold path
+from an input port and the worst to an output port, one line each (also printed by the
+target; a missing one fails it); Liberty slew and capacitance violations (first 20); and a
+closing ``=== end``.
 
 Register names in the reports are those of the synthesized netlist: the RTL hierarchy joined
 by ``.``, with the cell suffix of Yosys (``$_DFFE_PP_`` and the like) removed. Yosys names a
@@ -140,7 +191,8 @@ Setting                     Value and reason
 ``VERILOG_DEFINES``         ``-DJICE_ASAP7 -DSYNTHESIS``: the wrappers map RAMs to the ASAP7
                             macros (and the clock-gate wrapper to ``ICGx1_ASAP7_75t_R``,
                             though no module instantiates it); assertions are removed
-``VERILOG_TOP_PARAMS``      the configuration's values (table above)
+``VERILOG_TOP_PARAMS``      the configuration's values for ``jice_top``, a unit's instance
+                            parameters for a unit (`Targets`_)
 ``SYNTH_ARGS``              ``-noabc``: skips Yosys's generic gate mapping inside ``synth``
                             (the flow's abc pass with the Liberty cells still maps the
                             logic); with the generic pass, the adders of the design end up
@@ -180,15 +232,47 @@ Constraints
 
 ASAP7's Liberty views are in ps and fF, so the SDC files are too.
 
+Minimum delays at the ports (hold). Every port has a maximum and a minimum input or output
+delay. The minimum is taken from the Liberty views of the platform at the fast corner (BC,
+the RVT cells the flow maps to), with a register of the neighbour right at the port:
+
+* Minimum input delay 32 ps: the fastest clock-to-Q of the platform's rising-edge flops,
+  ``DFFHQNx1_ASAP7_75t_R`` with QN falling, 32.2 ps at the smallest input slew and load of
+  its table (``DFFASRHQNx1`` 36.5 ps, the RAM macros 218 ps). A register of a neighbour
+  changes its output no earlier, with or without logic after it, so this bounds every
+  input driven from a register from below; 0 would be more conservative still, by 32 ps.
+* Minimum output delay -50 ps: an output must hold until the largest hold requirement of a
+  cell that can capture it has passed, the RAM macros' flat 50 ps (the flops need at most
+  34.6 ps, ``DFFASRHQNx1`` with data falling at the slowest slews of its table).
+* Reset input of a unit (``rst_ni``): the core reset from the last flop of ``jice_rst_sync``
+  (``DFFASRHQNx1``) in ``jice_top``; minimum 36 ps, that flop's fastest clock-to-Q (36.5
+  ps), maximum the 30% budget as for the other inputs.
+
+Both minimums take the clock edge at the design's own clock pin as the neighbour's: the skew
+between the neighbour's clock and this one is not modelled. In the unit-by-unit layout the
+neighbours are the other units of ``jice_top`` (their clock pins fed by a clock tree of
+``jice_top`` that is not built); for ``jice_top`` they are the SoC, assumed built of the
+same ASAP7 cells with a register behind every port. With propagated clocks after the clock
+tree, an input's minimum delay still counts from the edge at the clock pin while the
+capturing flop's clock arrives later by the tree's insertion delay, so the hold check at an
+input covers that whole delay (pessimistic by the neighbour's own tree latency, which
+``jice_top`` would add to the launch as well); the flow's hold repair adds delay where a path
+is short. The input side alone bounds a path between two units from below (a neighbour's
+clock latency and logic only add to it); the output side checks the capturing side's hold
+requirement against the unit's own launch.
+
 ``syn/jice_top.sdc``
 ~~~~~~~~~~~~~~~~~~~~
 
 * Clocks: ``clk`` on ``clk_i``, period 2000 ps; ``pclk`` on ``pclk_i``, period 10000 ps.
 * Ports: every APB4 port (``psel_i`` .. ``pprot_i``, ``presetn_i``, ``prdata_o``,
-  ``pready_o``, ``pslverr_o``) is timed against ``pclk``, every other port against ``clk``;
-  input and output delays are 30% of the port's clock period (600 ps, 3000 ps), leaving 70%
-  to the engine. Inputs are driven by a ``BUFx2`` cell, outputs loaded with 3.9 fF (about
+  ``pready_o``, ``pslverr_o``) is timed against ``pclk``, every other port against ``clk``.
+  Maximum input and output delays are 30% of the port's clock period (600 ps, 3000 ps),
+  leaving 70% to the engine; minimum delays 32 ps (inputs) and -50 ps (outputs) on both
+  clocks (above). Inputs are driven by a ``BUFx2`` cell, outputs loaded with 3.9 fF (about
   four cell inputs, the platform's synthesis load).
+* The same file constrains ``jice_regs`` alone; there ``rst_ni`` is the synchronized core
+  reset and is timed (below).
 
 Exceptions, each with its reason:
 
@@ -201,10 +285,15 @@ Exceptions, each with its reason:
    * - ``set_case_analysis 0`` on ``test_en_i``
      - Functional mode. ``test_en_i`` routes the reset inputs around the reset synchronizers
        for scan (the RTL has no clock gate); scan timing is not part of this flow.
-   * - ``set_false_path -from {rst_ni presetn_i}``
-     - The reset inputs are asserted asynchronously (no timing needed) and released through
-       ``jice_rst_sync`` in each domain, whose two flops resolve the asynchronous release. The
-       synchronized resets that leave ``jice_rst_sync`` are not excepted.
+   * - ``set_false_path -from presetn_i``; ``-from rst_ni`` in ``jice_top`` only
+     - The raw reset inputs are asserted asynchronously (no timing needed) and released
+       through ``jice_rst_sync`` of their domain, whose two flops resolve the asynchronous
+       release (``presetn_i`` in ``jice_regs``, ``rst_ni`` in ``jice_top``). The synchronized
+       resets that leave ``jice_rst_sync`` are not excepted: their recovery and removal
+       checks run in the layout's sign-off of ``jice_regs`` (APB reset) and of each unit
+       (core reset, through the unit's ``rst_ni``), not in ``make synth``. In ``jice_regs``
+       alone (``current_design`` is ``jice_regs``), ``rst_ni`` is already the synchronized
+       core reset and gets a minimum input delay of 36 ps instead of the false path.
    * - ``set_max_delay 2000 -ignore_clock_latency`` from ``*src_req_data_q*``,
        ``*src_phase_q*`` and ``*src_req_q*`` to clock ``clk``
      - ``jice_hs_cdc`` request word, its phase bit and the request level (``pclk`` to
@@ -243,13 +332,16 @@ tree synthesis the two are the same.
 ``syn/unit.sdc``
 ~~~~~~~~~~~~~~~~
 
-A unit synthesized alone: ``clk`` on ``clk_i``, 2000 ps; input and output delays of 30% of the
-period on every other port (the neighbouring units inside ``jice_top`` are taken to use 30% of
-the cycle on their side); the same driving cell and load; ``set_false_path -from rst_ni``
-(inside ``jice_top`` the unit's reset comes from the core ``jice_rst_sync``, whose release is
-timed there; alone, the reset port has no clock relation to time). A path that fails only
-through the 30% port budget is shown with kind ``in-r`` or ``r-out`` and is a question of the
-unit's boundary, not of its pipeline.
+A unit synthesized or laid out alone: ``clk`` on ``clk_i``, 2000 ps; maximum input and output
+delays of 30% of the period on every other port (the neighbouring units inside ``jice_top``
+are taken to use 30% of the cycle on their side), minimum delays of 32 ps (inputs) and -50 ps
+(outputs) (above); the same driving cell and load. ``rst_ni`` is timed like the other inputs,
+with no exception: inside ``jice_top`` it is the core reset released on a ``clk`` edge by the
+last flop of ``jice_rst_sync``, so its maximum delay is the 30% budget (that flop's
+clock-to-Q and the reset distribution in ``jice_top``) and its minimum that flop's 36 ps. The
+recovery and removal checks of the unit's reset tree are therefore real in the layout's
+sign-off. A path that fails only through the 30% port budget is shown with kind ``in-r`` or
+``r-out`` and is a question of the unit's boundary, not of its pipeline.
 
 Layout: ``make pnr``
 --------------------
@@ -259,24 +351,45 @@ specification's "Verification and sign-off": the stock ORFS flow from synthesis 
 finished layout of the smallest shipped configuration, body-controller by default. The whole
 ``jice_top`` of that configuration is past 40,000 cells (`Measured results`_), so the layout
 runs unit by unit, each unit once, from the same ``syn/config.mk`` and ``syn/unit.sdc``:
-``jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_tag jice_outseq
-jice_route jice_regs jice_stream`` (``jice_regs`` with ``syn/jice_top.sdc``, which holds its APB clock
-and its clock crossing). ``UNIT`` lays out only the named units. Each unit runs in
-``build/pnr/<config>/<module>/`` with ``syn/pnr.sh``:
+``jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma jice_tag
+jice_outseq:u_outseq_la jice_route jice_regs jice_stream`` (``jice_regs`` with
+``syn/jice_top.sdc``, which holds its APB clock and its clock crossing). Each unit is built
+with the parameters of its instance in ``jice_top`` (``syn/unit_params.py``, `Targets`_).
+The output sequencer, instantiated twice, is laid out as its look-aside instance
+``u_outseq_la``; the inline instance ``u_outseq_il`` differs only in ``CHAN`` (through
+which one signal, ``head_self``, is constant 0 in the inline instance) and is not laid out.
+``UNIT`` lays out only the named units (``<module>`` or ``<module>:<instance>``). Each
+unit runs in ``build/pnr/<config>/<module>/`` (``<module>.<instance>``) with
+``syn/pnr.sh``:
 
 #. ``syn/synth.sh`` writes the unit's ``design.mk`` (parameters, file list, SDC) and stops;
 #. the flow's ``finish`` target runs synthesis, floorplan (a core for 40% utilization, a
    2 um halo around each RAM macro), placement, clock tree synthesis, timing repair, global
    and detailed routing and the final report, from an empty folder (log ``flow.log``);
-#. OpenROAD reads ``6_final.odb`` with the extracted parasitics ``6_final.spef``, propagates
-   the routed clock tree and runs ``syn/pnr_sta.tcl``: routing state, ``check_setup``,
-   setup and hold at the slow (WC) and the fast (BC) corner, clock skew, Liberty limits,
-   cells and area (``signoff/signoff.rpt``, ``signoff/summary.txt``).
+#. the flow's own OpenROAD (``OPENROAD_EXE``) reads ``6_final.odb`` with the extracted
+   parasitics ``6_final.spef``, propagates the routed clock tree and runs
+   ``syn/pnr_sta.tcl``: routing state, ``check_setup``, setup and hold at the slow (WC) and
+   the fast (BC) corner, the worst hold path from an input port and to an output port at
+   each corner, the recovery and removal checks of the asynchronous resets at each corner
+   (OpenSTA's ``asynchronous`` path group, with ``sta_recovery_removal_checks_enabled 1``),
+   clock skew, Liberty limits, cells and area (``signoff/signoff.rpt``,
+   ``signoff/summary.txt``); the target prints each figure with its path.
+
+Recovery and removal in the flow's steps: the flow sets no value of
+``sta_recovery_removal_checks_enabled`` (none of its scripts or documented settings
+mentions it), so its placement, clock tree, timing repair and routing steps run with
+OpenROAD's default, which is on (``puts $sta_recovery_removal_checks_enabled`` prints 1 in
+the flow's OpenROAD); its timing repair thus sees the reset paths from ``rst_ni`` like any
+other, and no hook is set. ``syn/pnr_sta.tcl`` records that default before it sets the
+variable, and the target fails if it is off. Whether the repair mends a removal violation as
+it mends a hold violation has not been seen in a run: the sign-off check would show it.
 
 A unit passes when the flow finishes, every net is routed, the detailed router reports no
-DRC violation (``5_2_route.json``), every port has a delay and every register a clock, and
-setup and hold slack are not negative at both corners. The target fails if any unit fails,
-or if a report or a figure is missing.
+DRC violation (``5_2_route.json``), every port has a delay and every register a clock, the
+flow's OpenROAD has recovery and removal checks on, and setup, hold (the ports' included),
+recovery and removal slack are not negative at both corners. The target fails if any unit
+fails, or if a report or a figure is missing (a unit without a recovery or removal path
+fails too: every unit has reset flops).
 
 Netlist checks: ``make gls``
 ----------------------------
@@ -519,6 +632,16 @@ reach the registers of one unit only or top-level outputs only; 1,956 (3.8% of a
 Layout
 ~~~~~~
 
+Every layout below was run with the constraints before the current ones: the minimum delay
+of every port was its maximum (600 ps, so no real hold check at the ports), ``rst_ni`` was a
+false path (no recovery or removal check of any unit), and the units' parameters came from a
+hand mapping in ``syn/synth.sh``. For the units laid out (``jice_aes``, ``jice_tag``,
+``jice_route``, ``jice_outseq``, ``jice_regs``, ``jice_wdma``) that mapping gave the values
+of ``jice_top`` of their commits; it left ``jice_sched``, ``jice_ctx`` and ``jice_fmt``
+without CMAC and XTS (and, at body-controller, ``jice_sched`` with all three key sizes and
+``jice_fmt`` with 16 chains), none of which was laid out to the end. No layout has been
+run with the current flow.
+
 ``make pnr CONFIG=body-controller UNIT="jice_aes jice_tag jice_route jice_outseq"`` was run
 on a copy of the repository at commit ``8f5bfeb`` (with ``GDS_ALLOW_EMPTY`` and
 ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), one unit after the other. The RTL of
@@ -612,6 +735,19 @@ Known weaknesses of these figures
   ``jice_stream`` netlist and resolves far fewer cells to one unit (26,331 of the 44,255
   cells are driven from more than one unit, or from a unit and a top-level input), so
   fan-out is used. Flops, macros and their area are exact.
+* Hold at the ports of the unit-by-unit layout rests on the minimum delays of `Constraints`_:
+  the skew between the clock pins of two units (or of the engine and the SoC) is not
+  modelled, since the clock tree of ``jice_top`` is never built; a skew larger than the hold
+  slack reported at a unit's inputs is not seen by any run. The same holds for the release
+  of the core reset: each unit's layout times its own reset tree from ``rst_ni``, but the
+  reset net of ``jice_top`` from ``u_rst_sync`` to the units is not built or timed; its delay
+  is taken to be within the 30% input budget.
+* The hold figures of ``make synth`` and ``make synth-unit`` are with ideal clocks: a path
+  from a register straight to an output port has the register's clock-to-Q (about 47 ps at
+  the port load) against the -50 ps minimum output delay and shows a few ps of negative
+  slack, which the clock tree's insertion delay covers after layout.
+* ``jice_outseq``'s inline instance ``u_outseq_il`` is synthesized and laid out only when
+  named (``UNIT=jice_outseq:u_outseq_il``); ``make pnr`` lays out the look-aside instance.
 * The ``-noabc`` setting rests on the behaviour of Yosys's generic gate mapping described in
   "Flow settings" (adders become ripple-carry chains); no make target compares the two
   settings, and the figures above are with ``-noabc`` only.

@@ -23,10 +23,21 @@ create_clock -name pclk -period $pclk_period [get_ports pclk_i]
 # path, which is what an unintended crossing should do.
 
 # ------------------------------------------------------------------------------------------
-# Ports: 30% of the port's clock period is taken by logic outside jice_top on every input
-# and every output, so 70% is left to the engine's own port logic.
+# Ports. -max: 30% of the port's clock period is taken by logic outside jice_top on every
+# input and every output, so 70% is left to the engine's own port logic. -min (hold at the
+# ports): the SoC side is taken to be built of the same ASAP7 cells, with a register of the
+# port's clock behind every port and its clock edge at the engine's clock pin (no skew
+# between the SoC's clock and clk_i or pclk_i). An input then changes no earlier than the
+# fastest clock-to-Q of the platform's rising-edge flops at the fast corner, 32 ps
+# (DFFHQNx1_ASAP7_75t_R, QN falling, at the smallest slew and load of its Liberty table;
+# 32.2 ps); an output must hold until the largest hold requirement of a capturing cell at the
+# fast corner has passed, the RAM macros' flat 50 ps (flops at most 34.6 ps,
+# DFFASRHQNx1_ASAP7_75t_R): a minimum output delay of -50 ps. jice_regs alone sees the same
+# figures at its core-side ports, whose neighbours are the core units.
 # ------------------------------------------------------------------------------------------
 set io_pct 0.30
+set in_min 32
+set out_min -50
 # APB4 ports belong to pclk, every other port to clk.
 set apb_ports {presetn_i psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i prdata_o
   pready_o pslverr_o}
@@ -53,10 +64,13 @@ foreach port [all_outputs] {
   }
 }
 
-set_input_delay [expr {$clk_period * $io_pct}] -clock clk $core_in_ports
-set_output_delay [expr {$clk_period * $io_pct}] -clock clk $core_out_ports
-set_input_delay [expr {$pclk_period * $io_pct}] -clock pclk $apb_in_ports
-set_output_delay [expr {$pclk_period * $io_pct}] -clock pclk $apb_out_ports
+foreach {clock period in_ports out_ports} [list clk $clk_period $core_in_ports $core_out_ports \
+  pclk $pclk_period $apb_in_ports $apb_out_ports] {
+  set_input_delay -max [expr {$period * $io_pct}] -clock $clock $in_ports
+  set_input_delay -min $in_min -clock $clock $in_ports
+  set_output_delay -max [expr {$period * $io_pct}] -clock $clock $out_ports
+  set_output_delay -min $out_min -clock $clock $out_ports
+}
 
 # Port electrical environment: inputs driven by a BUFx2 cell, outputs loaded with about four
 # cell inputs (the platform's synthesis load), so port slews are realistic.
@@ -79,10 +93,24 @@ proc jice_cells {pattern} {
 # synchronizers (the RTL has no clock gate); scan timing is not part of this flow.
 set_case_analysis 0 [get_ports test_en_i]
 
-# Reset inputs: asserted asynchronously (no timing needed) and released through jice_rst_sync
-# in each domain, whose two flops resolve the asynchronous release. The synchronized resets
-# that leave jice_rst_sync are timed normally (recovery and removal).
-set_false_path -from [get_ports {rst_ni presetn_i}]
+# Reset inputs. presetn_i is the raw APB reset in jice_top and in jice_regs alone (released
+# through jice_regs' own jice_rst_sync); rst_ni is the raw core reset in jice_top (released
+# through u_rst_sync). A raw reset is asserted asynchronously (no timing needed) and released
+# through the two flops of jice_rst_sync, which resolve the asynchronous release: no path
+# from it is timed. The synchronized resets that leave jice_rst_sync are not excepted; their
+# recovery and removal checks run in the layout sign-off (syn/pnr_sta.tcl): the APB reset's
+# in the layout of jice_regs, the core reset's in the layout of each unit, whose rst_ni input
+# stands for it (syn/unit.sdc). make synth does not run those checks (syn/sta.tcl: the reset
+# nets are not buffered before placement). In jice_regs alone, rst_ni is that synchronized
+# core reset, from the last flop of jice_top's u_rst_sync (DFFASRHQNx1_ASAP7_75t_R): it is
+# timed as an input, like a unit's rst_ni, with the 30% budget as -max and that flop's
+# fastest clock-to-Q at the fast corner, 36 ps (36.5 ps, QN falling), as -min.
+set_false_path -from [get_ports presetn_i]
+if {[current_design] eq "jice_regs"} {
+  set_input_delay -min 36 -clock clk [get_ports rst_ni]
+} else {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # APB handshake CDC (jice_hs_cdc, request side in pclk, serving side in clk). The held buses
 # are sampled by the other domain only after its synchronized control level has risen, at

@@ -3,11 +3,18 @@
 # JICE_WC_LIBS, JICE_BC_LIBS, JICE_OUT.
 # Reads the final database with the Liberty views of both corners and the extracted
 # parasitics, propagates the routed clock tree, and reports setup and hold at the slow (WC)
-# and the fast (BC) corner, the constraint coverage, the routing state and the cell count and
-# area. Writes JICE_OUT/signoff.rpt (sections "=== name", closed by "=== end") and
-# JICE_OUT/summary.txt (one "key value" a line, "complete 1" last).
+# and the fast (BC) corner (with the worst hold path from an input port and to an output
+# port on its own), the recovery and removal checks of the asynchronous resets at both
+# corners, the constraint coverage, the routing state and the cell count and area. Writes
+# JICE_OUT/signoff.rpt (sections "=== name", closed by "=== end") and JICE_OUT/summary.txt
+# (one "key value" a line, "complete 1" last).
 
 set out $::env(JICE_OUT)
+# The flow's steps run OpenROAD with its default for recovery and removal checks (the flow
+# sets none), so their timing repair sees the reset release only if that default is on: the
+# value is recorded before it is set here.
+set rr_default $sta_recovery_removal_checks_enabled
+set sta_recovery_removal_checks_enabled 1
 define_corners WC BC
 foreach lib $::env(JICE_WC_LIBS) {
   read_liberty -corner WC $lib
@@ -22,6 +29,7 @@ set_propagated_clock [all_clocks]
 
 set rpt [open $out/signoff.rpt w]
 set sum [open $out/summary.txt w]
+puts $sum "recovery_removal_default $rr_default"
 proc section {name} {
   global rpt
   puts $rpt "\n=== $name"
@@ -78,6 +86,43 @@ foreach corner {WC BC} {
     -endpoint_path_count 1 -fields {fanout slew cap} -digits 1"]
   puts $rpt [capture "report_checks -path_delay min -corner $corner -group_path_count 3\
     -endpoint_path_count 1 -digits 1"]
+
+  # Hold at the ports: the worst path from an input port and to an output port, against the
+  # minimum delays of the SDC (the neighbours' fastest change and their hold requirement), in
+  # the clocks' path groups (the reset input's removal check is reported below).
+  section "hold $corner at the ports"
+  set groups [lmap clock [all_clocks] {get_name $clock}]
+  foreach {key dir ports} [list hold_in -from [all_inputs -no_clocks] hold_out \
+    -to [all_outputs]] {
+    set pe [find_timing_paths -path_delay min -corner $corner $dir $ports -sort_by_slack \
+      -path_group $groups -group_path_count 1 -endpoint_path_count 1]
+    foreach p [lrange $pe 0 0] {
+      set sp [get_full_name [get_property $p startpoint]]
+      set ep [get_full_name [get_property $p endpoint]]
+      puts $rpt [format "%s: slack %.1f ps, %s -> %s" $key [get_property $p slack] $sp $ep]
+      puts $sum [format "${key}_wns_%s %.1f" $c [get_property $p slack]]
+      puts $sum "${key}_path_$c $sp -> $ep"
+      puts $rpt [capture {report_checks -path_delay min -corner $corner $dir $ports \
+        -path_group $groups -group_path_count 1 -endpoint_path_count 1 -digits 1}]
+    }
+  }
+
+  # Reset release: recovery (max) and removal (min) checks of the asynchronous reset pins,
+  # OpenSTA's path group "asynchronous", with the routed reset tree.
+  section "recovery and removal $corner"
+  foreach {key mm} {recovery max removal min} {
+    set pe [find_timing_paths -path_delay $mm -corner $corner -path_group asynchronous \
+      -group_path_count 1 -endpoint_path_count 1]
+    foreach p [lrange $pe 0 0] {
+      set sp [get_full_name [get_property $p startpoint]]
+      set ep [get_full_name [get_property $p endpoint]]
+      puts $rpt [format "%s: slack %.1f ps, %s -> %s" $key [get_property $p slack] $sp $ep]
+      puts $sum [format "${key}_wns_%s %.1f" $c [get_property $p slack]]
+      puts $sum "${key}_path_$c $sp -> $ep"
+      puts $rpt [capture {report_checks -path_delay $mm -corner $corner \
+        -path_group asynchronous -group_path_count 1 -endpoint_path_count 1 -digits 1}]
+    }
+  }
 }
 
 # Clock tree: skew of the routed tree at the slow corner.

@@ -1,8 +1,11 @@
 # sta.tcl: OpenSTA report of a synthesized Jerez-ICE netlist, run by syn/synth.sh.
 # Environment: JICE_TOP, JICE_NETLIST, JICE_SDC, JICE_WC_LIBS, JICE_BC_LIBS, JICE_OUT.
 # Setup at the slow corner (WC), hold at the fast corner (BC), both with ideal clocks and no
-# wire parasitics (the netlist is not placed). The reset tree is not buffered before
-# placement, so recovery and removal checks are left to the layout steps.
+# wire parasitics (the netlist is not placed); the hold of the worst path from an input port
+# and to an output port is reported on its own. The reset nets are not buffered before
+# placement (one net from the reset port or synchronizer to every flop, its slew far past the
+# Liberty limit), so recovery and removal checks are left to the layout's sign-off
+# (syn/pnr_sta.tcl).
 # Writes JICE_OUT/timing.rpt (sections "=== name", closed by "=== end") and
 # JICE_OUT/summary.txt (one "key value" a line, "complete 1" last).
 
@@ -194,6 +197,20 @@ set hold_wns [worst_slack -min -corner BC]
 puts $rpt "worst hold slack $hold_wns ps"
 puts $rpt [capture {report_checks -path_delay min -scenes BC -group_path_count 5 -format end}]
 puts $sum [format "hold_wns %.1f" $hold_wns]
+
+# Hold at the ports: the worst path from an input port and the worst path to an output port
+# (the minimum delays of the SDC against the paths inside the netlist).
+section "hold BC (ideal clocks): worst path from an input port, worst path to an output port"
+foreach {key dir ports} [list hold_in -from [all_inputs -no_clocks] hold_out -to [all_outputs]] {
+  set pe [find_timing_paths -path_delay min -scenes BC $dir $ports -group_path_count 1 \
+    -endpoint_path_count 1]
+  foreach p [lrange $pe 0 0] {
+    set line [path_line $p]
+    puts $rpt $line
+    puts $sum [format "${key}_wns %.1f" [get_property $p slack]]
+    puts $sum "$key $line"
+  }
+}
 
 # Liberty limits: nets the netlist does not buffer yet (fanout, slew, capacitance).
 section "Liberty limit violations (WC), first 20 each"

@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
-# synth.sh CONFIG TOP OUT_DIR [SDC]: ORFS synthesis of TOP (jice_top or one unit) on ASAP7
-# with the parameters of cfg/CONFIG.cfg, then an OpenSTA report at the slow corner
-# (syn/sta.tcl). Flattens rtl/jice.f into the flow's file list, maps the configuration onto
-# TOP's parameters, writes OUT_DIR/design.mk for syn/config.mk and runs the flow's synth
-# step in OUT_DIR. SDC: syn/jice_top.sdc for jice_top and jice_regs, else syn/unit.sdc,
-# unless given. For jice_top, cells, flops, macros and area per unit (syn/unit_stats.py,
-# OUT_DIR/synth/unit_stats.txt). Fails on a flow error, a missing report, a port without
-# delay, an unclocked register, a per-unit total that differs from Yosys's, a setup
-# violation or a TOP without a parameter mapping. Needs $FLOW_HOME.
-# JICE_DESIGN_ONLY=1 writes OUT_DIR/design.mk and stops (syn/pnr.sh).
+# synth.sh CONFIG TOP OUT_DIR [SDC]: ORFS synthesis of TOP (jice_top, or one unit as MODULE or,
+# for a unit with several instances in jice_top, MODULE:INSTANCE) on ASAP7 with the
+# parameters of cfg/CONFIG.cfg, then an OpenSTA report (syn/sta.tcl). A unit gets every
+# parameter with the value of its instance in jice_top of CONFIG (syn/unit_params.py).
+# Flattens rtl/jice.f into the flow's file list, writes OUT_DIR/design.mk for syn/config.mk
+# and runs the flow's synth step in OUT_DIR. SDC: syn/jice_top.sdc for jice_top and
+# jice_regs, else syn/unit.sdc, unless given. For jice_top, cells, flops, macros and area per
+# unit (syn/unit_stats.py, OUT_DIR/synth/unit_stats.txt). Fails on a flow error, a missing
+# report, a port without delay, an unclocked register, a per-unit total that differs from
+# Yosys's, a setup violation, or parameters that cannot be derived from jice_top. Needs
+# $FLOW_HOME. JICE_DESIGN_ONLY=1 writes OUT_DIR/design.mk and stops (syn/pnr.sh).
 set -euo pipefail
 cfg=${1:?usage: synth.sh CONFIG TOP OUT_DIR}
 top=${2:?usage: synth.sh CONFIG TOP OUT_DIR}
@@ -18,80 +19,26 @@ die() { echo "synth $top $cfg: FAIL: $*" >&2; exit 1; }
 [[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || die "FLOW_HOME does not name an ORFS flow"
 for t in yosys openroad sta python3; do command -v $t >/dev/null || die "$t not found"; done
 
-# Configuration values (parsed and checked by scripts/cfg_params.sh).
-declare -A cv
-for g in $(scripts/cfg_params.sh "cfg/$cfg.cfg" gflag); do
-  g=${g#-G}
-  cv[${g%%=*}]=${g#*=}
-done
-need() { for n in "$@"; do [[ -n ${cv[$n]:-} ]] || die "cfg/$cfg.cfg has no $n"; done; }
-
-# TOP's parameters, as NAME VALUE pairs for VERILOG_TOP_PARAMS.
-case $top in
-  jice_top)
-    params=""
-    for n in "${!cv[@]}"; do params+="$n ${cv[$n]} "; done ;;
-  jice_aes)
-    need AES_UNROLLED AES_KS_MASK AES_INV_EN
-    params="UNROLLED ${cv[AES_UNROLLED]} KS_MASK ${cv[AES_KS_MASK]} INV_EN ${cv[AES_INV_EN]}" ;;
-  jice_ghash)
-    need GHASH_LANES GF_MUL_STAGES JOB_SLOTS INLINE_FRAMES
-    params="LANES ${cv[GHASH_LANES]} MUL_STAGES ${cv[GF_MUL_STAGES]}"
-    params+=" NUM_SLOTS $((cv[JOB_SLOTS] + cv[INLINE_FRAMES]))" ;;
-  jice_tag)
-    need JOB_SLOTS INLINE_FRAMES
-    params="NUM_SLOTS $((cv[JOB_SLOTS] + cv[INLINE_FRAMES])) LA_DEPTH ${cv[JOB_SLOTS]}"
-    params+=" IL_DEPTH ${cv[INLINE_FRAMES]}" ;;
-  jice_sched)
-    need NUM_QUEUES JOB_SLOTS NUM_CTX AXI_ADDR_W
-    params="NUM_QUEUES ${cv[NUM_QUEUES]} JOB_SLOTS ${cv[JOB_SLOTS]} NUM_CTX ${cv[NUM_CTX]}"
-    params+=" AXI_ADDR_W ${cv[AXI_ADDR_W]}" ;;
-  jice_rdma)
-    need AXI_DATA_W AXI_ADDR_W AXI_ID_W RD_MAX_OUTSTANDING JOB_SLOTS CHAINS
-    params="AXI_DATA_W ${cv[AXI_DATA_W]} AXI_ADDR_W ${cv[AXI_ADDR_W]} AXI_ID_W ${cv[AXI_ID_W]}"
-    params+=" RD_MAX_OUTSTANDING ${cv[RD_MAX_OUTSTANDING]} JOB_SLOTS ${cv[JOB_SLOTS]}"
-    params+=" CHAINS ${cv[CHAINS]}" ;;
-  jice_wdma)
-    need AXI_DATA_W AXI_ADDR_W AXI_ID_W JOB_SLOTS
-    params="AXI_DATA_W ${cv[AXI_DATA_W]} AXI_ADDR_W ${cv[AXI_ADDR_W]} AXI_ID_W ${cv[AXI_ID_W]}"
-    params+=" JOB_SLOTS ${cv[JOB_SLOTS]}" ;;
-  jice_ctx)
-    need NUM_CTX GHASH_LANES AES_KS_MASK
-    params="NUM_CTX ${cv[NUM_CTX]} LANES ${cv[GHASH_LANES]} KS_MASK ${cv[AES_KS_MASK]}" ;;
-  jice_fmt | jice_outseq)
-    # Output buffer depth as jice_top sets it: 64 with the unrolled AES, else 16.
-    need NUM_CTX NUM_QUEUES GHASH_LANES JOB_SLOTS AES_KS_MASK AES_UNROLLED
-    obuf=16
-    [[ ${cv[AES_UNROLLED]} != 0 ]] && obuf=64
-    if [[ $top == jice_outseq ]]; then
-      params="DEPTH $obuf"
-    else
-      params="NUM_CTX ${cv[NUM_CTX]} NUM_QUEUES ${cv[NUM_QUEUES]} LANES ${cv[GHASH_LANES]}"
-      params+=" JOB_SLOTS ${cv[JOB_SLOTS]} KS_MASK ${cv[AES_KS_MASK]}"
-      params+=" LA_OBUF_DEPTH $obuf IL_OBUF_DEPTH $obuf"
-    fi ;;
-  jice_regs)
-    # Configuration readback words as jice_top builds them (CFG0..CFG2).
-    need NUM_QUEUES AXI_ADDR_W AES_KS_MASK AES_UNROLLED GF_MUL_STAGES GHASH_LANES AXI_DATA_W \
-      RD_MAX_OUTSTANDING JOB_SLOTS NUM_CTX STRM_DATA_W INLINE_FRAMES
-    unr=0
-    [[ ${cv[AES_UNROLLED]} != 0 ]] && unr=1
-    cfg0=$(( (cv[AXI_ADDR_W] & 255) << 24 | (cv[AES_KS_MASK] & 7) << 21 | unr << 20
-      | (cv[NUM_QUEUES] & 15) << 16 | (cv[GF_MUL_STAGES] & 15) << 12
-      | (cv[GHASH_LANES] & 15) << 8 | (cv[AXI_DATA_W] >> 3 & 255) ))
-    cfg1=$(( (cv[RD_MAX_OUTSTANDING] & 255) << 24 | (cv[JOB_SLOTS] & 255) << 16
-      | (cv[NUM_CTX] & 65535) ))
-    cfg2=$(( (cv[STRM_DATA_W] >> 3 & 255) << 8 | (cv[INLINE_FRAMES] & 255) ))
-    params="NUM_QUEUES ${cv[NUM_QUEUES]} CFG0_VALUE $cfg0 CFG1_VALUE $cfg1 CFG2_VALUE $cfg2" ;;
-  jice_route)
-    params="" ;;
-  jice_stream)
-    need STRM_DATA_W NUM_CTX JOB_SLOTS INLINE_FRAMES AES_KS_MASK
-    params="STRM_DATA_W ${cv[STRM_DATA_W]} NUM_CTX ${cv[NUM_CTX]} JOB_SLOTS ${cv[JOB_SLOTS]}"
-    params+=" INLINE_FRAMES ${cv[INLINE_FRAMES]} KS_MASK ${cv[AES_KS_MASK]}" ;;
-  *)
-    die "no parameter mapping for $top (see the specification, 'Synthesis and timing')" ;;
-esac
+# TOP's parameters, as NAME VALUE pairs for VERILOG_TOP_PARAMS. jice_top: every line of the
+# configuration (parsed and checked by scripts/cfg_params.sh). A unit: every non-local
+# parameter with the value of its instance in jice_top, elaborated with the configuration
+# (syn/unit_params.py, which also checks the unit alone against that instance). A unit with
+# more than one instance is given as MODULE:INSTANCE.
+inst=""
+if [[ $top == *:* ]]; then
+  inst=${top#*:}
+  top=${top%%:*}
+fi
+if [[ $top == jice_top ]]; then
+  gflags=$(scripts/cfg_params.sh "cfg/$cfg.cfg" gflag) || die "cannot read cfg/$cfg.cfg"
+  params=$(echo "$gflags" | sed 's/-G\([A-Z0-9_]*\)=/\1 /g')
+  inst=jice_top
+else
+  line=$(python3 syn/unit_params.py "$cfg" "$top" $inst) ||
+    die "no parameters from jice_top (syn/unit_params.py)"
+  inst=${line%% *}
+  params=$(echo ${line#"$inst"})
+fi
 # jice_regs holds the APB side and the one clock crossing: it takes the constraints of
 # jice_top, whose APB ports and CDC registers it has under the same names.
 sdc=$root/syn/unit.sdc
@@ -184,11 +131,18 @@ done
 cells=$(awk '/^ +[0-9]+ +[0-9.eE+-]+ +cells$/ {print $1; exit}' "$stat")
 area=$(awk '/Chip area for (top )?module/ {print $NF; exit}' "$stat")
 [[ -n $cells && -n $area ]] || die "cannot read cell count and area from $stat"
-echo "synth $top $cfg: parameters: ${params:-defaults}"
+echo "synth $top $cfg: parameters of $inst: ${params:-none}"
 echo "synth $top $cfg: cells $cells, area $area um^2 (Yosys, before placement)"
 echo "synth $top $cfg: setup WC: WNS $(val wns) ps, TNS $(val tns) ps," \
   "$(val setup_viol) failing endpoints; hold BC (ideal clocks): WNS $(val hold_wns) ps;" \
   "unconstrained endpoints $(val unconstrained)"
+for k in hold_in hold_out; do
+  [[ -n $(val ${k}_wns) ]] || die "no hold figure $k in $sum"
+done
+echo "synth $top $cfg: hold BC at the ports (ideal clocks): from an input $(val hold_in_wns) ps," \
+  "to an output $(val hold_out_wns) ps (slack ps, logic levels, of which buffers, kind," \
+  "start -> end):"
+sed -n 's/^hold_in //p; s/^hold_out //p' "$sum" | sed 's/^/  /'
 echo "synth $top $cfg: worst paths (slack ps, logic levels, of which buffers, kind," \
   "start -> end):"
 sed -n 's/^path //p' "$sum" | head -n 5 | sed 's/^/  /'
