@@ -64,9 +64,15 @@ What is not counted
   than it has logic. Toggle and expression coverage are not run.
 
 Exclusions (``dv/coverage/exclusions.txt``)
-  One a line: ``<file>[:<first>[-<last>]] <line|branch|all|none> <reason>``. The points of
-  that file on those lines (the whole file without a range) and of that type leave the
-  total and the hit count and are counted in the table's ``excluded`` column. ``none`` says
+  One a line: ``<file>[:<first>[-<last>]] <line|branch|all|none> [config=<configuration>]
+  <reason>``. The points of that file on those lines (the whole file without a range) and
+  of that type leave the total and the hit count and are counted in the table's
+  ``excluded`` column. With ``config=zonal-gateway`` or ``config=body-controller`` only
+  that configuration's data of the points is left out, before the configurations are
+  merged: where the other configuration elaborates the same points, they count with its
+  hits (and a miss there is a miss); the report names each such line with the number of
+  points it excluded, and a line of a configuration the run does not include is not
+  reported as excluding nothing. ``none`` lines take no range and no configuration. ``none`` says
   that a whole design file has no point at all (packages; structural modules of instances,
   generate blocks and continuous assignments; the SECDED code cells, continuous assignments
   and combinational assertions only, which get no point also where the ``secded`` bench
@@ -77,7 +83,9 @@ Exclusions (``dv/coverage/exclusions.txt``)
   never counts (a four-line function run through every value shows 0 for its return arms
   and the right counts for arms that assign; the functions' entry blocks count millions of
   times); arms that no shipped configuration reaches (AES-192 in the iterative pipeline,
-  built only in body-controller; ``LANES`` = 1 in the H-power unit); and default arms of
+  built only in body-controller), or that one configuration does not reach (the H-power
+  unit's step from the H wait straight to the end, taken only with ``LANES`` = 1 or on an
+  XTS install: excluded at body-controller, which builds no XTS); and default arms of
   state machines whose unused encodings are never written. No point of the inline stream
   unit is excluded (its package is a ``none`` line like the others).
 

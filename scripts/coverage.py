@@ -88,8 +88,9 @@ def parse_dat(path):
 
 
 def read_exclusions(path):
-    """Rows <file>[:<first>[-<last>]] <line|branch|all|none> <reason>; every row has a
-    reason. 'none' states that a whole file has no line or branch point at all."""
+    """Rows <file>[:<first>[-<last>]] <line|branch|all|none> [config=<name>] <reason>; every
+    row has a reason. 'none' states that a whole file has no line or branch point at all. A
+    row with config=<name> excludes the points of that configuration's data only."""
     rows = []
     if not os.path.isfile(path):
         raise FileNotFoundError(path)
@@ -103,6 +104,14 @@ def read_exclusions(path):
                 raise ValueError(f"{path}:{num}: expected '<file>[:<lines>] "
                                  f"<line|branch|all|none> <reason>'")
             where, kind, reason = words
+            config = None
+            if reason.startswith("config="):
+                head, _, reason = reason.partition(" ")
+                config = head[len("config="):]
+                if config not in run_tests.CONFIGS or not reason.strip():
+                    raise ValueError(f"{path}:{num}: 'config=' names one of "
+                                     f"{' '.join(run_tests.CONFIGS)} and is followed by a "
+                                     f"reason")
             fname, _, span = where.partition(":")
             first, last = 0, 1 << 30
             if span:
@@ -111,11 +120,23 @@ def read_exclusions(path):
                     raise ValueError(f"{path}:{num}: bad line range '{span}'")
                 first = int(m.group(1))
                 last = int(m.group(2) or m.group(1))
-            if kind == "none" and span:
-                raise ValueError(f"{path}:{num}: 'none' is for a whole file, without lines")
+            if kind == "none" and (span or config):
+                raise ValueError(f"{path}:{num}: 'none' is for a whole file, without lines "
+                                 f"or configuration")
             rows.append({"num": num, "file": fname, "first": first, "last": last,
-                         "kind": kind, "reason": reason, "used": 0})
+                         "kind": kind, "config": config, "reason": reason.strip(),
+                         "used": 0})
     return rows
+
+
+def excluding_row(rows, fname, line, kind, config):
+    """The first row that excludes a point of this file, line and type in the data of config
+    (None: the merged data, for the rows without a configuration)."""
+    for row in rows:
+        if (row["config"] == config and row["file"] == fname and
+                row["first"] <= line <= row["last"] and row["kind"] in (kind, "all")):
+            return row
+    return None
 
 
 def read_cover_points(path):
@@ -256,8 +277,11 @@ def main():
             errors.append("verilator_coverage could not merge the configurations")
 
     # 3. Code points of the design files in scope, summed over instances, tests and
-    #    configurations; a source point is (file, line, column, type, kind).
+    #    configurations; a source point is (file, line, column, type, kind). The exclusions
+    #    of one configuration drop that configuration's data of a point, those without a
+    #    configuration the point; excluded points are keyed (point, configuration or None).
     code = {}
+    excluded = {}
     user = {c: {} for c in merged}
     for cfg, path in sorted(merged.items()):
         try:
@@ -273,27 +297,28 @@ def main():
                     continue
                 key = (fname, int(fields.get("l", "0")), int(fields.get("n", "0")), kind,
                        fields.get("o", ""))
+                row = excluding_row(excl, fname, key[1], kind, cfg)
+                if row:
+                    row["used"] += 1
+                    excluded[(key, cfg)] = row
+                    continue
                 code[key] = code.get(key, 0) + count
             elif kind not in ("toggle", "expr"):
                 name = user_name(fields)
                 user[cfg][name] = user[cfg].get(name, 0) + count
 
-    excluded = {}
     for key in list(code):
-        fname, line, _, kind, _ = key
-        for row in excl:
-            if (row["file"] == fname and row["first"] <= line <= row["last"] and
-                    row["kind"] in (kind, "all")):
-                row["used"] += 1
-                excluded[key] = row
-                del code[key]
-                break
+        row = excluding_row(excl, key[0], key[1], key[3], None)
+        if row:
+            row["used"] += 1
+            excluded[(key, None)] = row
+            del code[key]
 
     # 4. Report per unit and overall.
     report = []
     uncovered = []
     tot = {"line": [0, 0], "branch": [0, 0]}
-    seen_files = {k[0] for k in code} | {k[0] for k in excluded}
+    seen_files = {k[0] for k in code} | {k[0][0] for k in excluded}
     no_points = {row["file"]: row for row in excl if row["kind"] == "none"}
     for f in scope:
         if f in no_points:
@@ -316,7 +341,7 @@ def main():
                 per[key[3]][0] += count > 0
                 if count == 0:
                     uncovered.append(key)
-        n_excl = sum(1 for k in excluded if unit_of(k[0]) == u)
+        n_excl = sum(1 for k in excluded if unit_of(k[0][0]) == u)
         u_files = [f for f in scope if unit_of(f) == u]
         if per["line"][1] + per["branch"][1] + n_excl == 0 and \
                 not all(f in no_points for f in u_files):
@@ -338,8 +363,12 @@ def main():
             f.write(f"{fname}:{line}:{col} {kind} {what}\n")
     print(f"coverage: {len(uncovered)} points never hit, listed in {unc_path}")
     for row in excl:
-        if row["used"] == 0 and unit_of(row["file"]) in units:
+        if row["used"] == 0 and unit_of(row["file"]) in units and \
+                row["config"] in [None] + configs:
             print(f"coverage: warning: {args.exclusions}:{row['num']} excludes no point")
+        elif row["config"] and row["used"]:
+            print(f"coverage: {args.exclusions}:{row['num']}: {row['used']} point(s) of "
+                  f"{row['file']} excluded in {row['config']} only")
     for t in tot:
         hit, total = tot[t]
         pct = 100.0 * hit / total if total else 0.0
