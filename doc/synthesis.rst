@@ -511,6 +511,52 @@ Each total equals Yosys's ``stat`` of its netlist (cells and area). Where the sm
 configuration has more cells (``u_ctx``, the output sequencers, ``u_sched``), arrays that
 are RAM macros at zonal-gateway are flops at body-controller, below the 4,096-bit limit.
 
+Scheduler, context store and formatter with the parameters of ``jice_top``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=<unit> CONFIG=<config> BUILD=<folder>`` for ``jice_sched``,
+``jice_ctx`` and ``jice_fmt`` in both configurations, one after the other, with the flow of
+this page (parameters from ``syn/unit_params.py``, the minimum port delays of
+``syn/unit.sdc``) on the RTL of commit ``0a3931d``. The parameters printed by each run are
+those of the table in `Targets`_ (CMAC in both configurations, XTS at zonal-gateway, 4
+chains and AES-128/256 at body-controller). Setup met in all six (TNS 0, no failing or
+unconstrained endpoint); hold is the ideal-clock figure at the fast corner, with the worst
+path from an input port and to an output port:
+
+===============  ===============  =======  ===========  =========  =====================
+Unit             Configuration    Cells    Area (um2)   Setup WNS  Hold WNS (in / out)
+===============  ===============  =======  ===========  =========  =====================
+``jice_sched``   body-controller  52,137   7,949.2      +813.9     -2.9 (+24.2 / -2.9)
+``jice_ctx``     body-controller  94,362   14,281.3     +613.7     -2.9 (+20.2 / -2.9)
+``jice_fmt``     body-controller  71,757   9,985.7      +463.6     -2.9 (-0.7 / -2.9)
+``jice_sched``   zonal-gateway    65,509   10,973.5     +361.1     -10.8 (-10.8 / -2.9)
+``jice_ctx``     zonal-gateway    25,849   19,437.7     +581.6     -2.9 (+4.1 / -2.9)
+``jice_fmt``     zonal-gateway    171,763  23,177.2     +217.7     -2.9 (-0.7 / -2.9)
+===============  ===============  =======  ===========  =========  =====================
+
+Worst setup paths: ``jice_sched`` body-controller ``rd_job_ready_i`` into a slot FIFO count
+(13 cells, a port path), zonal-gateway ``drd_qid_i`` into the prefetch macro's write enable
+(8 cells, a port path; register to register +851.4 ps, the free list's read pointer into
+the idle flags); ``jice_ctx`` the state-write flag into the state macros' enables
+(body-controller, 5 cells) and ``il_rd_valid_i`` into the H-power macro's address
+(zonal-gateway, 5 cells); ``jice_fmt`` body-controller ``il_tok_i`` to ``hkey_ready_o`` (a
+port-to-port path through both 30% budgets, 7 cells; register to register +980.9 ps in the
+CMAC chain), zonal-gateway ``crd_i`` into a CMAC chain's list pointer (22 cells, a port
+path; register to register +655.7 ps from the chain unit's ready FIFO into the same
+pointer). With CMAC and XTS the formatter at zonal-gateway has 171,763 cells, against
+74,982 when it was synthesized without them. The negative hold figures are ideal-clock
+port paths: a register straight to an output (-2.9 ps, clock-to-Q against the 50 ps hold
+requirement), an input straight to an output through one buffer (``jice_fmt``, -0.7 ps), and
+at zonal-gateway an input straight into the scheduler's prefetch macro (``drd_desc_i`` to
+the ``fakeregfile_32x46`` write data, 0 cells, -10.8 ps against the macro's 50 ps hold). The
+layout's hold repair (after the clock tree) has to mend such paths; no layout was run.
+
+``make synth-unit UNIT=jice_regs CONFIG=body-controller`` on the same tree: parameters
+``NUM_QUEUES`` 2, ``CFG0_VALUE`` 547496456, ``CFG1_VALUE`` 67371024, ``CFG2_VALUE``
+67438596, ``NUM_CTX`` 16; 9,421 cells, area 1,359.9 um2, setup +971.5 ps, hold -2.8 ps (ideal
+clocks); its canonical SDC (``1_synth.sdc``) times ``rst_ni`` (minimum 36 ps, maximum 600
+ps) and false-paths only ``presetn_i``.
+
 Cipher datapath units at zonal-gateway
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

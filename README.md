@@ -263,11 +263,12 @@ a reason each.
   token generator (`jice_fmt_la_xts`, `jice_fmt_iv`), the route stage, the context store
   and the scheduler for XTS are in the RTL but not yet in the plan, and the import of an
   XTS key pair (`c_pass_xts`) is not listed. No synthesis of the whole
-  engine with XTS has been run: `make synth-unit UNIT=jice_fmt CONFIG=zonal-gateway`
-  (formatter with the chain unit, CMAC and XTS) meets 2 ns at the slow corner (74,982
-  cells, worst setup slack +418.6 ps, the worst register-to-register path +923.1 ps);
-  the other units with XTS changes (context store, scheduler, route stage) were not
-  synthesized with it.
+  engine with XTS has been run: `make synth-unit` of the formatter, the context store and
+  the scheduler, each with the parameters of its instance in `jice_top` (CMAC, and XTS at
+  zonal-gateway), meets 2 ns at the slow corner in both configurations on commit 0a3931d
+  (synthesis page; `jice_fmt` at zonal-gateway with the chain unit, CMAC and XTS: 171,763
+  cells, worst setup slack +217.7 ps, register to register +655.7 ps); the route stage was
+  not synthesized with XTS.
 - **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the CMAC page's known
   limitations hold (a job waiting for a free chain holds the look-aside token generator;
   the jobs of a queue behind a long CMAC job complete after it). With CMAC and XTS built
