@@ -815,6 +815,20 @@ model, and every test ends with the final checks above.
   dispatched at the disable, every new job completes as the model predicts, and no
   undispatched job of the old ring wrote its destination or a completion. Twice, on the first
   and the last queue, with random jobs on the others.
+``top_ring_setup``
+  Queue 0 runs jobs on its first rings, is set up again by the ring move procedure of
+  "Registers" as the shipped driver does it (ENABLE cleared, IDLE, ring registers written,
+  DR_PROD set to DR_CONS and CR_CONS to CR_PROD, ENABLE) and runs more jobs: A, the
+  descriptor ring shrunk from 16 to 4 entries below DR_CONS (11); B, the completion ring
+  shrunk from 16 to 4 entries below CR_PROD (9); C, new 16- and 4-entry rings after a
+  2-entry completion ring wrapped once; D, 4-entry rings grown in place to 16 entries after
+  the completion ring wrapped, the new ring then wrapping; E, both rings moved and resized
+  together (16 to 4 and 8 to 32 entries). The last queue runs random jobs throughout. The
+  test's model of the ring rules predicts every descriptor read and every completion record
+  (address and PHASE) of every queue, compared with the memory agent's log of AR and write
+  bursts, behind rings followed by unallocated guard space; no burst may fall outside every
+  ring and job buffer; Q_JOBS must count exactly the completions, a ring setup none. A core
+  reset separates the cases; ``+CASES=<letters>`` runs some of them.
 ``top_domain_reset``
   40 APB resets (``presetn_i`` pulsed for 2..6 APB periods at a random time inside an access:
   a CTX_CMD READ, an ID read, a CTX_SEL write or an unmapped read) while look-aside jobs run:

@@ -4,22 +4,20 @@
 //           after rd_lat (+ 0..rd_jitter) cycles; R beats of different IDs reordered and
 //           interleaved (reorder percent of the beats switch to another ready burst; a new
 //           burst is a random ready one, or with reorder 0 the oldest), beats of one ID in
-//           order; random gaps in RVALID. Writes: AW and W accepted independently
-//           with random backpressure (W may come before its AW), bursts paired with AWs in
-//           order, the strobed bytes written when the burst is answered OKAY, B after 1..b_lat
-//           cycles, B of different IDs in any order. Error rules (jice_axi_err_rule) answer
-//           chosen address ranges with SLVERR or DECERR, only count accesses, or hold the
-//           read bursts that touch them until the test releases them. Read beats
-//           answered with an error carry random data. The agent reports protocol violations
-//           of the master it can see (WLAST position, WSTRB outside the burst's first address,
-//           a burst type other than INCR) besides the SVA of dv/sva, and checks AxCACHE and
-//           AxPROT of every AR and AW against the queue whose ring or job buffer the burst
-//           touches (regions registered by the queue sequences; bursts outside every region
-//           are counted only). Bytes never written read as a fixed pseudo-random value of
-//           their address, not zero, so that a byte the engine must ignore is seen not to
-//           count.
-// Timing: samples the bus at each rising edge of clk and drives the slave signals with
-//           nonblocking assignments right after it. Reset (rst_n low) drops every transaction.
+//           order; random gaps in RVALID. Writes: AW and W accepted independently with random
+//           backpressure (W may come before its AW), bursts paired with AWs in order, the
+//           strobed bytes written when the burst is answered OKAY, B after 1..b_lat cycles, B
+//           of different IDs in any order. Error rules (jice_axi_err_rule) answer chosen
+//           address ranges with SLVERR or DECERR, only count accesses, or hold the read bursts
+//           that touch them until the test releases them; read beats answered with an error
+//           carry random data. It reports protocol violations of the master it can see (WLAST
+//           position, WSTRB outside the burst's first address, a burst type other than INCR)
+//           besides the SVA of dv/sva, and checks AxCACHE and AxPROT of every AR and AW against
+//           the queue whose ring or job buffer the burst touches (bursts outside every region
+//           are counted only). With log_on it keeps every AR and write burst for tests that
+//           check addresses. Bytes never written read as a fixed pseudo-random value of their
+//           address, not zero, so that a byte the engine must ignore is seen not to count.
+// Timing: samples at each rising clk edge, drives nonblocking after it; rst_n low drops all.
 class jice_axi_mem_agent;
 
   virtual jice_tb_axi_if vif;
@@ -70,12 +68,18 @@ class jice_axi_mem_agent;
   int attr_owner[$];
   longint unsigned n_attr_checked;
   longint unsigned n_attr_unknown;
+  // Burst log, while log_on is set: every accepted AR, and every write burst with its W beats
+  // when it is answered, in that order.
+  bit log_on;
+  jice_axi_burst ar_log[$];
+  jice_axi_burst wr_log[$];
 
   function new(jice_tb_cfg c, virtual jice_tb_axi_if v, jice_mem_model m);
     cfg       = c;
     vif       = v;
     mem       = m;
     obs       = null;
+    log_on    = 1'b0;
     reorder   = c.reorder;
     rd_lat    = c.rd_lat;
     rd_jitter = c.rd_jitter;
@@ -280,6 +284,7 @@ class jice_axi_mem_agent;
     check_attr(b, vif.arcache, vif.arprot);
     read_resp(b);
     rd_q.push_back(b);
+    if (log_on) ar_log.push_back(b);
     if (rd_q.size() > max_rd_outstanding) max_rd_outstanding = rd_q.size();
     n_ar++;
     last_activity = cyc;
@@ -499,6 +504,7 @@ class jice_axi_mem_agent;
     end
     b.ready_cycle = cyc + 1 + longint'($urandom_range(b_lat - 1, 0));
     b_q.push_back(b);
+    if (log_on) wr_log.push_back(b);
   endfunction
 
   function void sample_b();

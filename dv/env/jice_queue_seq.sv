@@ -12,7 +12,8 @@
 //           it counts is already in memory. Errors injected in the descriptor read or the
 //           completion write are placed here, where the ring addresses are known, and so
 //           are the AXI agent's regions of the rings and job buffers with the queue's AxCACHE
-//           and AxPROT.
+//           and AxPROT. ring_setup() moves or resizes the rings as the specification's
+//           procedure and the shipped driver do.
 class jice_queue_seq;
 
   int unsigned qid;
@@ -126,17 +127,19 @@ class jice_queue_seq;
     return pending.size() + inflight.size();
   endfunction
 
-  // Places the rings and programs the queue; the queue is enabled at the end when en is set.
+  // Places the rings (at dr_base_i and cr_base_i when not zero: memory the caller placed) and
+  // programs the queue; the queue is enabled at the end when en is set.
   task setup(int unsigned dr_log2_i, int unsigned cr_log2_i, int unsigned weight_i,
-             logic [2:0] axprot_i, logic [3:0] axcache_i, bit en = 1'b1);
+             logic [2:0] axprot_i, logic [3:0] axcache_i, bit en = 1'b1,
+             longint unsigned dr_base_i = 0, longint unsigned cr_base_i = 0);
     bytes_t zeros;
     dr_log2 = dr_log2_i;
     cr_log2 = cr_log2_i;
     weight  = weight_i;
     axprot  = axprot_i;
     axcache = axcache_i;
-    dr_base = alloc.get(64 << dr_log2, 64, 0);
-    cr_base = alloc.get(16 << cr_log2, 16, 0);
+    dr_base = (dr_base_i != 0) ? dr_base_i : alloc.get(64 << dr_log2, 64, 0);
+    cr_base = (cr_base_i != 0) ? cr_base_i : alloc.get(16 << cr_log2, 16, 0);
     for (int unsigned k = 0; k < (16 << cr_log2); k++) zeros.push_back(8'h00);
     mem.write_bytes(cr_base, zeros);
     sb.add_ring(cr_base, cr_base + 64'(16 << cr_log2) - 1);
@@ -159,6 +162,68 @@ class jice_queue_seq;
   task enable(bit en);
     regs.wr(regs.qaddr(qid, Q_CTRL), qctrl(en, 1'b0, 1'b0));
     enabled = en;
+  endtask
+
+  // Moves or resizes the rings of a set-up queue by the procedure of the specification
+  // ("Registers", per-queue registers) as the shipped driver's ring setup does it: ENABLE
+  // cleared, IDLE waited for, the new completion ring zeroed, the ring registers of the
+  // rings that change written, DR_PROD set to DR_CONS and CR_CONS to CR_PROD, ENABLE set.
+  // Software then fills the descriptor entry DR_CONS and polls the completion entry CR_PROD,
+  // both modulo the new ring sizes; a completion ring that changed (base or size) starts
+  // its first lap (PHASE 1). new_dr, new_cr: that ring moves or resizes to the base and log2
+  // given; the caller places its memory. Every job of the queue must have completed (work
+  // left in the old rings is abandoned). ok: the queue went idle.
+  task ring_setup(bit new_dr, longint unsigned dr_base_i, int unsigned dr_log2_i, bit new_cr,
+                  longint unsigned cr_base_i, int unsigned cr_log2_i, output bit ok);
+    bytes_t             zeros;
+    logic        [31:0] v;
+    int unsigned        dr_cons;
+    int unsigned        cr_prod;
+    quiesce();
+    if (outstanding() != 0) begin
+      jice_tb_log::error($sformatf(
+                         "queue %0d ring setup with %0d jobs outstanding", qid, outstanding()));
+    end
+    enable(1'b0);
+    regs.wait_q_idle(qid, 400_000, ok);
+    if (new_cr) begin
+      for (int unsigned k = 0; k < (16 << cr_log2_i); k++) zeros.push_back(8'h00);
+      mem.write_bytes(cr_base_i, zeros);
+      sb.add_ring(cr_base_i, cr_base_i + 64'(16 << cr_log2_i) - 1);
+    end
+    if (new_dr) begin
+      regs.wr(regs.qaddr(qid, Q_DR_BASE_LO), dr_base_i[31:0]);
+      regs.wr(regs.qaddr(qid, Q_DR_BASE_HI), dr_base_i[63:32]);
+      regs.wr(regs.qaddr(qid, Q_DR_SIZE), 32'(dr_log2_i));
+      dr_base = dr_base_i;
+      dr_log2 = dr_log2_i;
+    end
+    regs.rd(regs.qaddr(qid, Q_DR_CONS), v);
+    dr_cons = int'(v[15:0]);
+    regs.wr(regs.qaddr(qid, Q_DR_PROD), 32'(dr_cons));
+    if (new_cr) begin
+      regs.wr(regs.qaddr(qid, Q_CR_BASE_LO), cr_base_i[31:0]);
+      regs.wr(regs.qaddr(qid, Q_CR_BASE_HI), cr_base_i[63:32]);
+      regs.wr(regs.qaddr(qid, Q_CR_SIZE), 32'(cr_log2_i));
+      cr_base = cr_base_i;
+      cr_log2 = cr_log2_i;
+    end
+    regs.rd(regs.qaddr(qid, Q_CR_PROD), v);
+    cr_prod = int'(v[15:0]);
+    regs.wr(regs.qaddr(qid, Q_CR_CONS), 32'(cr_prod));
+    prod      = dr_cons & dr_mask();
+    cons_seen = prod;
+    cr_idx    = cr_prod & cr_mask();
+    if (new_cr) cr_phase = 1'b1;
+    cr_cons_written = cr_idx;
+    // Completion order numbers stay increasing and congruent to the entry index.
+    cr_seq_next += (cr_idx - cr_seq_next) & cr_mask();
+    cr_seq_done = cr_seq_next;
+    axi.drop_attr(-1 - int'(qid));
+    axi.add_attr(-1 - int'(qid), dr_base, dr_base + 64'(64 << dr_log2) - 1, axcache, axprot);
+    axi.add_attr(-1 - int'(qid), cr_base, cr_base + 64'(16 << cr_log2) - 1, axcache, axprot);
+    enable(1'b1);
+    resume();
   endtask
 
   // Places the agent rules of the errors injected in the descriptor read or the completion

@@ -54,6 +54,7 @@ package jice_test_pkg;
   `include "jice_test_il_usage.sv"
   `include "jice_test_zeroize_remanence.sv"
   `include "jice_test_stale_prefetch.sv"
+  `include "jice_test_ring_setup.sv"
   `include "jice_test_domain_reset.sv"
   `include "jice_test_read_reorder.sv"
   `include "jice_test_list_base.sv"
@@ -325,6 +326,11 @@ package jice_test_pkg;
       end
       "stale_prefetch": begin
         jice_test_stale_prefetch t;
+        t = new(name, env);
+        return t;
+      end
+      "ring_setup": begin
+        jice_test_ring_setup t;
         t = new(name, env);
         return t;
       end

@@ -283,6 +283,13 @@ a reason each.
   by no test at body-controller and is not in the coverage plan; every other CMAC cover
   point is required. `top_cmac_rekey` cannot see dispatch, so a job queued before an
   install and read after its acceptance may use either key in that test.
+- **Ring setup keeps the old ring's indices and PHASE (failing test `top_ring_setup`, both
+  configurations, listed in `dv/tests/known_failures.txt`):** after a ring move or resize by
+  the procedure of "Registers", the descriptor fetch resumes at the unreduced DR_CONS (a
+  descriptor ring shrunk below it is read past its end, and the scheduler's assertion
+  `a_req_no_wrap` fires), the next record goes to the unreduced CR_PROD (past the end of a
+  completion ring shrunk below it), and a new completion ring set up after an odd number of
+  laps gets PHASE 0 on its first lap, so software polling for PHASE 1 waits for ever.
 - **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
   `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb) and for `jice_regs`
   (11,706 cells, setup +910.7 / +1,136.9 ps, hold +102.9 / +46.6 ps) and `jice_wdma` (21,124
