@@ -365,8 +365,11 @@ Bytes      Field         Meaning
 12..15     BYTES         destination bytes written with an OKAY response (payload + tag)
 =========  ============  ===============================================================
 
-Software zeroes the ring, then polls the entry at its consumer index until PHASE equals the
-expected value (1 on the first lap, 0 on the second, and so on).
+Software prepares the ring before it enables the queue: every entry zero, except PHASE = 1
+in the entries below CR_PROD (read after the ring registers are written; the first lap
+starts there, and those entries are first written on the second lap, with PHASE 0). It then
+polls the entry at its consumer index until PHASE equals the expected value (1 on the first
+lap, 0 on the second, and so on).
 
 Completion of a key import: COOKIE, STATUS (``OK``, ``UNWRAP_FAIL``, ``DESC_MALFORMED``,
 ``CTX_INVALID``, ``POLICY_DENIED``, ``RD_SLVERR``, ``RD_DECERR``, ``ABORTED``; with the

@@ -99,25 +99,30 @@ int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys
   r->cr = (volatile uint8_t *)cr;
   r->dr_log2 = dr_log2;
   r->cr_log2 = cr_log2;
-  r->prod = 0;
-  r->cons = 0;
   r->phase = 1;
-  /* The engine writes PHASE = 1 on the first lap: a zeroed ring reads as empty. */
+  /* Each write of a ring's base or size starts that ring anew: DR_CONS and CR_PROD are
+   * then their entries in the new ring, where fetching and completions resume. */
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_LO), (uint32_t)dr_phys);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_HI), (uint32_t)(dr_phys >> 32));
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_SIZE), dr_log2);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_BASE_LO), (uint32_t)cr_phys);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_BASE_HI), (uint32_t)(cr_phys >> 32));
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_SIZE), cr_log2);
+  r->prod = (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_DR_CONS)) & ring_mask(dr_log2));
+  r->cons = (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_CR_PROD)) & ring_mask(cr_log2));
+  /* The engine writes PHASE = 1 on the first lap, which starts at entry r->cons: a zeroed
+   * entry reads as empty. The entries before it are first written on the second lap, with
+   * PHASE = 0, so they start with PHASE = 1. */
   cr_bytes = (size_t)JICE_CPL_BYTES << cr_log2;
   for (i = 0; i < cr_bytes; i++) {
     r->cr[i] = 0;
   }
+  for (i = 0; i < r->cons; i++) {
+    r->cr[i * JICE_CPL_BYTES + 11u] = 0x80u;
+  }
   JICE_WMB();
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_LO), (uint32_t)dr_phys);
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_BASE_HI), (uint32_t)(dr_phys >> 32));
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_SIZE), dr_log2);
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_PROD), reg_rd(dev, JICE_Q_REG(q, JICE_Q_DR_CONS)));
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_BASE_LO), (uint32_t)cr_phys);
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_BASE_HI), (uint32_t)(cr_phys >> 32));
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_SIZE), cr_log2);
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_CONS), reg_rd(dev, JICE_Q_REG(q, JICE_Q_CR_PROD)));
-  r->prod = (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_DR_CONS)) & ring_mask(dr_log2));
-  r->cons = (uint16_t)(reg_rd(dev, JICE_Q_REG(q, JICE_Q_CR_PROD)) & ring_mask(cr_log2));
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_DR_PROD), r->prod);
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CR_CONS), r->cons);
   reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL),
          (1u << JICE_QCTRL_ENABLE_BIT) | (weight << JICE_QCTRL_WEIGHT_LSB));
   return JICE_OK;

@@ -194,11 +194,12 @@ struct jice_dev {
 int jice_init(struct jice_dev *dev, volatile void *base);
 
 /* Programs queue q's rings (physical addresses, log2 sizes 1..15) and enables it with WRR
- * weight 1..15. dr/cr are the CPU views of the rings; the completion ring is zeroed. The
- * queue is disabled first; JICE_EBUSY (queue left disabled, rings unchanged) while it still
- * has jobs in flight or a flush running: call again once Q_STATUS.IDLE is set. A queue
- * used before keeps descriptors it prefetched from the old ring: flush it first
- * (jice_queue_stop_flush) when reprogramming it. */
+ * weight 1..15. dr/cr are the CPU views of the rings; the completion ring is prepared for
+ * its first lap, which starts at CR_PROD mod its size. The queue is disabled first;
+ * JICE_EBUSY (queue left disabled, rings unchanged) while it still has jobs in flight or a
+ * flush running: call again once Q_STATUS.IDLE is set. On a queue used before, descriptors
+ * prefetched from the old ring are dropped and fetching resumes at DR_CONS mod the new
+ * size: posted work not yet completed is abandoned. */
 int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys,
                     unsigned dr_log2, void *cr, uint64_t cr_phys, unsigned cr_log2,
                     unsigned weight);
