@@ -53,10 +53,11 @@ export MACRO_PLACE_HALO = 2 2
 
 # A unit with many ports and few cells has too short a die edge for its pins at 40%:
 # jice_fmt at body-controller has 4,050 I/O pins and 12,997 cells, and the pin placer
-# (PPL-0024) needs a perimeter of 389 um where 40% gives 295 um. Such units get a core for
+# (PPL-0024) needs a perimeter of 389 um where 40% gives 295 um; jice_route there has 1,750
+# pins and needs 168 um where 40% gives 145 um. Such units get a core for
 # 20% utilization (a perimeter 1.41 times longer); their cells keep the same placement
 # density target, so only the empty area grows.
-JICE_PIN_LIMITED_UNITS = jice_fmt
+JICE_PIN_LIMITED_UNITS = jice_fmt jice_route
 ifneq ($(filter $(DESIGN_NAME),$(JICE_PIN_LIMITED_UNITS)),)
   export CORE_UTILIZATION = 20
 endif
@@ -67,10 +68,14 @@ endif
 export GDS_ALLOW_EMPTY = fake(ram7|regfile)_.*
 
 # Hold repair margin, ps. The flow repairs hold at both corners with the parasitics it
-# estimates from the global route; the extracted parasitics of the routed layout take a few
-# tens of ps off the fast-corner hold slack of short paths into the RAM macros, whose Liberty
-# hold time is a flat 50 ps. The margin makes the repair leave that much room.
-export HOLD_SLACK_MARGIN = 50
+# estimates, after the clock tree and again after the global route; the extracted parasitics
+# of the routed layout take a few ps to a few tens of ps off the fast-corner hold slack of
+# short paths (the RAM macros' Liberty hold is a flat 50 ps). Every port has a minimum delay
+# (syn/unit.sdc), so most port paths of a unit sit within 50 ps of their hold limit: a
+# margin of 50 asks for a hold buffer on each of them (about 1,200 endpoints in jice_regs at
+# body-controller, past the repair's buffer limit); 20 asks for a few hundred at most, and
+# the sign-off on the routed layout (syn/pnr_sta.tcl) checks what is left.
+export HOLD_SLACK_MARGIN = 20
 
 # Threads of the flow's multi-threaded steps (placement, routing, timing repair): three, so
 # that a layout leaves cores for other work on the same host; set it to the cores one run

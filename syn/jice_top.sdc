@@ -33,8 +33,24 @@ create_clock -name pclk -period $pclk_period [get_ports pclk_i]
 # 32.2 ps); an output must hold until the largest hold requirement of a capturing cell at the
 # fast corner has passed, the RAM macros' flat 50 ps (flops at most 34.6 ps,
 # DFFASRHQNx1_ASAP7_75t_R): a minimum output delay of -50 ps. jice_regs alone sees the same
-# figures at its core-side ports, whose neighbours are the core units.
+# figures at its core-side ports, whose neighbours are the core units. The clock edge of the
+# register on the other side is taken to be that of one register of the design on the same
+# clock (-reference_pin; the first flop by name): its propagated latency once the clock tree
+# is built, at each corner, and 0 with ideal clocks (a balanced clock tree across the
+# boundary; the skew between the two sides is not modelled).
 # ------------------------------------------------------------------------------------------
+proc jice_ref_pin {clock} {
+  set names {}
+  foreach cell [all_registers -clock $clock -cells -edge_triggered] {
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      lappend names [get_full_name $cell]
+    }
+  }
+  if {[llength $names] == 0} {
+    error "jice_top.sdc: no flop of clock $clock to take the port delays from"
+  }
+  return [get_pins "[lindex [lsort $names] 0]/CLK"]
+}
 set io_pct 0.30
 set in_min 32
 set out_min -50
@@ -66,10 +82,12 @@ foreach port [all_outputs] {
 
 foreach {clock period in_ports out_ports} [list clk $clk_period $core_in_ports $core_out_ports \
   pclk $pclk_period $apb_in_ports $apb_out_ports] {
-  set_input_delay -max [expr {$period * $io_pct}] -clock $clock $in_ports
-  set_input_delay -min $in_min -clock $clock $in_ports
-  set_output_delay -max [expr {$period * $io_pct}] -clock $clock $out_ports
-  set_output_delay -min $out_min -clock $clock $out_ports
+  set ref [jice_ref_pin $clock]
+  set io_max [expr {$period * $io_pct}]
+  set_input_delay -max $io_max -clock $clock -reference_pin $ref $in_ports
+  set_input_delay -min $in_min -clock $clock -reference_pin $ref $in_ports
+  set_output_delay -max $io_max -clock $clock -reference_pin $ref $out_ports
+  set_output_delay -min $out_min -clock $clock -reference_pin $ref $out_ports
 }
 
 # Port electrical environment: inputs driven by a BUFx2 cell, outputs loaded with about four
@@ -107,7 +125,7 @@ set_case_analysis 0 [get_ports test_en_i]
 # fastest clock-to-Q at the fast corner, 36 ps (36.5 ps, QN falling), as -min.
 set_false_path -from [get_ports presetn_i]
 if {[current_design] eq "jice_regs"} {
-  set_input_delay -min 36 -clock clk [get_ports rst_ni]
+  set_input_delay -min 36 -clock clk -reference_pin [jice_ref_pin clk] [get_ports rst_ni]
 } else {
   set_false_path -from [get_ports rst_ni]
 }

@@ -20,17 +20,36 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # output must not change before the largest hold requirement of a capturing cell at the fast
 # corner has passed: the RAM macros' flat 50 ps (the flops need at most 34.6 ps,
 # DFFASRHQNx1_ASAP7_75t_R), as if the neighbour's register or macro sat right behind the
-# port, hence a minimum output delay of -50 ps. Both take the clock edge at the unit's clk_i
-# port as the neighbour's: the skew between the units' clock pins inside jice_top is not
-# modelled (jice_top is not laid out).
+# port, hence a minimum output delay of -50 ps.
+# Clock edge of the neighbours: jice_top's clock tree is taken to be balanced, so that a
+# neighbour's register sees the clock when this unit's registers do. Every port delay is
+# given relative to the clock pin of one register of the unit (-reference_pin; the first
+# flop by name), whose propagated clock latency after the clock tree is built, at each
+# corner, is then the neighbour's too; before the tree is built the clock is ideal and the
+# latency 0. Skew between that register and the unit's others is timed; the skew of
+# jice_top's own tree between units is not (jice_top is not laid out).
+proc jice_ref_pin {clock} {
+  set names {}
+  foreach cell [all_registers -clock $clock -cells -edge_triggered] {
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      lappend names [get_full_name $cell]
+    }
+  }
+  if {[llength $names] == 0} {
+    error "no flop of clock $clock to take the port delays from"
+  }
+  return [get_pins "[lindex [lsort $names] 0]/CLK"]
+}
 set io_pct 0.30
 set in_min 32
 set out_min -50
+set ref [jice_ref_pin clk]
 set in_ports [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * $io_pct}] -clock clk $in_ports
-set_input_delay -min $in_min -clock clk $in_ports
-set_output_delay -max [expr {$clk_period * $io_pct}] -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set io_max [expr {$clk_period * $io_pct}]
+set_input_delay -max $io_max -clock clk -reference_pin $ref $in_ports
+set_input_delay -min $in_min -clock clk -reference_pin $ref $in_ports
+set_output_delay -max $io_max -clock clk -reference_pin $ref [all_outputs]
+set_output_delay -min $out_min -clock clk -reference_pin $ref [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
 set_load 3.9 [all_outputs]
 
@@ -41,5 +60,5 @@ set_load 3.9 [all_outputs]
 # jice_top), -min that flop's fastest clock-to-Q at the fast corner, 36 ps (36.5 ps, QN
 # falling). The assertion is asynchronous and needs no timing.
 if {[llength [get_ports -quiet rst_ni]] != 0} {
-  set_input_delay -min 36 -clock clk [get_ports rst_ni]
+  set_input_delay -min 36 -clock clk -reference_pin $ref [get_ports rst_ni]
 }
