@@ -207,18 +207,22 @@ Setting                     Value and reason
                             ``jice_ram_macro_pkg``; the front end treats them as black boxes
 ``CORE_UTILIZATION``        40 (layout steps only): room for the router and timing repair
 ``CORE_UTILIZATION`` of     20 (layout steps only) for the units of
-pin-limited units           ``JICE_PIN_LIMITED_UNITS`` (``jice_fmt``): at 40% the die edge of
-                            ``jice_fmt`` at body-controller (4,050 I/O pins, 12,997 cells)
-                            is too short for its pins (the pin placer's PPL-0024 asked for a
-                            perimeter of 389 um where 40% gives 295 um)
+pin-limited units           ``JICE_PIN_LIMITED_UNITS`` (``jice_fmt``, ``jice_route``): at
+                            40% the die edge is too short for their pins (the pin placer's
+                            PPL-0024: ``jice_fmt`` at body-controller, 4,050 I/O pins, asked
+                            for a perimeter of 389 um where 40% gives 295 um; ``jice_route``,
+                            1,750 pins, 168 um where 40% gives 145 um)
 ``MACRO_PLACE_HALO``        ``2 2`` (layout steps only)
 ``GDS_ALLOW_EMPTY``         ``fake(ram7|regfile)_.*`` (final step only): the platform's RAM
                             macros are abstracts without layout; the platform's default
                             allows only the ``fakeram7`` ones, and the merge of the final
                             GDS stops on a ``fakeregfile``
-``HOLD_SLACK_MARGIN``       50 ps (layout steps only): the flow repairs hold with estimated
+``HOLD_SLACK_MARGIN``       20 ps (layout steps only): the flow repairs hold with estimated
                             parasitics; the extracted ones took about 28 ps off the
-                            fast-corner hold of paths into a RAM macro (`Layout`_)
+                            fast-corner hold of paths into a RAM macro (`Layout`_); with a
+                            minimum delay at every port, 50 ps asked for a hold buffer on
+                            about 1,200 port paths of ``jice_regs`` (past the repair's
+                            buffer limit), 20 ps on about 110
 ``NUM_CORES``               3: threads of the flow's multi-threaded steps (placement,
                             routing, timing repair), so that a layout leaves cores for other
                             work on the same host; set it to the cores one run may use
@@ -248,18 +252,21 @@ the RVT cells the flow maps to), with a register of the neighbour right at the p
   (``DFFASRHQNx1``) in ``jice_top``; minimum 36 ps, that flop's fastest clock-to-Q (36.5
   ps), maximum the 30% budget as for the other inputs.
 
-Both minimums take the clock edge at the design's own clock pin as the neighbour's: the skew
-between the neighbour's clock and this one is not modelled. In the unit-by-unit layout the
-neighbours are the other units of ``jice_top`` (their clock pins fed by a clock tree of
-``jice_top`` that is not built); for ``jice_top`` they are the SoC, assumed built of the
-same ASAP7 cells with a register behind every port. With propagated clocks after the clock
-tree, an input's minimum delay still counts from the edge at the clock pin while the
-capturing flop's clock arrives later by the tree's insertion delay, so the hold check at an
-input covers that whole delay (pessimistic by the neighbour's own tree latency, which
-``jice_top`` would add to the launch as well); the flow's hold repair adds delay where a path
-is short. The input side alone bounds a path between two units from below (a neighbour's
-clock latency and logic only add to it); the output side checks the capturing side's hold
-requirement against the unit's own launch.
+Every port delay, maximum and minimum, is given relative to the clock pin of one flop of the
+design on the port's clock (``-reference_pin``; the first flop by name, chosen by the SDC):
+the neighbour's register is taken to be clocked when this design's registers are, as a
+clock tree of ``jice_top`` balanced across the units would clock it. With ideal clocks
+(synthesis) that pin's latency is 0; after the clock tree it is the reference flop's
+propagated latency at each corner, so an input's arrival and an output's required time move
+with the unit's own insertion delay, and the skew between the reference flop and the unit's
+other registers is timed. Without the reference, a port's delay would count from the edge at
+the clock pin while the capturing flop's clock arrives later by the whole insertion delay
+(about 110 to 200 ps in ``jice_regs`` at body-controller), and the flow's hold repair would
+put that delay into every port path (it stopped at its buffer limit in ``jice_regs``). The
+skew of ``jice_top``'s own tree between units (or between the engine and the SoC) is not
+modelled: ``jice_top`` is not laid out. In the unit-by-unit layout the neighbours are the
+other units of ``jice_top``; for ``jice_top`` they are the SoC, assumed built of the same
+ASAP7 cells with a register behind every port.
 
 ``syn/jice_top.sdc``
 ~~~~~~~~~~~~~~~~~~~~
@@ -781,9 +788,9 @@ Known weaknesses of these figures
   ``jice_stream`` netlist and resolves far fewer cells to one unit (26,331 of the 44,255
   cells are driven from more than one unit, or from a unit and a top-level input), so
   fan-out is used. Flops, macros and their area are exact.
-* Hold at the ports of the unit-by-unit layout rests on the minimum delays of `Constraints`_:
-  the skew between the clock pins of two units (or of the engine and the SoC) is not
-  modelled, since the clock tree of ``jice_top`` is never built; a skew larger than the hold
+* Hold at the ports of the unit-by-unit layout rests on the minimum delays and the reference
+  flop of `Constraints`_: the skew between the registers of two units (or of the engine and
+  the SoC) is not modelled, since the clock tree of ``jice_top`` is never built; a skew larger than the hold
   slack reported at a unit's inputs is not seen by any run. The same holds for the release
   of the core reset: each unit's layout times its own reset tree from ``rst_ni``, but the
   reset net of ``jice_top`` from ``u_rst_sync`` to the units is not built or timed; its delay
