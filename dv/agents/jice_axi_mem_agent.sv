@@ -1,25 +1,27 @@
 // jice_axi_mem_agent: AXI4 memory slave of the top-level bench.
 // Function: answers jice_top's AXI4 master from a sparse memory (jice_model_pkg's
-//           jice_mem_model). Reads: AR accepted with random backpressure, each burst answered
-//           after rd_lat (+ 0..rd_jitter) cycles; R beats of different IDs reordered and
-//           interleaved (reorder percent of the beats switch to another ready burst; a new
-//           burst is a random ready one, or with reorder 0 the oldest), beats of one ID in
-//           order; random gaps in RVALID. Writes: AW and W accepted independently
-//           with random backpressure (W may come before its AW), bursts paired with AWs in
-//           order, the strobed bytes written when the burst is answered OKAY, B after 1..b_lat
-//           cycles, B of different IDs in any order. Error rules (jice_axi_err_rule) answer
-//           chosen address ranges with SLVERR or DECERR, only count accesses, or hold the
-//           read bursts that touch them until the test releases them. Read beats
-//           answered with an error carry random data. The agent reports protocol violations
-//           of the master it can see (WLAST position, WSTRB outside the burst's first address,
-//           a burst type other than INCR) besides the SVA of dv/sva, and checks AxCACHE and
-//           AxPROT of every AR and AW against the queue whose ring or job buffer the burst
-//           touches (regions registered by the queue sequences; bursts outside every region
-//           are counted only). Bytes never written read as a fixed pseudo-random value of
-//           their address, not zero, so that a byte the engine must ignore is seen not to
-//           count.
-// Timing: samples the bus at each rising edge of clk and drives the slave signals with
-//           nonblocking assignments right after it. Reset (rst_n low) drops every transaction.
+//           jice_mem_model). Reads: AR accepted with random backpressure, a burst's first
+//           RVALID rd_lat (+ 0..rd_jitter) cycles after its AR handshake; R beats of different
+//           IDs reordered and interleaved (reorder percent of the beats switch to another
+//           ready burst; a new burst is a random ready one, or with reorder 0 the oldest),
+//           beats of one ID in order; random gaps in RVALID. Writes: AW and W accepted
+//           independently with random backpressure (W may come before its AW), bursts paired
+//           with AWs in order, the strobed bytes written when the burst is answered OKAY,
+//           BVALID 1..b_lat cycles after the burst is complete, B of different IDs in any
+//           order. set_exact_timing() (performance tests): no backpressure, jitter or
+//           reordering, a read burst's first R beat rd_beat_lat cycles after its AR handshake
+//           (later only behind older bursts' beats), B b_resp_lat cycles after the later of
+//           the last W beat and the AW handshake, each R and B transfer checked and counted.
+//           Error rules (jice_axi_err_rule) answer chosen address ranges with SLVERR or
+//           DECERR, only count accesses, or hold the read bursts that touch them until the
+//           test releases them; error beats carry random data. Reports master protocol
+//           violations (WLAST position, WSTRB below the first address, a burst type other
+//           than INCR) and checks AxCACHE and AxPROT of every burst against the queue whose
+//           ring or job buffer it touches (bursts outside every region are counted only).
+//           Bytes never written read as a fixed pseudo-random value of their address.
+// Timing: samples the bus at each rising edge of clk (cyc counts them) and drives the slave
+//           signals with nonblocking assignments right after it: a valid driven in cycle c
+//           transfers in cycle c + 1 at the earliest. Reset (rst_n low) drops everything.
 class jice_axi_mem_agent;
 
   virtual jice_tb_axi_if vif;
@@ -38,6 +40,15 @@ class jice_axi_mem_agent;
   int unsigned rd_lat;
   int unsigned rd_jitter;
   int unsigned b_lat;
+  // Exact timing (set_exact_timing): transfer latencies in cycles, handshake to handshake.
+  bit exact;
+  int unsigned rd_beat_lat;  // AR handshake to the first R beat of the burst
+  int unsigned b_resp_lat;  // the later of the last W beat and the AW handshake, to B
+  longint unsigned r_last_cycle;  // cycle of the latest R beat transfer
+  longint unsigned n_exact_r;  // R beats checked against the exact timing
+  longint unsigned n_exact_r_late;  // first beats after rd_beat_lat (R channel busy)
+  longint unsigned n_exact_b;  // B responses checked against the exact timing
+  longint unsigned n_exact_err;
 
   longint unsigned cyc;
   longint unsigned last_activity;
@@ -80,6 +91,7 @@ class jice_axi_mem_agent;
     rd_lat    = c.rd_lat;
     rd_jitter = c.rd_jitter;
     b_lat     = c.b_lat;
+    exact     = 1'b0;
     set_backpressure(c.bp);
     clear();
   endfunction
@@ -91,6 +103,36 @@ class jice_axi_mem_agent;
     aw_rate = 100 - bp;
     w_rate  = 100 - bp;
     b_rate  = 100 - bp;
+  endfunction
+
+  // The memory of the performance targets: ARREADY, AWREADY, WREADY, RVALID (when a beat is
+  // due) and BVALID (when a response is due) never held low, no jitter, no reordering; the
+  // first R beat of a read burst rd_beat_lat cycles after its AR handshake (later only
+  // behind the beats of older bursts), B b_resp_lat cycles after the later of the burst's
+  // last W beat and its AW handshake. Both at least 1.
+  function void set_exact_timing(int unsigned rd_beat_lat_i, int unsigned b_resp_lat_i);
+    if (rd_beat_lat_i == 0 || b_resp_lat_i == 0) begin
+      jice_tb_log::error("AXI memory: exact latencies must be at least 1 cycle");
+      return;
+    end
+    set_backpressure(0);
+    rd_jitter      = 0;
+    reorder        = 0;
+    rd_beat_lat    = rd_beat_lat_i;
+    b_resp_lat     = b_resp_lat_i;
+    // RVALID driven in cycle c transfers in cycle c + 1 (RREADY high).
+    rd_lat         = rd_beat_lat_i - 1;
+    b_lat          = b_resp_lat_i;
+    exact          = 1'b1;
+    n_exact_r      = 0;
+    n_exact_r_late = 0;
+    n_exact_b      = 0;
+    n_exact_err    = 0;
+  endfunction
+
+  function void exact_error(string msg);
+    n_exact_err++;
+    jice_tb_log::error({"AXI memory, exact timing: ", msg});
   endfunction
 
   function void clear();
@@ -314,8 +356,13 @@ class jice_axi_mem_agent;
 
   function void sample_r();
     if (!r_busy) return;
-    if (vif.rready !== 1'b1) return;
+    if (vif.rready !== 1'b1) begin
+      if (exact) exact_error("RREADY low with RVALID high");
+      return;
+    end
     // The beat on the bus was taken.
+    if (exact) check_r_exact();
+    r_last_cycle = cyc;
     r_busy = 1'b0;
     n_r++;
     last_activity = cyc;
@@ -334,6 +381,35 @@ class jice_axi_mem_agent;
       end
       rd_cur = null;
     end
+  endfunction
+
+  // The beat of rd_cur taken in this cycle against the exact timing: a first beat at
+  // rd_beat_lat after its AR handshake, or in the cycle after the previous R beat when that
+  // is later, and only for the oldest burst; a later beat in the cycle after the previous one.
+  function void check_r_exact();
+    longint unsigned due;
+    if (rd_cur.beat == 0) begin
+      due = rd_cur.accept_cycle + longint'(rd_beat_lat);
+      if (r_last_cycle + 1 > due) begin
+        due = r_last_cycle + 1;
+        n_exact_r_late++;
+      end
+      if (rd_q.size() == 0 || rd_q[0] != rd_cur)
+        exact_error($sformatf("%s started while an older read burst waits", rd_cur.describe()));
+    end else begin
+      due = r_last_cycle + 1;
+    end
+    if (cyc != due) begin
+      exact_error($sformatf(
+                  "beat %0d of %s (AR in cycle %0d) taken in cycle %0d, due in cycle %0d",
+                  rd_cur.beat,
+                  rd_cur.describe(),
+                  rd_cur.accept_cycle,
+                  cyc,
+                  due
+                  ));
+    end
+    n_exact_r++;
   endfunction
 
   // A burst may send its next beat when its latency has passed, no older burst of the same ID
@@ -497,13 +573,44 @@ class jice_axi_mem_agent;
         if (obs != null) obs.wrote(a + longint'(l), b.wdata[i][8*l+:8], r);
       end
     end
-    b.ready_cycle = cyc + 1 + longint'($urandom_range(b_lat - 1, 0));
+    if (exact) begin
+      // BVALID in the cycle before the B is due.
+      b.ready_cycle = b_due(b) - 1;
+    end else begin
+      b.ready_cycle = cyc + 1 + longint'($urandom_range(b_lat - 1, 0));
+    end
     b_q.push_back(b);
+  endfunction
+
+  // Exact timing: the cycle of a write burst's B transfer.
+  function longint unsigned b_due(jice_axi_burst b);
+    longint unsigned t;
+    t = b.wcycle[b.len];
+    if (b.accept_cycle > t) t = b.accept_cycle;
+    return t + longint'(b_resp_lat);
   endfunction
 
   function void sample_b();
     if (!b_busy) return;
-    if (vif.bready !== 1'b1) return;
+    if (vif.bready !== 1'b1) begin
+      if (exact) exact_error("BREADY low with BVALID high");
+      return;
+    end
+    if (exact) begin
+      if (cyc != b_due(b_cur)) begin
+        exact_error($sformatf(
+                    "B of %s (last W in cycle %0d, AW in cycle %0d) in cycle %0d, due in %0d",
+                    b_cur.describe(),
+                    b_cur.wcycle[b_cur.len],
+                    b_cur.accept_cycle,
+                    cyc,
+                    b_due(
+                        b_cur
+                    )
+                    ));
+      end
+      n_exact_b++;
+    end
     b_busy = 1'b0;
     n_b++;
     last_activity = cyc;

@@ -59,9 +59,11 @@ class jice_addr_alloc;
     return a;
   endfunction
 
-  // A buffer at a random byte alignment (align_any), or aligned to align.
-  function longint unsigned get_buf(int unsigned n, int unsigned align = 0);
+  // A buffer at a random byte alignment (align 0), or aligned to align; with exact at an odd
+  // multiple of align (offset align modulo 2 x align), so that it is never more aligned.
+  function longint unsigned get_buf(int unsigned n, int unsigned align = 0, bit exact = 1'b0);
     if (align == 0) return get(n, 64, $urandom_range(63, 0));
+    if (exact) return get(n, 2 * align, align);
     return get(n, align, 0);
   endfunction
 

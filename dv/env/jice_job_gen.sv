@@ -164,7 +164,7 @@ class jice_job_gen;
     segs      = {};
     list_addr = 0;
     if (!is_sg) begin
-      a = alloc.get_buf((n == 0) ? 1 : n, j.spec.align);
+      a = alloc.get_buf((n == 0) ? 1 : n, j.spec.align, j.spec.align_exact);
       if (n > 0) begin
         if (fill_old) mem.write_bytes(a, rand_bytes(n));
         else mem.write_bytes(a, data);
@@ -186,7 +186,7 @@ class jice_job_gen;
     j.add_alloc(lst, 16 * lens.size());
     off = 0;
     foreach (lens[k]) begin
-      a = alloc.get_buf((lens[k] == 0) ? 1 : lens[k], j.spec.align);
+      a = alloc.get_buf((lens[k] == 0) ? 1 : lens[k], j.spec.align, j.spec.align_exact);
       if (lens[k] > 0) begin
         bytes_t part;
         for (int unsigned i = 0; i < lens[k] && off + i < data.size(); i++) begin
@@ -214,7 +214,7 @@ class jice_job_gen;
   // The import descriptor of a spec: the blob in one buffer, the descriptor.
   function void build_import(jice_job j, jice_job_spec s);
     longint unsigned a;
-    a = alloc.get_buf((s.blob.size() == 0) ? 1 : s.blob.size(), s.align);
+    a = alloc.get_buf((s.blob.size() == 0) ? 1 : s.blob.size(), s.align, s.align_exact);
     if (s.blob.size() > 0) begin
       mem.write_bytes(a, s.blob);
       j.add_alloc(a, s.blob.size());
@@ -432,7 +432,7 @@ class jice_job_gen;
     j.dst_segs = {};
     dst = 0;
     if (s.dir == DIR_ENC) begin
-      dst = alloc.get_buf(s.tag_len, s.align);
+      dst = alloc.get_buf(s.tag_len, s.align, s.align_exact);
       mem.write_bytes(dst, rand_bytes(s.tag_len));
       j.add_alloc(dst, s.tag_len);
       e.addr = dst;
@@ -551,7 +551,7 @@ class jice_job_gen;
       foreach (s.iv[k]) j.desc.iv_field[8*k+:8] = s.iv[k];
       j.desc.ctrl.iv_inline = 1'b1;
     end else begin
-      j.iv_addr = alloc.get_buf(s.iv.size(), s.align);
+      j.iv_addr = alloc.get_buf(s.iv.size(), s.align, s.align_exact);
       mem.write_bytes(j.iv_addr, s.iv);
       j.add_alloc(j.iv_addr, s.iv.size());
       j.desc.iv_field[63:0] = j.iv_addr;

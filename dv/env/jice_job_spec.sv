@@ -40,6 +40,7 @@ class jice_job_spec;
   bit junk_high;  // SG entry addresses get junk above AXI_ADDR_W (ignored bits)
   bit irq;
   int unsigned align;  // 0: any byte alignment, else buffers aligned to align bytes
+  bit align_exact;  // with align: buffers at an odd multiple of align, never more aligned
   // SG lists start at an address whose offset modulo list_align (a power of two, at least
   // 16) is list_ofs (a multiple of 16), so that a test knows how the list bursts split.
   int unsigned list_align;
@@ -65,30 +66,31 @@ class jice_job_spec;
   bit keep_out;
 
   function new();
-    qid        = 0;
-    ctx        = 0;
-    dir        = DIR_ENC;
-    iv_inline  = 1'b1;
-    tag_len    = 16;
-    aad_sg_n   = 0;
-    src_sg_n   = 0;
-    dst_sg_n   = 0;
-    zero_segs  = 1'b1;
-    junk_high  = 1'b0;
-    irq        = 1'b1;
-    align      = 0;
-    list_align = 16;
-    list_ofs   = 0;
-    has_exp    = 1'b0;
-    alg        = ALG_GCM;
-    imp_attr   = '0;
-    exp_key    = '0;
-    exp_salt   = '0;
-    tweak      = '0;
-    du_size    = DU_WHOLE;
-    exp_status = ST_OK;
-    label      = "";
-    keep_out   = 1'b0;
+    qid         = 0;
+    ctx         = 0;
+    dir         = DIR_ENC;
+    iv_inline   = 1'b1;
+    tag_len     = 16;
+    aad_sg_n    = 0;
+    src_sg_n    = 0;
+    dst_sg_n    = 0;
+    zero_segs   = 1'b1;
+    junk_high   = 1'b0;
+    irq         = 1'b1;
+    align       = 0;
+    align_exact = 1'b0;
+    list_align  = 16;
+    list_ofs    = 0;
+    has_exp     = 1'b0;
+    alg         = ALG_GCM;
+    imp_attr    = '0;
+    exp_key     = '0;
+    exp_salt    = '0;
+    tweak       = '0;
+    du_size     = DU_WHOLE;
+    exp_status  = ST_OK;
+    label       = "";
+    keep_out    = 1'b0;
   endfunction
 
   function bit is_xts();

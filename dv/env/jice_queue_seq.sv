@@ -44,6 +44,7 @@ class jice_queue_seq;
   jice_job pending[$];
   jice_job inflight[$];  // submitted, in ring order, completion not yet seen
   longint unsigned n_submitted;
+  longint unsigned n_doorbells;  // Q_DR_PROD writes of the submitter
   longint unsigned n_completed;
   longint unsigned n_irq_cpl;  // completions of descriptors with the IRQ bit
   longint unsigned last_cpl_cycle;
@@ -90,6 +91,7 @@ class jice_queue_seq;
     pending         = {};
     inflight        = {};
     n_submitted     = 0;
+    n_doorbells     = 0;
     n_completed     = 0;
     n_irq_cpl       = 0;
     last_cpl_cycle  = 0;
@@ -217,6 +219,7 @@ class jice_queue_seq;
         batch.push_back(j);
       end
       regs.wr(regs.qaddr(qid, Q_DR_PROD), 32'(prod));
+      n_doorbells++;
       foreach (batch[k]) batch[k].doorbell_done = ctl.cycle;
       n_submitted += longint'(n);
     end

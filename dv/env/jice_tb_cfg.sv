@@ -1,18 +1,22 @@
 // jice_tb_cfg: configuration of the top-level bench.
 // Function: the jice_top parameters of the configuration under test (from tb_top's
 //           parameters) and the run-time knobs given as plusargs:
-//             +rd_lat=N        AXI read latency in cycles, AR to first R beat (default 50)
+//             +rd_lat=N        AXI read latency: cycles from the AR handshake to the
+//                              first beat's RVALID (default 50; the beat is taken a
+//                              cycle later at the earliest)
 //             +rd_jitter=N     extra random read latency 0..N (default 8)
 //             +bp=P            backpressure: every AXI ready/valid of the memory is low in
 //                              P percent of the cycles (default 10; 0 = none)
 //             +reorder=P       percent of R beats that switch to another ready burst (30)
-//             +b_lat=N         write response delay 1..N cycles (default 12)
+//             +b_lat=N         BVALID 1..N cycles after a write burst is complete (12)
 //             +JOBS=N          job count of the random tests (test default if absent)
 //             +max_len=N       largest AAD and payload of random jobs in bytes
 //             +max_cycles=N    overall cycle limit (default 3,000,000)
 //             +stall_cycles=N  cycles without progress before the watchdog fails (50,000)
 //             +verbose=N       message level
 //             +max_print=N     error messages printed (default 40; every error counts)
+//           The performance tests set the memory's exact timing instead (jice_test_base,
+//           perf_memory()).
 class jice_tb_cfg;
 
   // jice_top parameters

@@ -28,18 +28,43 @@ class jice_test_base;
     env.setup_queues(dr_min, dr_max, cr_min, cr_max);
   endtask
 
-  // The memory of the performance targets: read latency fixed at 50 cycles (AR accepted to
-  // first R beat), no jitter, no backpressure, no reordering of R beats.
+  // The memory of the performance targets (the agent's exact timing): each read burst's
+  // first R beat PERF_RD_LAT cycles after its AR handshake, the oldest ready burst served
+  // first at one beat per cycle, ARREADY, AWREADY and WREADY always high, B PERF_B_LAT
+  // cycles after the last W beat; the agent checks every R and B transfer against it.
+  localparam int unsigned PERF_RD_LAT = 50;
+  localparam int unsigned PERF_B_LAT = 4;
+
   function void perf_memory();
-    env.axi.set_backpressure(0);
-    env.axi.rd_lat    = 50;
-    env.axi.rd_jitter = 0;
-    env.axi.reorder   = 0;
+    env.axi.set_exact_timing(PERF_RD_LAT, PERF_B_LAT);
     jice_tb_log::info($sformatf(
-                      "memory: read latency %0d cycles, no jitter, no backpressure, B after 1..%0d",
-                      env.axi.rd_lat,
-                      env.axi.b_lat
+                      {
+                        "memory: first R beat %0d cycles after the AR handshake, oldest ready ",
+                        "burst first, no backpressure, B %0d cycles after the last W beat"
+                      },
+                      env.axi.rd_beat_lat,
+                      env.axi.b_resp_lat
                       ));
+  endfunction
+
+  // After a run on perf_memory(): the agent's counts of R and B transfers checked against
+  // the exact timing; fails when none was checked.
+  function void check_perf_memory(string tag);
+    jice_tb_log::info($sformatf(
+                      {
+                        "PERF %s: memory timing checked on %0d R beats (%0d first beats later ",
+                        "than %0d cycles, behind older bursts) and %0d B responses, %0d errors"
+                      },
+                      tag,
+                      env.axi.n_exact_r,
+                      env.axi.n_exact_r_late,
+                      env.axi.rd_beat_lat,
+                      env.axi.n_exact_b,
+                      env.axi.n_exact_err
+                      ));
+    if (!env.axi.exact || env.axi.n_exact_r == 0 || env.axi.n_exact_b == 0) begin
+      jice_tb_log::error($sformatf("%s: the memory's exact timing was not checked", tag));
+    end
   endfunction
 
   // Read-channel profile of the performance tests, one entry per core cycle (the memory
