@@ -961,9 +961,14 @@ memory model with a 50-cycle read latency; the test fails when the target is mis
      - tested
    * - 64-byte jobs with 16-byte AAD, a new key every job over eight queues: one per 10
        cycles
-     - ``top_perf_la_64b``
+     - ``top_perf_la_64b`` (equal WRR weights of 4, 64-byte aligned buffers),
+       ``top_perf_la_64b_w4_a16``, ``top_perf_la_64b_w4_a256``, ``top_perf_la_64b_w1_a64``,
+       ``top_perf_la_64b_w1_a16``, ``top_perf_la_64b_w1_a256``
      - none
-     - tested (9.65 cycles per completion measured)
+     - not met at weights of 1 and with 16-byte aligned buffers (worst of four rounds:
+       weights 4: 9.36, 10.24 and 9.24 cycles per completion with 64-, 16- and 256-byte
+       aligned buffers; weights 1: 10.11, 11.00 and 10.06); the four failing entries are in
+       ``dv/tests/known_failures.txt``
    * - Inline encryption, AES-256: at most 72 cycles from the first ingress beat to the
        first egress beat, with the look-aside channel idle and saturating the engine
      - ``top_il_perf``

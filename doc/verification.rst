@@ -26,12 +26,17 @@ by ``+TEST=<name>``. The environment is plain SystemVerilog classes, one class a
 
 Agents (``dv/agents``)
   * ``jice_axi_mem_agent``: the AXI4 memory slave over a sparse byte memory. Reads: AR
-    accepted with random backpressure, each burst answered after the read latency
-    (``+rd_lat``, default 50 cycles) plus a random jitter (``+rd_jitter``), beats of
-    different IDs reordered and interleaved (``+reorder``), random gaps in RVALID. Writes: AW
-    and W accepted independently with random backpressure (W may lead its AW), strobed bytes
-    written when the burst is answered, B after 1..``+b_lat`` cycles, B of different IDs in
-    any order. Each channel's ready or valid has its own rate (``+bp`` sets all five). The
+    accepted with random backpressure, a burst's first RVALID the read latency
+    (``+rd_lat``, default 50 cycles) plus a random jitter (``+rd_jitter``) after its AR
+    handshake, beats of different IDs reordered and interleaved (``+reorder``), random gaps
+    in RVALID. Writes: AW and W accepted independently with random backpressure (W may lead
+    its AW), strobed bytes written when the burst is answered, BVALID 1..``+b_lat`` cycles
+    after the burst is complete, B of different IDs in any order. The performance tests set
+    its exact timing (``perf_memory()`` of ``jice_test_base``): ARREADY, AWREADY and WREADY
+    always high, each read burst's first R beat 50 cycles after its AR handshake, the oldest
+    ready burst served first at one beat per cycle, B 4 cycles after the last W beat (or
+    the AW handshake, when later); the agent checks every R and B transfer against this and
+    the test fails when none was checked. Each channel's ready or valid has its own rate (``+bp`` sets all five). The
     agent reports master protocol errors it sees (WLAST position, WSTRB lanes, burst type).
   * ``jice_axi_err_rule``: an address range that the memory answers with SLVERR or DECERR
     for a number of bursts, only watches (counts accesses; used for "no data access"
@@ -619,6 +624,16 @@ model, and every test ends with the final checks above.
   The look-aside throughput targets of the requirement against the 50-cycle memory:
   0.92 output beats per cycle on 4 KiB AES-256 jobs with 32-byte AAD, and one completion
   per 10 cycles on 64-byte jobs with 16-byte AAD and a new key each job over eight queues.
+  The small-job test runs 320 jobs, 40 on each queue's 128-entry ring posted with one
+  doorbell, job *k* on context *k* mod 64 (AES-128, -192 and -256), and measures completions
+  40 to 280; the suite runs four such rounds one after the other (``+ROUNDS=4``, new
+  buffers each) and fails when any round is above 10 cycles. It runs as six suite entries: equal WRR weights of 4 (``+WEIGHT=4``) and of 1
+  (``+WEIGHT=1``: Q_CTRL.WEIGHT left at its reset value 0, taken as 1), each with the AAD,
+  source and destination buffers at odd multiples of 64, 16 and 256 bytes (``+ALIGN``; a
+  16-byte aligned buffer is at 16 or 48 modulo 64, never on a 32-byte boundary):
+  ``top_perf_la_64b`` (weights 4, 64 bytes), ``top_perf_la_64b_w4_a16``,
+  ``top_perf_la_64b_w4_a256``, ``top_perf_la_64b_w1_a64``, ``top_perf_la_64b_w1_a16`` and
+  ``top_perf_la_64b_w1_a256``.
 ``top_errors``
   SLVERR and DECERR in every job phase (SG list, IV, AAD, payload, expected tag, data
   write, tag write) among good jobs: status, phase and written output as the model gives,
