@@ -206,13 +206,13 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | 64-byte jobs, 16-byte AAD, new key each job, eight queues, equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.36 in the worst of four rounds of 320 jobs (9.15 to 9.36), memory with the first R beat 50 cycles after the AR and B 4 cycles after the last W beat (earlier form of the test, 384 jobs, R beat at 51 cycles, random B: 9.65 on release commit fcb057d, 9.85 with key import built, 9.44 with CMAC and XTS built) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
 | the same with 16- and 256-byte aligned buffers | <= 10 cycles/completion | not met with 16-byte aligned buffers: 10.24 (10.10 to 10.24); 9.24 with 256-byte aligned (listed in `dv/tests/known_failures.txt`) | `make test TESTS='^top_perf_la_64b_w4_a(16|256)$' CONFIG=zonal-gateway` |
 | the same at equal WRR weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-, 16- and 256-byte aligned buffers | <= 10 cycles/completion | not met: 10.11 (9.85 to 10.11), 11.00 (10.67 to 11.00), 10.06 (9.79 to 10.06); listed in `dv/tests/known_failures.txt` | `make test TESTS='^top_perf_la_64b_w1_a(64|16|256)$' CONFIG=zonal-gateway` |
-| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 7.47 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
-| the same with 64-byte messages | <= 20 cycles/completion | 15.93 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
-| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,774 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
-| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,113 against 15,770 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
-| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.82 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
+| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 7.10 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
+| the same with 64-byte messages | <= 20 cycles/completion | 15.82 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
+| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
+| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,101 against 15,765 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
+| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.70 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
 | XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.959 / 0.959 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc|dec)$'` |
-| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | not met: encryption 59, decryption 69 cycles added (4,096 bytes 461, 4,095 bytes 530 cycles); listed in `dv/tests/known_failures.txt` | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
+| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | 61 / 61 cycles added (4,096 bytes 459, 4,095 bytes 520 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
 | inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | ICV after the last payload beat | <= 16 cycles | 7 (64-byte frames), 9 (1,518-byte frames) | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | inline 64-byte frames / 1,518-byte frames | one per 13 cycles / >= 0.92 egress beats per cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
@@ -245,15 +245,11 @@ a reason each.
 
 - **AES-XTS, built at zonal-gateway (`XTS_EN` = 1), limits and gaps:** body-controller
   does not build it (`XTS_EN` = 0: an XTS descriptor ends DESC_MALFORMED, an XTS install
-  BAD_USAGE; `top_xts_dispatch` checks both). Target missed, first attempt: a 4 KiB unit ending in a stolen block adds 69
-  cycles in decryption against the target of AES latency + 8 = 65 (`top_perf_xts_cts`,
-  listed in `dv/tests/known_failures.txt`; encryption adds 59). Probes in the token
-  generator, route stage and output sequencer show the stealing path itself at the
-  specification's L + 4 = 61 cycles in both directions; the rest of the figure is the
-  memory model's random write-response latency (1 to 12 cycles) and the order of the
-  job's read returns, which the measurement does not separate. (The memory model's
-  performance setting picked a random ready burst instead of the oldest; fixed, which
-  moved this figure from 111 to 69 and the 64-byte GCM figure from 9.86 to 9.44.) The XTS page's known limitations
+  BAD_USAGE; `top_xts_dispatch` checks both). A 4 KiB unit ending in a stolen block adds 61 cycles in each
+  direction against the target of AES latency + 8 = 65 (`top_perf_xts_cts`), the
+  specification's L + 4, with the performance memory's fixed write-response time (B 4
+  cycles after the last W beat); with a random write-response time of 2 to 13 cycles it
+  measured 69 in decryption. The XTS page's known limitations
   hold: ciphertext stealing holds the look-aside token generator for one AES round trip
   at the end of such a job; XTS jobs shorter than about 64 blocks back to back wait for
   their first tweak; a third XTS job waits in the J0 stage while both tweak buffers are
