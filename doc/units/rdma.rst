@@ -51,7 +51,7 @@ Module                 Function
                        pass-through segment (non-SG destination); two instances
 ``jice_rdma_plan``     extent sequencer: IV, AAD, payload, tag extents of a job from its
                        pointers or from its AAD and source segments; SG length check
-``jice_rdma_burst``    extent to burst: span splitting, ARLEN, beat offsets, stop cut
+``jice_rdma_burst``    extent to bursts (one, or split at spans), ARLEN, offsets, stop cut
 ``jice_rdma_rdeng``    consumer read engine: its reorder-buffer ring (reservation, read
                        pointer, room count), head record, reads, skip
 ``jice_rdma_desc``     descriptor request split (64-bit bus) and descriptor assembly
@@ -210,11 +210,18 @@ list, or a field not filled at the list end, is ``ST_SG_MISMATCH`` (phase ``PH_S
 extent of a job whose last field came from a list is held until that list's end has been
 seen, so that a mismatch is always reported before the job's last field item.
 
-``jice_rdma_burst`` splits an extent at span boundaries (which also keeps every burst inside
-4 KB, as 4096 is a multiple of the span): stage 1 ``len - 1``; stage 2 ``end = addr[span] +
-len - 1`` (25 bits) and the upper address plus one; stage 3 issues one burst per cycle,
-ARLEN from 4-bit differences of beat indices, the upper address (at most 32 bits) incremented
-from a register, a down counter of spans compared with zero. The first beat's first byte
+``jice_rdma_burst`` makes an extent of at most 16 beats that stays inside its 4 KB page one
+burst, wherever it starts, and splits every other extent at span boundaries (which keeps
+every burst inside 4 KB, as 4096 is a multiple of the span): stage 1 ``len - 1``; stage 2
+``end = addr[span] + len - 1`` (25 bits) and the upper address plus one; stage 3 issues one
+burst per cycle, ARLEN from 4-bit differences of beat indices, the upper address (at most 32
+bits) incremented from a register, a down counter of spans compared with zero. One burst:
+the end crosses one span boundary (``end[24:span] == 1``), its beat index is below the start's
+(so at most 16 beats) and the start is not in the last span of a 4 KB page; the compare is
+made on stage 2's registers and registered with stage 3's load, and ARLEN is the 4-bit
+difference of the beat indices, which wraps past the boundary. A 64-byte payload at a
+16-byte aligned address thus takes one burst, not two when it crosses a span boundary (at
+offsets 208 to 240 of a 256-byte span), and holds one read ID. The first beat's first byte
 offset and the last beat's last byte offset go into the record. With this split the read plan
 of job *n+1* proceeds as soon as job *n*'s extents have left the planner; the readers of the
 SG lists run ahead of the planner by their queue depth.
@@ -357,14 +364,16 @@ Throughput
 * 4 KiB jobs (zonal-gateway): 16 bursts of 16 beats per payload; the realigner takes one
   beat per cycle; descriptor and AAD beats share the read port by priority.
 * 64-byte jobs with 16-byte AAD and an inline IV: two field bursts per job (one AAD, one
-  payload when it does not cross a 256-byte boundary) plus a quarter of a descriptor burst
-  (the scheduler fetches four descriptors per burst, :doc:`sched`); each takes one AR cycle.
-  A burst holds its ARID from its take to two cycles after its last R beat, about 56 cycles
-  on average with the 50-cycle memory, and 9 R beats per job keep the R channel 90 % busy at
-  one job per 10 cycles. ``top_perf_la_64b`` (``make test CONFIG=zonal-gateway
-  TESTS='^top_perf_la_64b$'``) measures 9.65 cycles per completion with R beats on 91.2 % of
-  the cycles and 15.0 bursts outstanding at the memory on average (peak 16): the IDs and the
-  R channel are the limit (:doc:`../architecture`, "Performance", has the timeline).
+  payload, at any 16-byte alignment unless the payload crosses 4 KB) plus a quarter of a
+  descriptor burst (the scheduler fetches four descriptors per burst and paces its requests,
+  :doc:`sched`); each takes one AR cycle. A burst holds its ARID from its take to two cycles
+  after its last R beat, about 56 cycles on average with the 50-cycle memory when it does
+  not wait in the R channel, and 9 R beats per job keep the R channel 90 % busy at one job
+  per 10 cycles. ``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` (equal weights
+  of 4 and of 1, buffers 64-, 16- and 256-byte aligned) measures 9.32 to 9.84 cycles per
+  completion (worst round of four per case) with R beats on 90 to 95 % of the cycles and
+  15.0 bursts outstanding at the memory on average (peak 16): the IDs and the R channel are
+  the limit (:doc:`../architecture`, "Performance", has the timeline).
 * 4 KiB jobs: ``top_perf_la_4k`` (``make test CONFIG=zonal-gateway
   TESTS='^top_perf_la_4k$'``) measures 0.974 output beats per cycle (target 0.92) with the
   256-beat field ring; with a 128-beat ring it measured 0.985, R beats on 99.3 % of the
@@ -394,8 +403,8 @@ credits within the queue depth; error items only once per job; realigner carry c
 Known limitations
 -----------------
 
-* Bursts are split at span boundaries (256 bytes at 128 bits), not only at 4 KB: an extent
-  that starts unaligned costs one burst more than the minimum.
+* An extent of more than 16 beats is split at span boundaries (256 bytes at 128 bits), not
+  only at 4 KB: when it starts unaligned it can cost one burst more than the minimum.
 * ``AXI_ADDR_W`` is at most 40 with a 128-bit bus and 39 with a 64-bit bus (elaboration
   check): the burst stage increments the address bits above the span, at most 32 bits, in
   one cycle. Wider addresses would need that increment split over two cycles.

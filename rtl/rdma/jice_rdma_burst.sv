@@ -1,7 +1,8 @@
 // jice_rdma_burst: field extents to AXI read bursts.
-// Function: splits each extent at span boundaries (16 beats; 4096 is a multiple of the span,
-//           so no burst crosses 4 KB): stage 1 len - 1; stage 2 end = addr[span] + len - 1
-//           and the upper address plus one; stage 3 offers one burst per cycle (beat-aligned
+// Function: an extent of at most 16 beats inside one 4 KB page is one burst; a longer one,
+//           or one that crosses 4 KB, is split at span boundaries (16 beats; 4096 is a
+//           multiple of the span): stage 1 len - 1; stage 2 end = addr[span] + len - 1 and
+//           the upper address plus one; stage 3 offers one burst per cycle (beat-aligned
 //           address, ARLEN from 4-bit beat-index differences, first and last byte lanes,
 //           field and job end on the last burst). A marker extent becomes a marker
 //           candidate. When the extent's job is stopped (stop_i) its remaining bursts are
@@ -44,6 +45,7 @@ module jice_rdma_burst #(
   localparam int unsigned HW = AXI_ADDR_W - SL;  // upper address bits
   localparam int unsigned ENDW = TOT_W + 1;  // addr[span] + len - 1
   localparam int unsigned NSW = ENDW - SL;  // span count bits
+  localparam int unsigned PGW = 12;  // 4 KB page offset bits
 
   `JICE_STATIC_ASSERT(g_width_chk, (AXI_DATA_W == 64) || (AXI_DATA_W == 128),
                       "jice_rdma_burst: AXI_DATA_W must be 64 or 128")
@@ -66,6 +68,7 @@ module jice_rdma_burst #(
   logic     [   HW-1:0] s3_hcur_q;  // upper address of the next non-first burst
   logic     [  NSW-1:0] s3_nspan_q;  // span boundaries still to cross
   logic                 s3_first_q;
+  logic                 s3_one_q;  // the extent is one burst across a span boundary
   // Candidate
   logic                 cand_vld_q;
   ar_cand_t             cand_q;
@@ -83,6 +86,8 @@ module jice_rdma_burst #(
   fld_rec_t             rec_d;
   logic                 cand_d_vld;
   logic                 withdraw;  // the offered burst's job is stopped
+  logic                 s2_one;  // crosses one span boundary, at most 16 beats, same page
+  logic                 last_burst;
 
   // ---------------------------------------------------------------------------------------
   // Stages 1 and 2
@@ -116,14 +121,20 @@ module jice_rdma_burst #(
     end
   end
 
+  // An extent that crosses one span boundary with its end beat index below its start beat
+  // index has at most 16 beats; unless its span is the last of a 4 KB page it is one burst.
+  assign s2_one = (s2_end_q[ENDW-1:SL] == NSW'(1)) &&
+                  (s2_end_q[SL-1:BL] < s2_q.addr[SL-1:BL]) && !(&s2_q.addr[PGW-1:SL]);
+
   // ---------------------------------------------------------------------------------------
   // Stage 3: one burst per cycle
   // ---------------------------------------------------------------------------------------
-  assign cand_load  = !cand_vld_q || cand_take_i;
-  assign produce    = s3_vld_q && cand_load;
-  assign is_last    = (s3_nspan_q == '0);
+  assign cand_load = !cand_vld_q || cand_take_i;
+  assign produce = s3_vld_q && cand_load;
+  assign is_last = (s3_nspan_q == '0);
+  assign last_burst = is_last || (s3_first_q && s3_one_q);
   assign beat_start = s3_first_q ? s3_q.addr[SL-1:BL] : 4'd0;
-  assign s3_done    = produce && (s3_q.marker || stop_i || is_last);
+  assign s3_done = produce && (s3_q.marker || stop_i || last_burst);
   assign cur_slot_o = s3_q.slot;
 
   always_comb begin
@@ -144,11 +155,12 @@ module jice_rdma_burst #(
       cand_d_vld = 1'b1;
       cand_d.addr    = s3_first_q ? ADDR_W'({s3_q.addr[AXI_ADDR_W-1:BL], BL'(0)}) :
                                     ADDR_W'({s3_hcur_q, SL'(0)});
-      cand_d.arlen = is_last ? (s3_end_q[SL-1:BL] - beat_start) : (4'd15 - beat_start);
+      // 4-bit difference: a one-burst extent across a span boundary wraps modulo 16
+      cand_d.arlen = last_burst ? (s3_end_q[SL-1:BL] - beat_start) : (4'd15 - beat_start);
       rec_d.lo = LANE_W'(s3_first_q ? s3_q.addr[BL-1:0] : '0);
-      rec_d.hi = LANE_W'(is_last ? s3_end_q[BL-1:0] : BL'(BB - 1));
-      rec_d.fld_last = is_last && s3_q.fld_last;
-      rec_d.job_last = is_last && s3_q.job_last;
+      rec_d.hi = LANE_W'(last_burst ? s3_end_q[BL-1:0] : BL'(BB - 1));
+      rec_d.fld_last = last_burst && s3_q.fld_last;
+      rec_d.job_last = last_burst && s3_q.job_last;
     end
   end
 
@@ -159,6 +171,7 @@ module jice_rdma_burst #(
       s3_hcur_q  <= s2_hinc_q;
       s3_nspan_q <= s2_end_q[ENDW-1:SL];
       s3_first_q <= 1'b1;
+      s3_one_q   <= s2_one;
     end else if (produce) begin
       s3_first_q <= 1'b0;
       s3_nspan_q <= s3_nspan_q - 1'b1;
@@ -197,8 +210,15 @@ module jice_rdma_burst #(
   assign cand_o       = cand_q;
   assign rec_o        = rec_q;
 
+  // Beat index past the candidate's last beat, in its page and in its span: read by the
+  // assertions only.
+  logic [PGW-BL:0] cand_page_end;
+  logic [     4:0] cand_span_end;
+  assign cand_page_end = (PGW - BL + 1)'(cand_q.addr[PGW-1:BL]) + (PGW - BL + 1)'(cand_q.arlen);
+  assign cand_span_end = 5'(cand_q.addr[SL-1:BL]) + 5'(cand_q.arlen);
+
   logic unused_chk;
-  assign unused_chk = ^s3_q;
+  assign unused_chk = ^{s3_q, cand_page_end, cand_span_end};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -212,10 +232,11 @@ module jice_rdma_burst #(
   `JICE_ASSERT(withdraw_end_a, withdraw && rec_q.job_last |=> cand_valid_o && cand_o.marker)
   `JICE_ASSERT(cand_stable_a, cand_valid_o && !cand_take_i |=> $stable(cand_o) && $stable(rec_o))
   `JICE_ASSERT(take_valid_a, cand_take_i |-> cand_valid_o)
-  // A burst stays inside its span (so inside 4 KB) and has at least one beat.
-  `JICE_ASSERT(
-      span_a,
-      cand_valid_o && !cand_o.marker |-> (5'(cand_o.addr[SL-1:BL]) + 5'(cand_o.arlen)) <= 5'd15)
+  // A burst stays inside its 4 KB page; one that leaves its span is a whole extent (stage 3
+  // holds no rest of it).
+  `JICE_ASSERT(page_a, cand_valid_o && !cand_o.marker |-> !cand_page_end[PGW-BL])
+  `JICE_ASSERT(span_a,
+               cand_valid_o && !cand_o.marker && cand_span_end[4] |-> !s3_vld_q || s3_first_q)
   `JICE_ASSERT(lanes_a,
                cand_valid_o && !cand_o.marker && (cand_o.arlen == '0) |-> rec_o.lo <= rec_o.hi)
   `JICE_ASSERT(ext_len_a, ext_valid_i && !ext_i.marker |-> ext_i.len != '0)
