@@ -127,8 +127,9 @@ bits), so the head's context and kind are known without reading the RAM ("Next r
 algorithm field and key import").
 
 A queue wants a request when the engine and the queue are enabled (``eng_enable_i``,
-``enable``), it is not halted, not dropping (below), its request values are not stale, and
-the count below is not zero. Stop does not end prefetch: a stopped queue goes on filling its
+``enable``), it is not halted, not dropping (below), its request values are not stale, the
+count below is not zero, the batching rule holds and no request pause runs (pacing, below).
+Stop does not end prefetch: a stopped queue goes on filling its
 four entries, which a flush then drops.
 
 Count: ``cnt = min(avail, space, lim)``, where
@@ -140,9 +141,12 @@ Count: ``cnt = min(avail, space, lim)``, where
   address, each taken as 4 when above 3 (registered). The ring base is 64-byte aligned, so
   the 4 KB test needs only ``base[11:6] + idx[5:0]``.
 
-Batching: while the queue holds a descriptor (``pf_cnt != 0``), it requests only when
-``space >= min(avail, lim)``, so that no burst is cut short by the buffer space; an empty
-buffer requests whatever fits. Each descriptor burst takes one of the read DMA's outstanding
+Batching: while the queue holds or awaits a descriptor (``pf_cnt + pf_resv != 0``), it
+requests only when ``space >= min(avail, lim)``, so that no burst is cut short by the
+buffer space; a queue that neither holds nor awaits one requests whatever fits. Without the
+awaited descriptors in the rule, the first descriptor of a burst, dispatched as it arrives,
+would leave an empty buffer with three reserved entries and start a one-descriptor burst.
+Each descriptor burst takes one of the read DMA's outstanding
 reads (an ARID, held about as long as the read latency) whatever its length, so
 one-descriptor refills after every take would spend a read on four beats where four
 descriptors take sixteen; with short jobs the outstanding reads are the limit (:doc:`rdma`,
@@ -161,8 +165,22 @@ t+1           ``lo = base[31:0] + {idx, 6'b0}`` with carry out, registered
 t+2           ``hi = base[63:32] + carry``; ``drd_req_valid_o`` from t+3
 ============  ==================================================================
 
-The path is free again after the ``drd_req`` handshake, so a request leaves at most every
-three cycles; each carries up to four descriptors, far above the dispatch rate.
+The path is free again after the ``drd_req`` handshake.
+
+Pacing: a take starts a pause of ``PF_PACE`` = 24 cycles in which no queue wants a request;
+with the registered grant, two takes are at least 26 cycles apart. A four-descriptor burst
+is 16 beats at zonal-gateway, so there descriptor bursts take at most about two thirds of
+the R channel, while the prefetch still brings one descriptor per 6.5 cycles, above the
+dispatch rate of every target (one per 10 cycles for 64-byte jobs; at body-controller four
+descriptors are 32 beats in two bursts, far above that configuration's job rate). The pause
+is for equal WRR weights of 1: the queues then drain their buffers in rotation, one take
+each per round, and fall empty in the same round; unpaced, their eight refills would reach
+the read channel as one run of 16-beat bursts 5 to 20 cycles apart, and the job reads issued
+behind the run would wait in the in-order R channel, hold their read IDs longer and lengthen
+every job's slot lifetime (:doc:`rdma`, "Throughput"). Paced, the refills follow each other
+26 cycles apart. With larger weights each queue drains in a run of takes and the refills
+come about 40 cycles apart at the 64-byte job rate, so the pause rarely acts. Cost: a 5-bit
+down counter.
 
 Arrival: descriptors arrive one per beat, in request order, tagged with their queue. Each
 releases one reservation. A descriptor with ``drd_err_i == ST_OK`` for a queue that is not
@@ -418,7 +436,8 @@ take to ``rd/fmt/wr_job_valid_o``         6 (with a ``jice_fifo`` that shows a p
 ``done`` handshake to ``cpl_valid_o``     6 (4 from the pick)
 ``done`` handshake to slot free           4 (2 from the pick)
 ``cpl_rsp`` to ``cr_prod``                2
-want to ``drd_req_valid_o``               3 (one request in the path)
+want to ``drd_req_valid_o``               3 (one request in the path); takes at
+                                          least 26 apart (pacing)
 ========================================  ===========================================
 
 Dispatch: at most one take per queue every two cycles. ``jice_wrr_arb`` grants a holder
@@ -434,14 +453,15 @@ head for one cycle and is masked, and the grant that follows is registered).
 
 Job slots bound short jobs: at most ``JOB_SLOTS`` jobs are between take and slot free, so
 the completion rate is at most ``JOB_SLOTS`` / (slot lifetime). A 64-byte job's lifetime
-with the 50-cycle memory is about 226 cycles at zonal-gateway in ``top_perf_la_64b``, of
-which about 165 are the stages' latencies and the rest waiting for read IDs and the R
-channel (:doc:`../architecture`, "Performance", gives the timeline, counted with counters in
-a copy of the design, not by a make target). With 24 slots that bounds the rate at one job
-per 9.4 cycles; on average 21.9 slots are busy, and ``make test CONFIG=zonal-gateway
-TESTS='^top_perf_la_64b$'`` measures 9.65 cycles per completion (target 10), bound by the
-read side. ``JOB_SLOTS`` + ``INLINE_FRAMES`` is at most ``MAX_SLOTS`` = 32 (``SLOT_W`` = 5),
-so 24 is the most beside zonal-gateway's 8 inline frames.
+with the 50-cycle memory is about 232 cycles at zonal-gateway with equal weights of 4 and
+237 with weights of 1 (16-byte aligned buffers), of which about 165 are the stages'
+latencies and the rest waiting for read IDs and the R channel (:doc:`../architecture`,
+"Performance", gives the timeline; counted with counters in a copy of the design, not by a
+make target); the read IDs are the limit, and the slots let the read DMA run that far ahead.
+``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` measures 9.32 to 9.84 cycles per
+completion (target 10; worst round of four, equal weights of 4 and of 1, buffers 64-, 16-
+and 256-byte aligned). ``JOB_SLOTS`` + ``INLINE_FRAMES`` is at most ``MAX_SLOTS`` = 32
+(``SLOT_W`` = 5), so 24 is the most beside zonal-gateway's 8 inline frames.
 
 Memories
 --------

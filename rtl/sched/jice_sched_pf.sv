@@ -1,7 +1,8 @@
 // jice_sched_pf: descriptor ring fetch and prefetch buffer of the queue scheduler.
 // Function: per queue, requests up to PF_DEPTH descriptors in one burst, never across a
 //           ring wrap or a 4 KB boundary, with the buffer space reserved at request time
-//           (a queue that still holds a descriptor waits until a full burst fits);
+//           (a queue that holds or awaits a descriptor waits until a full burst fits);
+//           requests are paced, PF_PACE cycles without a request after each take;
 //           writes arriving descriptors into the queue's entries of the prefetch RAM and
 //           advances dr_cons; gives the head entry to a dispatch take. A descriptor read
 //           error reports a halt and starts dropping; a flush drops the held descriptors
@@ -80,6 +81,12 @@ module jice_sched_pf
   localparam int unsigned HI_W = PTR_W - ADD_W;
   localparam int unsigned BASE_W = PTR_W - DESC_ALIGN_W;  // ring base bits above the alignment
   localparam int unsigned SIZE_W = RING_LOG2_W;
+  // Request pacing: no request is taken in the PF_PACE cycles after a take (the registered
+  // grant adds one more), so four-descriptor bursts, each 16 beats at 128 bits, take at most
+  // about two thirds of the R channel even when every queue wants a refill at once, and
+  // still bring one descriptor per 6.5 cycles.
+  localparam int unsigned PF_PACE = 24;
+  localparam int unsigned PACE_W = $clog2(PF_PACE + 1);
 
   // ---------------------------------------------------------------------------------------
   // Elaboration checks
@@ -136,6 +143,9 @@ module jice_sched_pf
   logic [NUM_QUEUES-1:0]                            ptake;  // prefetch request taken
   logic [NUM_QUEUES-1:0]                            dtake;  // dispatch take of the head
   // request selection
+  logic [    PACE_W-1:0]                            pace_q;  // cycles left without a take
+  logic [    PACE_W-1:0]                            pace_d;
+  logic                                             pace_open;
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            avail;
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            space;
   logic [NUM_QUEUES-1:0][  PF_CNT_W-1:0]            cnt;
@@ -212,10 +222,10 @@ module jice_sched_pf
   // ---------------------------------------------------------------------------------------
   // Request count: min(available in the ring, buffer space, entries to the wrap or 4 KB).
   // diff_q and lim_q are registered from dr_req_q; they are stale in the cycle after dr_req
-  // changes (stale_q), and a queue does not request then. Batching: while the queue still
-  // holds a descriptor, it waits until the buffer space takes every descriptor that one
-  // burst could fetch, so that a burst is not cut short by the space (each burst takes one
-  // of the read DMA's outstanding reads, whatever its length).
+  // changes (stale_q), and a queue does not request then. Batching: while the queue holds
+  // a descriptor or awaits one, it waits until the buffer space takes every descriptor that
+  // one burst could fetch, so that a burst is not cut short by the space (each burst takes
+  // one of the read DMA's outstanding reads, whatever its length).
   // ---------------------------------------------------------------------------------------
   always_comb begin : p_count
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -224,7 +234,7 @@ module jice_sched_pf
       space[q] = PF_CNT_W'(PF_DEPTH) - pf_cnt_q[q] - pf_resv_q[q];
       need[q] = min_cnt(avail[q], lim_q[q]);
       cnt[q] = min_cnt(need[q], space[q]);
-      batch_ok[q] = (space[q] >= need[q]) || (pf_cnt_q[q] == '0);
+      batch_ok[q] = (space[q] >= need[q]) || ((pf_cnt_q[q] == '0) && (pf_resv_q[q] == '0));
     end
   end
 
@@ -253,12 +263,25 @@ module jice_sched_pf
 
   // ---------------------------------------------------------------------------------------
   // Request selection: round robin, grant registered, take validated by the current want.
-  // Stop does not end prefetch.
+  // Stop does not end prefetch. Pacing: with equal WRR weights of 1 the queues drain their
+  // buffers in rotation and fall empty in the same round; unpaced, their refills reach the
+  // read channel as one run of 16-beat bursts that the job reads behind it wait for.
   // ---------------------------------------------------------------------------------------
+  assign pace_open = (pace_q == '0);
+
+  always_comb begin : p_pace
+    pace_d = pace_q;
+    if (pr_take) begin
+      pace_d = PACE_W'(PF_PACE);
+    end else if (!pace_open) begin
+      pace_d = pace_q - PACE_W'(1);
+    end
+  end
+
   always_comb begin : p_want
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       want[q] = eng_enable_i && enable_i[q] && !halted_i[q] && !drop_q[q] && !stale_q[q]
-                && !flush_i[q] && (cnt[q] != '0) && batch_ok[q];
+                && !flush_i[q] && (cnt[q] != '0) && batch_ok[q] && pace_open;
     end
   end
 
@@ -363,6 +386,7 @@ module jice_sched_pf
       head_q      <= '0;
       wr_ptr_q    <= '0;
       pr_busy_q   <= 1'b0;
+      pace_q      <= '0;
       pa_valid_q  <= 1'b0;
       pb_valid_q  <= 1'b0;
       req_valid_q <= 1'b0;
@@ -379,6 +403,7 @@ module jice_sched_pf
       head_q      <= head_d;
       wr_ptr_q    <= wr_ptr_d;
       pr_busy_q   <= pr_busy_d;
+      pace_q      <= pace_d;
       pa_valid_q  <= pr_take;
       pb_valid_q  <= pa_valid_q;
       req_valid_q <= req_valid_d;
@@ -535,6 +560,8 @@ module jice_sched_pf
   `JICE_ASSERT(a_take_not_flushed, take_i |-> !flush_i[take_qid_i])
   `JICE_ASSERT(a_ram_no_rw_same, !(pf_we && take_i && (pf_waddr == pf_raddr)))
   `JICE_ASSERT(a_req_single, pr_take |-> !pa_valid_q && !pb_valid_q && !req_valid_q)
+  `JICE_ASSERT(a_req_paced, pr_take |-> pace_open)
+  `JICE_ASSERT(a_pace_load, pr_take |=> (pace_q == PACE_W'(PF_PACE)))
   `JICE_ASSERT_ONEHOT0(a_pgnt_onehot, pgnt)
   `JICE_ASSERT(a_pgnt_idx, pgnt_valid |-> (pgnt == (NUM_QUEUES'(1) << pgnt_idx)))
 
