@@ -248,8 +248,12 @@ The requirement's targets at zonal-gateway, against a memory with a 50-cycle rea
 jobs with 16-byte AAD and a new key every job across eight queues at one completion per 10
 cycles or fewer.
 
-A 64-byte job with a 96-bit inline IV needs 9 R beats (4 descriptor beats, 1 AAD, 4
-payload), 2.25 read bursts (a quarter of a four-descriptor burst, the AAD, the payload), one
+The small-job target holds for any equal WRR weights (the reset weight, Q_CTRL.WEIGHT 0
+taken as 1, included) and for buffers at any 16-byte alignment. A 64-byte job with a 96-bit
+inline IV needs 9 R beats (4 descriptor beats, 1 AAD, 4 payload), 2.25 read bursts (a
+quarter of a four-descriptor burst, the AAD, the payload: an extent of at most 16 beats
+inside its 4 KB page is one burst wherever it starts, :doc:`units/rdma`, "Job intake and read
+plan"), one
 context read, 7 tokens, 6 W beats and one job slot. At one job per 10 cycles the R channel is
 90 % busy, so the read latency must be covered by bursts in flight: a burst holds its ARID
 from its take to two cycles after its last R beat (one cycle to the AR, 50 cycles of
@@ -318,6 +322,19 @@ and the write DMA about 6 W beats, both below the read side's rate; the descript
 holds four per queue (the requirement's figure) and fetches them in one burst, so the eight
 queues keep about 32 descriptors ready against a refill round trip of about 60 cycles.
 
+The read IDs are the limit, so every cycle a burst waits in the in-order R channel behind
+other beats is a cycle its ID is held. Two rules keep that wait short at any weights
+(:doc:`units/sched`, "Descriptor prefetch"). With equal weights of 1 the eight queues drain
+their four entries in rotation, one take each per round, and fall empty in the same round;
+the descriptor requests are paced, at least 26 cycles apart, so the eight 16-beat refill
+bursts reach the read channel as a stream; unpaced they would come as one run 5 to 20 cycles
+apart, the job reads behind it would wait for all of it, and the slot lifetime would reach
+about 247 cycles, which with 24 slots bounds the rate above 10 cycles. A queue that awaits
+descriptors does not request again before its buffer takes a full burst, so no
+one-descriptor burst spends a read ID on four beats. Counted with counters in a copy of the
+design (not by a make target), the slot lifetime with weights of 1 and 16-byte aligned
+buffers is now about 237 cycles, with weights of 4 about 232.
+
 Measured figures (zonal-gateway, 50-cycle memory; each by the make target named):
 
 .. list-table::
@@ -327,11 +344,18 @@ Measured figures (zonal-gateway, 50-cycle memory; each by the make target named)
    * - What
      - Target
      - Measured
-   * - 64-byte jobs, 16-byte AAD, new key each job, eight queues (``make test
-       CONFIG=zonal-gateway TESTS='^top_perf_la_64b$'``)
+   * - 64-byte jobs, 16-byte AAD, new key each job, eight queues, equal weights of 4, buffers
+       64-, 16- and 256-byte aligned (``make test CONFIG=zonal-gateway
+       TESTS='^top_perf_la_64b'``: ``top_perf_la_64b``, ``top_perf_la_64b_w4_a16``,
+       ``top_perf_la_64b_w4_a256``)
      - <= 10
-     - 9.65 cycles per completion; R beats on 91.2 % of the cycles, 15.0 bursts outstanding
-       on average, peak 16
+     - worst round of four 9.38, 9.44 and 9.32 cycles per completion; R beats on 92.7 to
+       94.6 % of the cycles, 15.0 bursts outstanding on average, peak 16
+   * - the same with equal weights of 1 (``top_perf_la_64b_w1_a64``, ``_w1_a16``,
+       ``_w1_a256``)
+     - <= 10
+     - worst round of four 9.78, 9.84 and 9.80 cycles per completion; R beats on 90.2 to
+       93.7 % of the cycles
    * - 4 KiB AES-256-GCM jobs, 32-byte AAD (``make test CONFIG=zonal-gateway
        TESTS='^top_perf_la_4k$'``)
      - >= 0.92
