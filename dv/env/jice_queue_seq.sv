@@ -1,19 +1,23 @@
 // jice_queue_seq: one descriptor queue as software drives it: ring setup, job submission,
 //                 doorbells, completion polling.
 // Function: setup() places the descriptor ring (2^dr_log2 entries, 64-byte aligned) and the
-//           completion ring (2^cr_log2 entries, zeroed) in memory and programs the queue's
-//           registers (bases, sizes, Q_CTRL with enable, WRR weight, AxPROT, AxCACHE). The
-//           submitter writes pending jobs into free descriptor entries (DR_CONS is read back
-//           when the ring looks full) and rings the doorbell (Q_DR_PROD) once per batch. The
-//           poller watches the completion entry at its consumer index until its phase bit
-//           equals the expected one (1 on the first lap, flipping on each wrap), hands the
-//           record with the job at the head of the ring order to the scoreboard, and writes
-//           Q_CR_CONS in batches; now and then it reads Q_CR_PROD and checks that every entry
-//           it counts is already in memory. Errors injected in the descriptor read or the
-//           completion write are placed here, where the ring addresses are known, and so
-//           are the AXI agent's regions of the rings and job buffers with the queue's AxCACHE
-//           and AxPROT. ring_setup() moves or resizes the rings as the specification's
-//           procedure and the shipped driver do.
+//           completion ring (2^cr_log2 entries) in memory and programs the queue's registers
+//           (bases, sizes, Q_CTRL with enable, WRR weight, AxPROT, AxCACHE) as the shipped
+//           driver's ring setup does: ring registers written, DR_CONS and CR_PROD read, the
+//           completion ring prepared (every entry zero, PHASE 1 in the entries below
+//           CR_PROD, where the first lap starts: "Formats", completion record), DR_PROD set to
+//           DR_CONS and CR_CONS to CR_PROD, ENABLE. The submitter writes pending jobs into
+//           free descriptor entries (DR_CONS is read back when the ring looks full) and rings
+//           the doorbell (Q_DR_PROD) once per batch. The poller watches the completion entry
+//           at its consumer index until its phase bit equals the expected one (1 on the
+//           first lap, flipping on each wrap), hands the record with the job at the head of
+//           the ring order to the scoreboard, and writes Q_CR_CONS in batches; now and then it
+//           reads Q_CR_PROD and checks that every entry it counts is already in memory.
+//           Errors injected in the descriptor read or the completion write are placed here,
+//           where the ring addresses are known, and so are the AXI agent's regions of the
+//           rings and job buffers with the queue's AxCACHE and AxPROT. ring_setup() moves or
+//           resizes the rings of a running queue by the same steps, after ENABLE cleared and
+//           IDLE; abandon() gives up the jobs left in the old descriptor ring.
 class jice_queue_seq;
 
   int unsigned qid;
@@ -132,7 +136,6 @@ class jice_queue_seq;
   task setup(int unsigned dr_log2_i, int unsigned cr_log2_i, int unsigned weight_i,
              logic [2:0] axprot_i, logic [3:0] axcache_i, bit en = 1'b1,
              longint unsigned dr_base_i = 0, longint unsigned cr_base_i = 0);
-    bytes_t zeros;
     dr_log2 = dr_log2_i;
     cr_log2 = cr_log2_i;
     weight  = weight_i;
@@ -140,23 +143,64 @@ class jice_queue_seq;
     axcache = axcache_i;
     dr_base = (dr_base_i != 0) ? dr_base_i : alloc.get(64 << dr_log2, 64, 0);
     cr_base = (cr_base_i != 0) ? cr_base_i : alloc.get(16 << cr_log2, 16, 0);
-    for (int unsigned k = 0; k < (16 << cr_log2); k++) zeros.push_back(8'h00);
-    mem.write_bytes(cr_base, zeros);
     sb.add_ring(cr_base, cr_base + 64'(16 << cr_log2) - 1);
-    axi.drop_attr(-1 - int'(qid));
-    axi.add_attr(-1 - int'(qid), dr_base, dr_base + 64'(64 << dr_log2) - 1, axcache, axprot);
-    axi.add_attr(-1 - int'(qid), cr_base, cr_base + 64'(16 << cr_log2) - 1, axcache, axprot);
+    ring_attr();
     regs.wr(regs.qaddr(qid, Q_CTRL), qctrl(1'b0, 1'b0, 1'b0));
-    regs.wr(regs.qaddr(qid, Q_DR_BASE_LO), dr_base[31:0]);
-    regs.wr(regs.qaddr(qid, Q_DR_BASE_HI), dr_base[63:32]);
-    regs.wr(regs.qaddr(qid, Q_DR_SIZE), 32'(dr_log2));
-    regs.wr(regs.qaddr(qid, Q_CR_BASE_LO), cr_base[31:0]);
-    regs.wr(regs.qaddr(qid, Q_CR_BASE_HI), cr_base[63:32]);
-    regs.wr(regs.qaddr(qid, Q_CR_SIZE), 32'(cr_log2));
-    regs.wr(regs.qaddr(qid, Q_CR_CONS), 32'(cr_cons_written));
+    program_rings(1'b1, 1'b1);
     regs.set_coalescing(qid, coal_cnt, coal_timer);
     configured = 1'b1;
     if (en) enable(1'b1);
+  endtask
+
+  // The AXI agent's regions of the rings, with the queue's AxCACHE and AxPROT.
+  function void ring_attr();
+    axi.drop_attr(-1 - int'(qid));
+    axi.add_attr(-1 - int'(qid), dr_base, dr_base + 64'(64 << dr_log2) - 1, axcache, axprot);
+    axi.add_attr(-1 - int'(qid), cr_base, cr_base + 64'(16 << cr_log2) - 1, axcache, axprot);
+  endfunction
+
+  // The ring setup of a disabled, idle queue after the ring registers: the registers of the
+  // descriptor ring (wr_dr) and of the completion ring (wr_cr) written from dr_base, dr_log2,
+  // cr_base and cr_log2; DR_CONS and CR_PROD read, which the writes have made entries of the
+  // new rings ("Registers", per-queue registers); a completion ring that was written is
+  // prepared for its first lap, which starts at CR_PROD: every entry zero, PHASE 1 in the
+  // entries below CR_PROD, which are first written on the second lap with PHASE 0
+  // ("Formats", completion record); then DR_PROD set to DR_CONS and CR_CONS to CR_PROD.
+  // A completion ring that was not written goes on in its lap.
+  task program_rings(bit wr_dr, bit wr_cr);
+    bytes_t             ring;
+    logic        [31:0] v;
+    int unsigned        dr_cons;
+    int unsigned        cr_prod;
+    if (wr_dr) begin
+      regs.wr(regs.qaddr(qid, Q_DR_BASE_LO), dr_base[31:0]);
+      regs.wr(regs.qaddr(qid, Q_DR_BASE_HI), dr_base[63:32]);
+      regs.wr(regs.qaddr(qid, Q_DR_SIZE), 32'(dr_log2));
+    end
+    if (wr_cr) begin
+      regs.wr(regs.qaddr(qid, Q_CR_BASE_LO), cr_base[31:0]);
+      regs.wr(regs.qaddr(qid, Q_CR_BASE_HI), cr_base[63:32]);
+      regs.wr(regs.qaddr(qid, Q_CR_SIZE), 32'(cr_log2));
+    end
+    regs.rd(regs.qaddr(qid, Q_DR_CONS), v);
+    dr_cons = int'(v[15:0]);
+    regs.rd(regs.qaddr(qid, Q_CR_PROD), v);
+    cr_prod   = int'(v[15:0]);
+    prod      = dr_cons & dr_mask();
+    cons_seen = prod;
+    cr_idx    = cr_prod & cr_mask();
+    if (wr_cr) begin
+      for (int unsigned k = 0; k < (16 << cr_log2); k++) ring.push_back(8'h00);
+      for (int unsigned k = 0; k < cr_idx; k++) ring[16*k+11] = 8'h80;
+      mem.write_bytes(cr_base, ring);
+      cr_phase = 1'b1;
+    end
+    regs.wr(regs.qaddr(qid, Q_DR_PROD), 32'(dr_cons));
+    regs.wr(regs.qaddr(qid, Q_CR_CONS), 32'(cr_prod));
+    cr_cons_written = cr_idx;
+    // Completion order numbers stay increasing and congruent to the entry index.
+    cr_seq_next += (cr_idx - cr_seq_next) & cr_mask();
+    cr_seq_done = cr_seq_next;
   endtask
 
   task enable(bit en);
@@ -166,19 +210,15 @@ class jice_queue_seq;
 
   // Moves or resizes the rings of a set-up queue by the procedure of the specification
   // ("Registers", per-queue registers) as the shipped driver's ring setup does it: ENABLE
-  // cleared, IDLE waited for, the new completion ring zeroed, the ring registers of the
-  // rings that change written, DR_PROD set to DR_CONS and CR_CONS to CR_PROD, ENABLE set.
-  // Software then fills the descriptor entry DR_CONS and polls the completion entry CR_PROD,
-  // both modulo the new ring sizes; a completion ring that changed (base or size) starts
-  // its first lap (PHASE 1). new_dr, new_cr: that ring moves or resizes to the base and log2
-  // given; the caller places its memory. Every job of the queue must have completed (work
-  // left in the old rings is abandoned). ok: the queue went idle.
+  // cleared, IDLE waited for, then program_rings() for the rings that are written, ENABLE
+  // set. Software then fills the descriptor entry DR_CONS and polls the completion entry
+  // CR_PROD, both modulo the new ring sizes, a written completion ring from its first lap
+  // (PHASE 1). new_dr, new_cr: that ring's registers are written with the base and log2
+  // given (also the values they hold: the ring starts anew all the same); the caller places
+  // its memory. Every job of the queue must have completed or been given up (abandon()).
+  // ok: the queue went idle.
   task ring_setup(bit new_dr, longint unsigned dr_base_i, int unsigned dr_log2_i, bit new_cr,
                   longint unsigned cr_base_i, int unsigned cr_log2_i, output bit ok);
-    bytes_t             zeros;
-    logic        [31:0] v;
-    int unsigned        dr_cons;
-    int unsigned        cr_prod;
     quiesce();
     if (outstanding() != 0) begin
       jice_tb_log::error($sformatf(
@@ -186,45 +226,36 @@ class jice_queue_seq;
     end
     enable(1'b0);
     regs.wait_q_idle(qid, 400_000, ok);
-    if (new_cr) begin
-      for (int unsigned k = 0; k < (16 << cr_log2_i); k++) zeros.push_back(8'h00);
-      mem.write_bytes(cr_base_i, zeros);
-      sb.add_ring(cr_base_i, cr_base_i + 64'(16 << cr_log2_i) - 1);
-    end
     if (new_dr) begin
-      regs.wr(regs.qaddr(qid, Q_DR_BASE_LO), dr_base_i[31:0]);
-      regs.wr(regs.qaddr(qid, Q_DR_BASE_HI), dr_base_i[63:32]);
-      regs.wr(regs.qaddr(qid, Q_DR_SIZE), 32'(dr_log2_i));
       dr_base = dr_base_i;
       dr_log2 = dr_log2_i;
     end
-    regs.rd(regs.qaddr(qid, Q_DR_CONS), v);
-    dr_cons = int'(v[15:0]);
-    regs.wr(regs.qaddr(qid, Q_DR_PROD), 32'(dr_cons));
     if (new_cr) begin
-      regs.wr(regs.qaddr(qid, Q_CR_BASE_LO), cr_base_i[31:0]);
-      regs.wr(regs.qaddr(qid, Q_CR_BASE_HI), cr_base_i[63:32]);
-      regs.wr(regs.qaddr(qid, Q_CR_SIZE), 32'(cr_log2_i));
       cr_base = cr_base_i;
       cr_log2 = cr_log2_i;
+      sb.add_ring(cr_base, cr_base + 64'(16 << cr_log2) - 1);
     end
-    regs.rd(regs.qaddr(qid, Q_CR_PROD), v);
-    cr_prod = int'(v[15:0]);
-    regs.wr(regs.qaddr(qid, Q_CR_CONS), 32'(cr_prod));
-    prod      = dr_cons & dr_mask();
-    cons_seen = prod;
-    cr_idx    = cr_prod & cr_mask();
-    if (new_cr) cr_phase = 1'b1;
-    cr_cons_written = cr_idx;
-    // Completion order numbers stay increasing and congruent to the entry index.
-    cr_seq_next += (cr_idx - cr_seq_next) & cr_mask();
-    cr_seq_done = cr_seq_next;
-    axi.drop_attr(-1 - int'(qid));
-    axi.add_attr(-1 - int'(qid), dr_base, dr_base + 64'(64 << dr_log2) - 1, axcache, axprot);
-    axi.add_attr(-1 - int'(qid), cr_base, cr_base + 64'(16 << cr_log2) - 1, axcache, axprot);
+    program_rings(new_dr, new_cr);
+    ring_attr();
     enable(1'b1);
     resume();
   endtask
+
+  // Gives up the jobs submitted and not completed (descriptors left in a ring that is about
+  // to be moved, fetched or not): they leave the ring order, their destination bytes are no
+  // longer allowed to be written (the scoreboard reports any write of them), and their agent
+  // rules and regions are removed. Call with the queue quiesced. Returns them.
+  function void abandon(output jice_job js[$]);
+    jice_job j;
+    js = {};
+    while (inflight.size() > 0) begin
+      j = inflight.pop_front();
+      sb.disallow(j);
+      if (j.rule != null) axi.remove_rule(j.rule);
+      axi.drop_attr(j.id);
+      js.push_back(j);
+    end
+  endfunction
 
   // Places the agent rules of the errors injected in the descriptor read or the completion
   // write of a job about to be submitted.

@@ -172,6 +172,8 @@ class jice_scoreboard extends jice_axi_write_obs;
     int unsigned n;
     bit ok_cpl;
     string pmsg;
+    string not_cmp;
+    string first_msg;
     n_checked++;
     j.matched = -1;
     first_why = "";
@@ -191,19 +193,24 @@ class jice_scoreboard extends jice_axi_write_obs;
     end
     if (j.matched < 0) begin
       n_bad++;
+      // String literals as operands of ?: are padded to one width in Verilator: assign them.
+      not_cmp = "";
+      if (!cpl_reliable) not_cmp = "(not compared) ";
+      first_msg = "";
+      if (first_msgs.size() > 0) first_msg = {" ", first_msgs[0]};
       jice_tb_log::error($sformatf(
                          {
-                           "%s: completion %s status %s phase %s bytes %0d; %0d candidate(s), ",
+                           "%s: completion %sstatus %s phase %s bytes %0d; %0d candidate(s), ",
                            "none matches:%s%s"
                          },
                          j.describe(),
-                         cpl_reliable ? "" : "(not compared)",
+                         not_cmp,
                          got.status.name(),
                          got.err_phase.name(),
                          got.bytes_written,
                          j.refs.size(),
                          first_why,
-                         (first_msgs.size() > 0) ? {" ", first_msgs[0]} : ""
+                         first_msg
                          ));
       foreach (first_msgs[k]) if (k > 0 && k < 4) jice_tb_log::info({"  ", first_msgs[k]});
       if (j.refs.size() > 0) begin

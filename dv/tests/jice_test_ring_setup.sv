@@ -1,20 +1,27 @@
 // jice_test_ring_setup: rings moved and resized by the ring setup of the specification
 //                       ("Registers", per-queue registers; "Formats", completion record).
 // Function: queue 0 runs jobs on its first rings, is set up again as the procedure and the
-//           shipped driver do it (ENABLE cleared, IDLE, ring registers written, DR_PROD :=
-//           DR_CONS, CR_CONS := CR_PROD, ENABLE) and runs more jobs. Cases: A descriptor ring
-//           shrunk below DR_CONS; B completion ring shrunk below CR_PROD; C both moved after
-//           an odd number of completion ring laps; D both grown in place, the new completion
-//           ring then wrapping; E both moved and resized together. The last queue runs random
-//           jobs throughout. A model of the ring rules (fetching resumes at DR_CONS mod
-//           2^DR_SIZE, the next record at CR_PROD mod 2^CR_SIZE with PHASE 1 in a changed
-//           completion ring, PHASE flipping on each wrap) predicts every descriptor read and
-//           completion write of every queue, compared with the memory agent's AR and write
-//           burst log; no burst may fall outside every ring and job buffer; Q_JOBS counts
-//           exactly the completions (a ring setup adds none); the scoreboard checks every
-//           job. Guard space that is never allocated follows each ring of queue 0, so that
-//           an access past a ring's end is seen as one. A core reset separates the cases;
-//           +CASES=<letters> runs some of them (default ABCDE).
+//           shipped driver do it (ENABLE cleared, IDLE, ring registers written, DR_CONS and
+//           CR_PROD read, a written completion ring prepared with PHASE 1 below CR_PROD,
+//           DR_PROD := DR_CONS, CR_CONS := CR_PROD, ENABLE) and runs more jobs. Cases: A
+//           descriptor ring shrunk below DR_CONS; B completion ring shrunk below CR_PROD; C
+//           both moved after an odd number of completion ring laps; D both grown in place,
+//           the new completion ring then wrapping; E both moved and resized together; F both
+//           written again with the base and size they hold, the completion ring on its second
+//           lap; G descriptor ring shrunk in place while it holds prefetched descriptors (the
+//           queue stopped, then disabled, with jobs posted and fetched, not dispatched). The
+//           last queue runs random jobs throughout. A model of the ring rules (a written
+//           descriptor ring is fetched from DR_CONS mod 2^DR_SIZE, a written completion ring
+//           written from CR_PROD mod 2^CR_SIZE with PHASE 1, PHASE flipping on each wrap)
+//           predicts every descriptor read and completion write of every queue, compared
+//           with the memory agent's AR and write burst log; no burst may fall outside every
+//           ring and job buffer, nor touch a buffer of a dropped job; after the ring setup
+//           Q_DR_CONS and Q_CR_PROD read exactly their values before it modulo the new sizes
+//           (unchanged for a ring not written); Q_JOBS counts exactly the completions (a
+//           ring setup adds none); the scoreboard checks every job. Guard space that is never
+//           allocated follows each ring of queue 0, so that an access past a ring's end is
+//           seen as one. A core reset separates the cases; +CASES=<letters> runs some of them
+//           (default ABCDEFG).
 class jice_test_ring_setup extends jice_test_base;
 
   localparam int unsigned DR_GUARD = 64 * 65536;  // every 16-bit index past the ring base
@@ -30,9 +37,9 @@ class jice_test_ring_setup extends jice_test_base;
   int unsigned     m_cr_log2 [8];
   int unsigned     m_cr_idx  [8];
   bit              m_cr_phase[8];
-  longint unsigned exp_dr    [8]                                         [$];
-  longint unsigned exp_cr    [8]                                         [$];
-  bit              exp_ph    [8]                                         [$];
+  longint unsigned exp_dr    [8]                                                            [$];
+  longint unsigned exp_cr    [8]                                                            [$];
+  bit              exp_ph    [8]                                                            [$];
   int unsigned     n_cpl     [8];  // jobs of the case per queue (Q_JOBS)
   // Ring windows of the case (ring and guard), newest last.
   longint unsigned win_lo    [$];
@@ -41,6 +48,7 @@ class jice_test_ring_setup extends jice_test_base;
   bit              win_cpl   [$];
   int unsigned     win_log2  [$];
   jice_job         jobs      [$];
+  jice_job         dropped   [$];  // posted, fetched and dropped by the ring setup (case G)
   int unsigned     bg_q;
   bit              gen_stop;
   bit              bg_busy;
@@ -144,11 +152,23 @@ class jice_test_ring_setup extends jice_test_base;
     return s;
   endfunction
 
-  function void post(int unsigned q, string label);
+  // A job posted and fetched that the ring setup drops: its descriptor read, no completion.
+  function void model_fetch_only(int unsigned q);
+    exp_dr[q].push_back(m_dr_base[q] + 64'(64 * m_dr_idx[q]));
+    m_dr_idx[q] = (m_dr_idx[q] + 1) % (1 << m_dr_log2[q]);
+  endfunction
+
+  // A job on queue q; fetch_only: one that is fetched and then dropped by the ring setup.
+  function void post(int unsigned q, string label, bit fetch_only = 1'b0);
     jice_job j;
     j = env.build_submit(short_spec(q, label));
-    jobs.push_back(j);
-    model_post(q);
+    if (fetch_only) begin
+      dropped.push_back(j);
+      model_fetch_only(q);
+    end else begin
+      jobs.push_back(j);
+      model_post(q);
+    end
   endfunction
 
   // Random jobs on the last queue until gen_stop, at most six outstanding.
@@ -215,13 +235,18 @@ class jice_test_ring_setup extends jice_test_base;
     return -1;
   endfunction
 
-  function bit in_jobs(longint unsigned lo, longint unsigned hi);
-    foreach (jobs[j]) begin
-      foreach (jobs[j].alloc_lo[k]) begin
-        if (lo <= jobs[j].alloc_hi[k] && hi >= jobs[j].alloc_lo[k]) return 1'b1;
+  // The job whose buffers (data, IV, SG lists) overlap lo..hi, null none.
+  function jice_job job_at(jice_job js[$], longint unsigned lo, longint unsigned hi);
+    foreach (js[j]) begin
+      foreach (js[j].alloc_lo[k]) begin
+        if (lo <= js[j].alloc_hi[k] && hi >= js[j].alloc_lo[k]) return js[j];
       end
     end
-    return 1'b0;
+    return null;
+  endfunction
+
+  function bit in_jobs(longint unsigned lo, longint unsigned hi);
+    return job_at(jobs, lo, hi) != null;
   endfunction
 
   // An address as a ring entry, for messages.
@@ -285,6 +310,7 @@ class jice_test_ring_setup extends jice_test_base;
     bit              got_ph[8][$];
     int unsigned     n_out;
     jice_axi_burst   b;
+    jice_job         dj;
     longint unsigned lo;
     longint unsigned hi;
     int              w;
@@ -294,12 +320,20 @@ class jice_test_ring_setup extends jice_test_base;
       lo = b.beat_addr(0);
       hi = b.last_addr();
       w  = find_win(lo, hi, 1'b0);
+      dj = job_at(dropped, lo, hi);
       if (w >= 0) begin
         if ((lo - win_lo[w]) % 64 != 0 || (hi - lo + 1) % 64 != 0) begin
           jice_tb_log::error(
               $sformatf("case %s: descriptor read %s not of whole ring entries", c, b.describe()));
         end
         for (longint unsigned a = lo; a + 63 <= hi; a += 64) got_dr[win_q[w]].push_back(a);
+      end else if (dj != null) begin
+        jice_tb_log::error($sformatf(
+                           "case %s: %s reads a buffer of %s, dropped by the ring setup",
+                           c,
+                           b.describe(),
+                           dj.describe()
+                           ));
       end else if (!in_jobs(lo, hi)) begin
         n_out++;
         if (n_out <= 6)
@@ -330,7 +364,8 @@ class jice_test_ring_setup extends jice_test_base;
         end
       end
       if (hi < lo) continue;
-      w = find_win(lo, hi, 1'b1);
+      w  = find_win(lo, hi, 1'b1);
+      dj = job_at(dropped, lo, hi);
       if (w >= 0) begin
         foreach (cnt[s]) begin
           if (cnt[s] != 16) begin
@@ -347,6 +382,13 @@ class jice_test_ring_setup extends jice_test_base;
           got_cr[win_q[w]].push_back(s);
           got_ph[win_q[w]].push_back(rec[s][11][7]);
         end
+      end else if (dj != null) begin
+        jice_tb_log::error($sformatf(
+                           "case %s: %s writes a buffer of %s, dropped by the ring setup",
+                           c,
+                           b.describe(),
+                           dj.describe()
+                           ));
       end else if (!in_jobs(lo, hi)) begin
         n_out++;
         if (n_out <= 6)
@@ -396,6 +438,7 @@ class jice_test_ring_setup extends jice_test_base;
     win_cpl = {};
     win_log2 = {};
     jobs = {};
+    dropped = {};
     model_start(0, dr_hi, cr_hi);
     for (int unsigned k = 1; k < cfg.num_queues; k++) begin
       model_start(k, env.q[k].dr_base + 64'(64 << env.q[k].dr_log2) - 1,
@@ -410,13 +453,85 @@ class jice_test_ring_setup extends jice_test_base;
     env.axi.log_on = 1'b1;
   endtask
 
+  // Case G, before the ring setup: STOP with ENABLE (the queue dispatches nothing and goes on
+  // prefetching: "Queue scheduler", stop), n jobs posted, every one fetched (DR_CONS), none
+  // dispatched; then the queue sequence gives them up (the ring setup drops them).
+  task prefetch_held(string c, int unsigned n, output bit ok);
+    jice_queue_seq          qs;
+    jice_job                js    [$];
+    logic            [31:0] v;
+    longint unsigned        t0;
+    longint unsigned        done0;
+    int unsigned            want;
+    qs = env.q[0];
+    ok = 1'b1;
+    env.regs.wr(env.regs.qaddr(0, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b0));
+    done0 = qs.n_completed;
+    for (int unsigned k = 0; k < n; k++) post(0, "prefetched, dropped", 1'b1);
+    want = m_dr_idx[0];
+    t0   = env.ctl.cycle;
+    do begin
+      repeat (50) @(posedge env.ctl.clk);
+      env.regs.rd(env.regs.qaddr(0, Q_DR_CONS), v);
+    end while (int'(v[15:0]) != want && env.ctl.cycle - t0 < 20_000);
+    if (int'(v[15:0]) != want) begin
+      jice_tb_log::error($sformatf(
+                         "case %s: %0d jobs posted on the stopped queue: Q_DR_CONS %0d, not %0d",
+                         c,
+                         n,
+                         v[15:0],
+                         want
+                         ));
+      ok = 1'b0;
+    end
+    repeat (500) @(posedge env.ctl.clk);
+    env.regs.q_status(0, v);
+    if (v[QSTAT_INFLIGHT_LSB+:6] != 0 || qs.n_completed != done0) begin
+      jice_tb_log::error($sformatf(
+                         "case %s: stopped queue with %0d jobs in flight, %0d completed",
+                         c,
+                         v[QSTAT_INFLIGHT_LSB+:6],
+                         qs.n_completed - done0
+                         ));
+      ok = 1'b0;
+    end
+    qs.quiesce();
+    qs.abandon(js);
+    if (js.size() != n) begin
+      jice_tb_log::error(
+          $sformatf("case %s: %0d jobs given up in the old ring, %0d posted", c, js.size(), n));
+      ok = 1'b0;
+    end
+    jice_tb_log::info($sformatf("case %s: %0d descriptors fetched and held, DR_CONS %0d", c, n, want
+                      ));
+  endtask
+
+  // The completion ring as the queue sequence prepared it: PHASE 1 in the entries below the
+  // first entry of the first lap, every other byte zero ("Formats", completion record).
+  function void check_prepared(string c, longint unsigned base, int unsigned log2,
+                               int unsigned first);
+    byte unsigned b;
+    byte unsigned e;
+    for (int unsigned k = 0; k < (16 << log2); k++) begin
+      b = env.mem.read_byte(base + 64'(k));
+      e = ((k % 16) == 11 && (k / 16) < first) ? 8'h80 : 8'h00;
+      if (b != e) begin
+        jice_tb_log::error(
+            $sformatf(
+            "case %s: prepared completion ring at %h: byte %0d %h, not %h", c, base, k, b, e));
+        return;
+      end
+    end
+  endfunction
+
   // One case: n1 jobs on the first rings (log2 dr0, cr0; room for 2^dr_room and 2^cr_room
-  // entries, so that a ring can grow in place), the ring setup (new_dr: descriptor ring to
-  // log2 dr1, in place or at a new base; new_cr likewise), then batches of jobs, each waited
-  // for.
+  // entries, so that a ring can grow in place), n_drop jobs fetched and held (case G), the
+  // ring setup (new_dr: the descriptor ring's registers written, log2 dr1, in place or at a
+  // new base; new_cr likewise), then batches of jobs, each waited for.
   task run_case(string c, int unsigned ci, int unsigned dr0, int unsigned cr0, int unsigned dr_room,
-                int unsigned cr_room, int unsigned n1, bit new_dr, int unsigned dr1, bit new_cr,
-                int unsigned cr1, bit in_place, int unsigned b1, int unsigned b2);
+                int unsigned cr_room, int unsigned n1, int unsigned n_drop, bit new_dr,
+                int unsigned dr1, bit new_cr, int unsigned cr1, bit in_place, int unsigned b1,
+                int unsigned b2);
     longint unsigned        dr_base;
     longint unsigned        dr_hi;
     longint unsigned        cr_base;
@@ -429,6 +544,10 @@ class jice_test_ring_setup extends jice_test_base;
     logic            [31:0] v;
     bit                     ok;
     int unsigned            nreg;
+    int unsigned            dr_cons0;
+    int unsigned            cr_prod0;
+    int unsigned            dr_cons1;
+    int unsigned            cr_prod1;
     string                  what;
     jice_queue_seq          qs;
     int unsigned            batches  [$];
@@ -439,6 +558,7 @@ class jice_test_ring_setup extends jice_test_base;
     env.phase_name = $sformatf("ring setup case %s", c);
     // String operands of ?: are padded to one width in Verilator: build the text by parts.
     what = "";
+    if (n_drop > 0) what = {what, $sformatf(", %0d more fetched and held", n_drop)};
     if (new_dr) what = {what, $sformatf(", descriptor ring to %0d entries", 1 << dr1)};
     if (new_cr) what = {what, $sformatf(", completion ring to %0d entries", 1 << cr1)};
     if (in_place) what = {what, ", in place"};
@@ -464,10 +584,25 @@ class jice_test_ring_setup extends jice_test_base;
     wait_queue(0, $sformatf("case %s, first rings", c), ok);
     if (ok) begin
       check_jobs_reg(0, $sformatf("case %s, before the ring setup", c));
-      env.regs.rd_check(env.regs.qaddr(0, Q_DR_CONS), 32'(m_dr_idx[0]), 32'hFFFF, $sformatf(
-                        "case %s, before the ring setup: Q_DR_CONS", c));
-      env.regs.rd_check(env.regs.qaddr(0, Q_CR_PROD), 32'(m_cr_idx[0]), 32'hFFFF, $sformatf(
-                        "case %s, before the ring setup: Q_CR_PROD", c));
+      if (n_drop > 0) prefetch_held(c, n_drop, ok);
+    end
+    if (ok) begin
+      env.regs.rd(env.regs.qaddr(0, Q_DR_CONS), v);
+      dr_cons0 = int'(v[15:0]);
+      if (dr_cons0 != m_dr_idx[0]) begin
+        jice_tb_log::error(
+            $sformatf(
+            "case %s, before the ring setup: Q_DR_CONS %0d, the model %0d", c, dr_cons0, m_dr_idx[0]
+            ));
+      end
+      env.regs.rd(env.regs.qaddr(0, Q_CR_PROD), v);
+      cr_prod0 = int'(v[15:0]);
+      if (cr_prod0 != m_cr_idx[0]) begin
+        jice_tb_log::error(
+            $sformatf(
+            "case %s, before the ring setup: Q_CR_PROD %0d, the model %0d", c, cr_prod0, m_cr_idx[0]
+            ));
+      end
       // The ring setup, on the model and on the queue.
       if (in_place) begin
         ndr_base = dr_base;
@@ -480,26 +615,23 @@ class jice_test_ring_setup extends jice_test_base;
       end
       model_setup(0, new_dr, ndr_base, dr1, ndr_hi, new_cr, ncr_base, cr1, ncr_hi);
       qs.ring_setup(new_dr, ndr_base, dr1, new_cr, ncr_base, cr1, ok);
-      // DR_CONS and CR_PROD as software reads them now: the indices carried over, modulo the
-      // new ring sizes.
-      env.regs.rd(env.regs.qaddr(0, Q_DR_CONS), v);
-      if ((int'(v[15:0]) & qs.dr_mask()) != m_dr_idx[0]) begin
+      // "Registers", per-queue registers: a write of a ring's base or size sets DR_CONS to
+      // DR_CONS mod 2^DR_SIZE, CR_PROD to CR_PROD mod 2^CR_SIZE; Q_JOBS does not count it.
+      dr_cons1 = new_dr ? (dr_cons0 % (1 << dr1)) : dr_cons0;
+      cr_prod1 = new_cr ? (cr_prod0 % (1 << cr1)) : cr_prod0;
+      check_jobs_reg(0, $sformatf("case %s, just after the ring setup", c));
+      env.regs.rd_check(env.regs.qaddr(0, Q_DR_CONS), 32'(dr_cons1), 32'hFFFF, $sformatf(
+                        "case %s, after the ring setup: Q_DR_CONS (%0d before it)", c, dr_cons0));
+      env.regs.rd_check(env.regs.qaddr(0, Q_CR_PROD), 32'(cr_prod1), 32'hFFFF, $sformatf(
+                        "case %s, after the ring setup: Q_CR_PROD (%0d before it)", c, cr_prod0));
+      if (dr_cons1 != m_dr_idx[0] || cr_prod1 != m_cr_idx[0]) begin
         jice_tb_log::error($sformatf(
-                           "case %s, after the ring setup: Q_DR_CONS %h, not %0d modulo %0d",
+                           "case %s: register rule gives entries %0d, %0d; the ring model %0d, %0d",
                            c,
-                           v,
+                           dr_cons1,
+                           cr_prod1,
                            m_dr_idx[0],
-                           qs.dr_mask() + 1
-                           ));
-      end
-      env.regs.rd(env.regs.qaddr(0, Q_CR_PROD), v);
-      if ((int'(v[15:0]) & qs.cr_mask()) != m_cr_idx[0]) begin
-        jice_tb_log::error($sformatf(
-                           "case %s, after the ring setup: Q_CR_PROD %h, not %0d modulo %0d",
-                           c,
-                           v,
-                           m_cr_idx[0],
-                           qs.cr_mask() + 1
+                           m_cr_idx[0]
                            ));
       end
       if (qs.prod != m_dr_idx[0] || qs.cr_idx != m_cr_idx[0] || qs.cr_phase != m_cr_phase[0]) begin
@@ -517,6 +649,7 @@ class jice_test_ring_setup extends jice_test_base;
                            m_cr_phase[0]
                            ));
       end
+      if (new_cr) check_prepared(c, ncr_base, cr1, m_cr_idx[0]);
       repeat (200) @(posedge env.ctl.clk);
       check_jobs_reg(0, $sformatf("case %s, after the ring setup (no completion)", c));
     end
@@ -552,7 +685,7 @@ class jice_test_ring_setup extends jice_test_base;
     string cases;
     string c;
     bit    first;
-    if (!$value$plusargs("CASES=%s", cases)) cases = "ABCDE";
+    if (!$value$plusargs("CASES=%s", cases)) cases = "ABCDEFG";
     bg_q  = cfg.num_queues - 1;
     first = 1'b1;
     for (int unsigned i = 0; i < cases.len(); i++) begin
@@ -562,19 +695,27 @@ class jice_test_ring_setup extends jice_test_base;
       case (c)
         // 16-entry rings, 11 jobs; the descriptor ring to 4 entries at a new base: fetching
         // resumes at entry 3; one job, then five more around the small ring.
-        "A": run_case(c, i, 4, 4, 4, 4, 11, 1'b1, 2, 1'b0, 4, 1'b0, 1, 5);
+        "A": run_case(c, i, 4, 4, 4, 4, 11, 0, 1'b1, 2, 1'b0, 4, 1'b0, 1, 5);
         // 16-entry rings, 9 jobs; the completion ring to 4 entries at a new base: the next
         // record at entry 1 with PHASE 1.
-        "B": run_case(c, i, 4, 4, 4, 4, 9, 1'b0, 4, 1'b1, 2, 1'b0, 1, 5);
+        "B": run_case(c, i, 4, 4, 4, 4, 9, 0, 1'b0, 4, 1'b1, 2, 1'b0, 1, 5);
         // A 2-entry completion ring wrapped once (next PHASE 0); new 16- and 4-entry rings:
         // PHASE 1 again, then 0 after the new ring wraps.
-        "C": run_case(c, i, 2, 1, 2, 1, 2, 1'b1, 4, 1'b1, 2, 1'b0, 3, 3);
+        "C": run_case(c, i, 2, 1, 2, 1, 2, 0, 1'b1, 4, 1'b1, 2, 1'b0, 3, 3);
         // 4-entry rings, 6 jobs (completion ring on its second lap); both grown in place to
         // 16 entries; 16 jobs wrap the new completion ring once.
-        "D": run_case(c, i, 2, 2, 4, 4, 6, 1'b1, 4, 1'b1, 4, 1'b1, 16, 0);
+        "D": run_case(c, i, 2, 2, 4, 4, 6, 0, 1'b1, 4, 1'b1, 4, 1'b1, 16, 0);
         // 16-entry descriptor and 8-entry completion rings, 13 jobs; both moved together,
         // the descriptor ring to 4 entries, the completion ring to 32.
-        "E": run_case(c, i, 4, 3, 4, 3, 13, 1'b1, 2, 1'b1, 5, 1'b0, 1, 9);
+        "E": run_case(c, i, 4, 3, 4, 3, 13, 0, 1'b1, 2, 1'b1, 5, 1'b0, 1, 9);
+        // 4-entry descriptor and 2-entry completion rings, 3 jobs (the completion ring on
+        // its second lap, next entry 1 with PHASE 0); both written again with the base and
+        // size they hold: entry 1 with PHASE 1, then around the ring twice more.
+        "F": run_case(c, i, 2, 1, 2, 1, 3, 0, 1'b1, 2, 1'b1, 1, 1'b1, 1, 4);
+        // 16-entry rings, 10 jobs; 3 more fetched and held (DR_CONS 13); the descriptor ring
+        // shrunk in place to 4 entries (the completion ring kept, CR_PROD 10): the held
+        // descriptors are dropped, fetching resumes at entry 1.
+        "G": run_case(c, i, 4, 4, 4, 4, 10, 3, 1'b1, 2, 1'b0, 4, 1'b1, 1, 5);
         default: jice_tb_log::error($sformatf("+CASES: no case %s", c));
       endcase
       if (env.outstanding() > 0 && i + 1 == cases.len()) begin
