@@ -452,8 +452,9 @@ Units
      - ``jice_hs_cdc.dst_drop_c`` (``top_domain_reset`` fails unless its condition occurs)
      - tested
    * - Per-queue ring registers; interrupt status, enables and coalescing by count and
-       timer; a moved descriptor ring drops the descriptors prefetched from the old one;
-       rings moved and resized (indices modulo the new sizes, PHASE, Q_JOBS)
+       timer; a moved or shrunk descriptor ring drops the descriptors prefetched from the
+       old one; rings moved, resized or written again with the values they hold (indices
+       modulo the new sizes, PHASE 1 from CR_PROD, Q_JOBS)
      - ``top_irq``, ``top_regs``, ``top_stale_prefetch``, ``top_ring_setup``
      - none
      - tested

@@ -815,19 +815,31 @@ model, and every test ends with the final checks above.
   undispatched job of the old ring wrote its destination or a completion. Twice, on the first
   and the last queue, with random jobs on the others.
 ``top_ring_setup``
-  Queue 0 runs jobs on its first rings, is set up again by the ring move procedure of
-  "Registers" as the shipped driver does it (ENABLE cleared, IDLE, ring registers written,
-  DR_PROD set to DR_CONS and CR_CONS to CR_PROD, ENABLE) and runs more jobs: A, the
-  descriptor ring shrunk from 16 to 4 entries below DR_CONS (11); B, the completion ring
-  shrunk from 16 to 4 entries below CR_PROD (9); C, new 16- and 4-entry rings after a
-  2-entry completion ring wrapped once; D, 4-entry rings grown in place to 16 entries after
-  the completion ring wrapped, the new ring then wrapping; E, both rings moved and resized
-  together (16 to 4 and 8 to 32 entries). The last queue runs random jobs throughout. The
-  test's model of the ring rules predicts every descriptor read and every completion record
-  (address and PHASE) of every queue, compared with the memory agent's log of AR and write
-  bursts, behind rings followed by unallocated guard space; no burst may fall outside every
-  ring and job buffer; Q_JOBS must count exactly the completions, a ring setup none. A core
-  reset separates the cases; ``+CASES=<letters>`` runs some of them.
+  Queue 0 runs jobs on its first rings, is set up again by the ring setup of "Registers"
+  as the shipped driver does it (ENABLE cleared, IDLE, ring registers written, DR_CONS and
+  CR_PROD read, a written completion ring prepared as "Formats", completion record, says:
+  every entry zero, PHASE 1 in the entries below CR_PROD; DR_PROD set to DR_CONS and CR_CONS
+  to CR_PROD, ENABLE) and runs more jobs: A, the descriptor ring shrunk from 16 to 4 entries
+  below DR_CONS (11); B, the completion ring shrunk from 16 to 4 entries below CR_PROD (9);
+  C, new 16- and 4-entry rings after a 2-entry completion ring wrapped once; D, 4-entry rings
+  grown in place to 16 entries after the completion ring wrapped, the new ring then
+  wrapping; E, both rings moved and resized together (16 to 4 and 8 to 32 entries); F, a
+  4-entry descriptor and a 2-entry completion ring written again with the base and size they
+  hold after three jobs (the completion ring on its second lap, CR_PROD 1): the next record
+  at entry 1 with PHASE 1; G, three jobs posted on the stopped queue after ten, fetched and
+  held (DR_CONS 13), the queue disabled and the descriptor ring shrunk in place to 4
+  entries: the held descriptors are never dispatched (no completion, no read or write of
+  their buffers) and fetching resumes at entry 1. The last queue runs random jobs
+  throughout. The test's model of the ring rules predicts every descriptor read and every
+  completion record (address and PHASE) of every queue, compared with the memory agent's
+  log of AR and write bursts, behind rings followed by unallocated guard space; no burst may
+  fall outside every ring and job buffer. After the ring setup Q_DR_CONS and Q_CR_PROD must
+  read exactly their values before it modulo the new ring sizes (unchanged for a ring whose
+  registers were not written), the prepared ring must be as specified, and Q_JOBS must be
+  unchanged, just after the setup and 200 cycles later; Q_JOBS counts exactly the
+  completions of each case. A core reset separates the cases; ``+CASES=<letters>`` runs
+  some of them (default all seven). Passes in both configurations (``make test
+  TESTS='^top_ring_setup$'``; "What was run", ring setup).
 ``top_domain_reset``
   40 APB resets (``presetn_i`` pulsed for 2..6 APB periods at a random time inside an access:
   a CTX_CMD READ, an ID read, a CTX_SEL write or an unmapped read) while look-aside jobs run:
@@ -1759,6 +1771,24 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   (so the coverage plan's new rows are checked only by the partial runs of
   :doc:`coverage`), ``make lint`` in full (only the format and Verible lint checks of the
   changed bench files), ``make mutants``.
+
+``make test BUILD=<folder> JOBS=3 TESTS='^(top_ring_setup|top_stale_prefetch|top_regs)$'``, ring setup
+  Both configurations, commit 56d6b89 (the scheduler's ring setup of "Registers", the
+  amended completion ring preparation, the bench's ring setup as the driver's): 6 passed,
+  0 failed (``top_ring_setup`` 15.6 s at body-controller, 35.5 s at zonal-gateway). In
+  ``top_ring_setup`` queue 0 had, per case A to G, 17, 15, 8, 22, 23, 8 and 19 descriptor
+  reads and 17, 15, 8, 22, 23, 8 and 16 completion records as the ring model predicts, in
+  both configurations (G: 3 descriptors fetched and held, DR_CONS 13, none dispatched), and
+  the last queue's reads and records likewise. Planted faults, both in one copy of the tree
+  (the product unchanged), body-controller: the register file's completion ring pulse only
+  for a written value that differs from the one held: case F fails (the record after the
+  setup at entry 1 with PHASE 0, the poll for PHASE 1 times out); the held descriptors not
+  dropped at a descriptor ring write (``jice_sched_pf`` buffer occupancy, its
+  ``a_ring_move_drop`` assertion removed in the copy): case G fails (the three held
+  descriptors dispatched: reads of their buffers, writes of their destinations, Q_JOBS 13
+  against 10, the new ring's records carrying their cookies); cases A to E passed in that
+  copy. ``make lint CONFIG=body-controller``: passed. Not run for this section: the rest of
+  the suite, ``make coverage``, ``make mutants``, ``make lint`` at zonal-gateway.
 
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit

@@ -217,6 +217,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | inline XPN frames protected by scapy, both directions, AES-128/256 (and 192 at zonal-gateway) | bit-exact egress, ICV and status | 140 vectors at zonal-gateway, 96 at body-controller, 0 mismatches; every passing frame also round-tripped | `make test TESTS='^top_il_xpn$'` |
 | receive next-PN raise against back-to-back receive frames, 32-bit and XPN contexts | every verdict and the final RX_PN as the model predicts | 704 frames at body-controller, 0 mismatches (OK 538, AUTH_FAIL 51, REPLAY 115, 120 random rounds and directed cases); passes at zonal-gateway | `make test TESTS='^top_il_pn_raise$'` |
 | key import of a 256-bit key under an AES-256 KEK (KW, 24 unwrap steps), first step's AES acceptance to the end of the install | <= 1,570 cycles (the specification's budget, "Chain unit and return path", "Import time at zonal-gateway") | 1,558 cycles; unwrap step round trip 61 cycles (AES latency 57 + 4) | `make test TESTS='^top_perf_import$' CONFIG=zonal-gateway` |
+| ring setup by the procedure of "Registers": rings shrunk below their indices, grown, moved at an odd lap count, written again with the values they hold, a descriptor ring shrunk while it holds prefetched descriptors | every descriptor read, completion record and PHASE as the ring rules predict; DR_CONS, CR_PROD and Q_JOBS exact; held descriptors never dispatched | passes in both configurations, 7 cases (commit 56d6b89) | `make test TESTS='^top_ring_setup$'` |
 | unrolled AES, mixed key sizes and bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles | `make test TESTS='^aes_random$' CONFIG=zonal-gateway` |
 | unrolled AES inverse cipher, random direction, key size and key, bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles; 1,000 inverse per key size in 1,000 cycles | `make test TESTS='^aes_random_inv$' CONFIG=zonal-gateway` |
 | iterative AES inverse cipher (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 inverse blocks in 604 cycles, 4 in <= 40; AES-256 844 cycles, 4 in <= 56 | `make test TESTS='^aes_random_inv$' CONFIG=body-controller` |
@@ -284,13 +285,6 @@ a reason each.
   by no test at body-controller and is not in the coverage plan; every other CMAC cover
   point is required. `top_cmac_rekey` cannot see dispatch, so a job queued before an
   install and read after its acceptance may use either key in that test.
-- **Ring setup keeps the old ring's indices and PHASE (failing test `top_ring_setup`, both
-  configurations, listed in `dv/tests/known_failures.txt`):** after a ring move or resize by
-  the procedure of "Registers", the descriptor fetch resumes at the unreduced DR_CONS (a
-  descriptor ring shrunk below it is read past its end, and the scheduler's assertion
-  `a_req_no_wrap` fires), the next record goes to the unreduced CR_PROD (past the end of a
-  completion ring shrunk below it), and a new completion ring set up after an odd number of
-  laps gets PHASE 0 on its first lap, so software polling for PHASE 1 waits for ever.
 - **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
   `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb) and for `jice_regs`
   (11,706 cells, setup +910.7 / +1,136.9 ps, hold +102.9 / +46.6 ps) and `jice_wdma` (21,124
