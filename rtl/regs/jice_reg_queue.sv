@@ -72,8 +72,8 @@ module jice_reg_queue (
       coal_timer_q <= '0;
     end else begin
       // Ring write pulses, with the written value: every accepted write starts the ring
-      // anew, also one of the value it already holds (the driver's ring setup zeroes the
-      // completion ring and expects PHASE 1 whatever the old ring's lap count).
+      // anew, also one of the value it already holds (the driver's ring setup prepares the
+      // completion ring for a first lap, PHASE 1, whatever the old ring's lap count).
       cfg_q.dr_ring_wr <= dr_ring_we;
       cfg_q.cr_ring_wr <= cr_ring_we;
       if (we_i) begin
