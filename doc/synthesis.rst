@@ -564,6 +564,25 @@ layout's hold repair (after the clock tree) has to mend such paths; no layout wa
 clocks); its canonical SDC (``1_synth.sdc``) times ``rst_ni`` (minimum 36 ps, maximum 600
 ps) and false-paths only ``presetn_i``.
 
+Units with the ring-setup and small-job changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=<unit> CONFIG=<config> BUILD=<folder>`` on commit ``95edf7b`` (the
+scheduler's ring restart and paced prefetch, the register file's ring write pulses, the read
+DMA's one-burst short extents), one after the other, with the parameters of ``jice_top``.
+Setup met in all five (TNS 0, no failing or unconstrained endpoint); hold as above, ideal
+clocks at the fast corner:
+
+===============  ===============  =======  ===========  =========  =====================
+Unit             Configuration    Cells    Area (um2)   Setup WNS  Hold WNS (in / out)
+===============  ===============  =======  ===========  =========  =====================
+``jice_regs``    body-controller  9,362    1,345.3      +988.4     -2.8 (+23.4 / -1.2)
+``jice_sched``   body-controller  51,940   7,891.4      +748.5     -2.9 (+23.4 / -2.9)
+``jice_sched``   zonal-gateway    64,887   10,768.8     +365.3     -10.8 (-10.8 / -2.9)
+``jice_rdma``    body-controller  69,559   10,818.0     +768.8     -2.9 (+28.9 / -2.9)
+``jice_rdma``    zonal-gateway    112,925  18,194.7     +574.8     -2.9 (+24.2 / -2.9)
+===============  ===============  =======  ===========  =========  =====================
+
 Cipher datapath units at zonal-gateway
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -203,9 +203,9 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | `make ci`, both configurations | pass, about half an hour | 399 passed, 0 failed (lint 6, elab 2, formal 7, tests 133, coverage 221, mutants 30); 29 min 48 s on a clean clone with an empty HOME (release commit fcb057d, other release checks beside it) | `.ci/run` (calls `make ci`) |
 | `.ci/run` (`make ci`) with key import built, both configurations | pass | 538 passed, 0 failed (lint 6, elab 2, formal 39, tests 173, coverage 288, mutants 30); about 58 minutes on a clean clone with an empty HOME, beside a layout run (commit 7c60eba) | `.ci/run` |
 | AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 (release commit fcb057d); 0.979 with CMAC and XTS built and the memory model's in-order read setting | `make test TESTS='^top_perf_la_4k$'` |
-| 64-byte jobs, 16-byte AAD, new key each job, eight queues, equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.36 in the worst of four rounds of 320 jobs (9.15 to 9.36), memory with the first R beat 50 cycles after the AR and B 4 cycles after the last W beat (earlier form of the test, 384 jobs, R beat at 51 cycles, random B: 9.65 on release commit fcb057d, 9.85 with key import built, 9.44 with CMAC and XTS built) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
-| the same with 16- and 256-byte aligned buffers | <= 10 cycles/completion | not met with 16-byte aligned buffers: 10.24 (10.10 to 10.24); 9.24 with 256-byte aligned (listed in `dv/tests/known_failures.txt`) | `make test TESTS='^top_perf_la_64b_w4_a(16|256)$' CONFIG=zonal-gateway` |
-| the same at equal WRR weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-, 16- and 256-byte aligned buffers | <= 10 cycles/completion | not met: 10.11 (9.85 to 10.11), 11.00 (10.67 to 11.00), 10.06 (9.79 to 10.06); listed in `dv/tests/known_failures.txt` | `make test TESTS='^top_perf_la_64b_w1_a(64|16|256)$' CONFIG=zonal-gateway` |
+| 64-byte jobs, 16-byte AAD, new key each job, eight queues, equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.38 in the worst of four rounds of 320 jobs (9.21 to 9.38; commit 95edf7b), memory with the first R beat 50 cycles after the AR and B 4 cycles after the last W beat (earlier form of the test, 384 jobs, R beat at 51 cycles, random B: 9.65 on release commit fcb057d, 9.85 with key import built, 9.44 with CMAC and XTS built) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
+| the same with 16- and 256-byte aligned buffers | <= 10 cycles/completion | 9.44 (9.20 to 9.44) and 9.32 (9.29 to 9.32), commit 95edf7b (10.24 and 9.24 before the paced descriptor prefetch and the one-burst short extents) | `make test TESTS='^top_perf_la_64b_w4_a(16|256)$' CONFIG=zonal-gateway` |
+| the same at equal WRR weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-, 16- and 256-byte aligned buffers | <= 10 cycles/completion | 9.78 (9.45 to 9.78), 9.84 (9.57 to 9.84), 9.80 (9.40 to 9.80), commit 95edf7b (before the same change: 10.11, 11.00, 10.06) | `make test TESTS='^top_perf_la_64b_w1_a(64|16|256)$' CONFIG=zonal-gateway` |
 | AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 7.10 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
 | the same with 64-byte messages | <= 20 cycles/completion | 15.82 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
 | one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
@@ -268,17 +268,18 @@ a reason each.
   (synthesis page; `jice_fmt` at zonal-gateway with the chain unit, CMAC and XTS: 171,763
   cells, worst setup slack +217.7 ps, register to register +655.7 ps); the route stage was
   not synthesized with XTS.
-- **64-byte jobs miss one per 10 cycles at equal WRR weights of 1 and with 16-byte aligned
-  buffers:** `top_perf_la_64b_w1_a64`, `_w1_a16`, `_w1_a256` and `_w4_a16` fail (worst of
-  four rounds of 320 jobs: 10.11, 11.00, 10.06 and 10.24 cycles per completion against 10;
-  listed in `dv/tests/known_failures.txt`); weights of 4 with 64- and 256-byte aligned
-  buffers meet it (9.36, 9.24). The figures move by about 0.15 from round to round.
+- **64-byte jobs, small margin at equal WRR weights of 1:** the six cases of
+  `top_perf_la_64b*` meet one completion per 10 cycles, the weight-1 cases with a worst
+  round of 9.78 to 9.84 (9.90 on another seed, not a suite entry); the figures move by about
+  0.15 from round to round and by about 0.3 per cycle of memory latency. The descriptor
+  prefetch's pacing (`PF_PACE` = 24 cycles after each descriptor request in
+  `jice_sched_pf.sv`) is a constant chosen by these measurements at zonal-gateway (20 missed
+  the target on one seed at weights of 1, 28 slowed the weight-4 cases); it is not a
+  parameter and was not measured at body-controller, which has no small-job target.
 - **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the CMAC page's known
   limitations hold (a job waiting for a free chain holds the look-aside token generator;
   the jobs of a queue behind a long CMAC job complete after it). With CMAC and XTS built
-  the 64-byte GCM target's margin is small at weights of 4 with 64-byte aligned buffers:
-  `top_perf_la_64b` measures 9.36 cycles per completion in the worst of four rounds against
-  10 (the other cases: the known issue above).
+  the 64-byte GCM target's margin is small (the known issue above).
   `make accept` at zonal-gateway passed with 2,500 CMAC and 2,500 XTS jobs beside the
   10,000 GCM jobs (Measured results); at body-controller (2,500 CMAC jobs on the iterative AES) the run was
   stopped unfinished after about an hour to leave the host to the CI: not run to
