@@ -464,6 +464,17 @@ a reason each.
   lower value entered as a new entry; a fault that makes a snoop of the check stage miss a
   raise (planted in a copy) lowered the final next PN with no RTL assertion firing, and was
   caught only by `top_il_pn_raise_snoop`'s comparison with the model.
+- **Ring setup, gaps:** `top_ring_setup` runs the bench's copy of the driver's ring setup,
+  not `sw/jice_drv.c` (compiled by `make lint`, not run); the driver reads Q_STATUS.IDLE once
+  after clearing ENABLE and returns `JICE_EBUSY` instead of waiting for it; a descriptor ring
+  shrunk while descriptors not yet fetched are posted is not tested (case G covers fetched,
+  undispatched ones). A queue whose STOP is cleared while its flush runs may dispatch again
+  before FLUSH reads 0; jobs dispatched then are not aborted and keep the flush open until
+  they complete (the registers page says only that the flush runs to its end).
+- **Coverage exclusion at body-controller is line-wide:** the exclusion of the H-power unit's
+  `HS_DONE` arm of `HS_HWAIT` (`rtl/ctx/jice_ctx_hpow.sv` line 135, `config=body-controller`
+  in `dv/coverage/exclusions.txt`) removes every branch point of that line there, also the
+  three that body-controller reaches; the row format selects lines, not arms.
 - **Repeated logic in the read DMA:** the chain path's realigner (`jice_rdma_cfld.sv`)
   repeats the rotate-and-merge datapath of the field realigner (`jice_rdma_fld.sv`) instead
   of sharing one module; `jice_rdma_creq.sv` repeats parts of the burst splitter
