@@ -288,13 +288,15 @@ class jice_test_il_base extends jice_test_key_base;
   endtask
 
   // TVALID of the egress and TREADY of the ingress low while rst_ni is low ("Errors and
-  // special frames": reset), from the first cycle of the reset; runs while watch_on.
+  // special frames": reset), from the first cycle of the reset; runs while watch_on. The
+  // bench drives rst_ni at a falling edge, so the check samples at the rising edges: at the
+  // falling edge that asserts it, the design's outputs may not yet have been evaluated.
   task reset_watch();
     int unsigned n;
     watch_on = 1'b1;
     n = 0;
     while (watch_on) begin
-      @(negedge env.ctl.clk);
+      @(posedge env.ctl.clk);
       if (env.ctl.rst_n !== 1'b0) continue;
       n++;
       if (env.axis_s.vif.tvalid !== 1'b0 || env.axis_m.vif.tready !== 1'b0) begin

@@ -202,17 +202,17 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 |---|---|---|---|
 | `make ci`, both configurations | pass, about half an hour | 399 passed, 0 failed (lint 6, elab 2, formal 7, tests 133, coverage 221, mutants 30); 29 min 48 s on a clean clone with an empty HOME (release commit fcb057d, other release checks beside it) | `.ci/run` (calls `make ci`) |
 | `.ci/run` (`make ci`) with key import built, both configurations | pass | 538 passed, 0 failed (lint 6, elab 2, formal 39, tests 173, coverage 288, mutants 30); about 58 minutes on a clean clone with an empty HOME, beside a layout run (commit 7c60eba) | `.ci/run` |
-| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 (release commit fcb057d); 0.979 with CMAC and XTS built and the memory model's in-order read setting | `make test TESTS='^top_perf_la_4k$'` |
+| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 (release commit fcb057d); 0.979 with CMAC and XTS built and the memory model's in-order read setting (also on commit cde9766) | `make test TESTS='^top_perf_la_4k$'` |
 | 64-byte jobs, 16-byte AAD, new key each job, eight queues, equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.38 in the worst of four rounds of 320 jobs (9.21 to 9.38; commit 95edf7b), memory with the first R beat 50 cycles after the AR and B 4 cycles after the last W beat (earlier form of the test, 384 jobs, R beat at 51 cycles, random B: 9.65 on release commit fcb057d, 9.85 with key import built, 9.44 with CMAC and XTS built) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
 | the same with 16- and 256-byte aligned buffers | <= 10 cycles/completion | 9.44 (9.20 to 9.44) and 9.32 (9.29 to 9.32), commit 95edf7b (10.24 and 9.24 before the paced descriptor prefetch and the one-burst short extents) | `make test TESTS='^top_perf_la_64b_w4_a(16|256)$' CONFIG=zonal-gateway` |
 | the same at equal WRR weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-, 16- and 256-byte aligned buffers | <= 10 cycles/completion | 9.78 (9.45 to 9.78), 9.84 (9.57 to 9.84), 9.80 (9.40 to 9.80), commit 95edf7b (before the same change: 10.11, 11.00, 10.06) | `make test TESTS='^top_perf_la_64b_w1_a(64|16|256)$' CONFIG=zonal-gateway` |
-| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 7.10 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
-| the same with 64-byte messages | <= 20 cycles/completion | 15.82 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
-| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
-| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,101 against 15,765 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
-| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.70 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
-| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.959 / 0.959 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc|dec)$'` |
-| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | 61 / 61 cycles added (4,096 bytes 459, 4,095 bytes 520 cycles) | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
+| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 6.98 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
+| the same with 64-byte messages | <= 20 cycles/completion | 15.84 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
+| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
+| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,107 against 15,765 cycles; commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
+| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.77 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
+| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.960 / 0.960 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc|dec)$'` |
+| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | 61 / 61 cycles added (4,096 bytes 459, 4,095 bytes 520 cycles; commit 95edf7b, the memory's B 4 cycles after the last W beat; 59 / 69 with the earlier memory's random B latency) | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
 | inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | ICV after the last payload beat | <= 16 cycles | 7 (64-byte frames), 9 (1,518-byte frames) | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | inline 64-byte frames / 1,518-byte frames | one per 13 cycles / >= 0.92 egress beats per cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
