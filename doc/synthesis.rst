@@ -711,8 +711,32 @@ hand mapping in ``syn/synth.sh``. For the units laid out (``jice_aes``, ``jice_t
 ``jice_route``, ``jice_outseq``, ``jice_regs``, ``jice_wdma``) that mapping gave the values
 of ``jice_top`` of their commits; it left ``jice_sched``, ``jice_ctx`` and ``jice_fmt``
 without CMAC and XTS (and, at body-controller, ``jice_sched`` with all three key sizes and
-``jice_fmt`` with 16 chains), none of which was laid out to the end. No layout has been
-run with the current flow.
+``jice_fmt`` with 16 chains), none of which was laid out to the end.
+
+With the current flow: ``make pnr CONFIG=body-controller UNIT="jice_regs jice_route"`` on a
+copy of commit ``33cbd8f``, one unit after the other. A first run on commit ``d13b10d``,
+with the port delays counted from the edge at the clock pin and a hold margin of 50 ps,
+stopped in ``jice_regs``'s clock-tree step (``RSZ-0060``, the hold repair's buffer limit
+reached after 2,479 buffers on port paths short by up to 108 ps: the whole insertion
+delay), and ``jice_route`` at pin placement (``PPL-0024``); ``33cbd8f`` gives the port
+delays their reference flop, the margin of 20 ps and ``jice_route`` the pin-limited core.
+Both units then passed every check of ``syn/pnr.sh`` (no DRC violation, every net routed,
+every port delayed and every register clocked):
+
+==========  ======  ==========  ======  ========  =====  ========  =======
+Unit        Cells   Area (um2)  Corner  Setup     Hold   Recovery  Removal
+==========  ======  ==========  ======  ========  =====  ========  =======
+jice_regs   11,856  1,555       WC      +585.6    +21.2  +903.1    +46.5
+jice_regs                       BC      +968.1    +16.6  +1,141.9  +37.7
+jice_route  4,572   584         WC      +633.2    +31.9  +1,359.1  +31.9
+jice_route                      BC      +1,042.9  +16.7  +1,383.5  +30.5
+==========  ======  ==========  ======  ========  =====  ========  =======
+
+Slacks in ps. ``jice_regs``: the worst hold path at the ports is an input straight into a
+status register (``q_stat_i`` to ``stat_q``, +21.2 / +23.2 ps), the worst removal the core
+reset into a register of the receive next-PN raise. ``jice_route``: 25% utilization on its
+pin-limited core. The RTL of both units on ``33cbd8f`` is that of the landing commit apart
+from one comment in ``jice_reg_queue.sv``.
 
 ``make pnr CONFIG=body-controller UNIT="jice_aes jice_tag jice_route jice_outseq"`` was run
 on a copy of the repository at commit ``8f5bfeb`` (with ``GDS_ALLOW_EMPTY`` and

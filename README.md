@@ -227,7 +227,7 @@ details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle 
 | acceptance: random jobs against the model | 10,000 per configuration, 0 mismatches | 10,000 per configuration with 501 and 518 forged tags, 0 mismatches (release commit fcb057d) | `make accept` |
 | acceptance with CMAC and XTS jobs, zonal-gateway | 10,000 random GCM jobs with at least 2,000 CMAC and 2,000 XTS jobs, 0 mismatches | 15,000 jobs (10,000 GCM on 8 queues, 3 key sizes, 64 IV lengths, 7 tag lengths, 501 forged tags; 2,500 CMAC: 6 key size x direction pairs, 13 MAC lengths, 672 SG sources, 36 empty, 132 failing verifies; 2,500 XTS: both key sizes and directions, 3 unit sizes, 16 residues, 996 multi-unit, 1,364 short last units, 1,140 with SG lists): 0 bad, 0 stray writes, 633 AUTH_FAIL as predicted (1,437 s) | `make accept CONFIG=zonal-gateway JOBS=1` |
 | timing of jice_top, zonal-gateway, slow corner, before placement | no negative slack at 2 ns | 629,047 cells, worst setup slack +328.2 ps (release commit fcb057d) | `make synth CONFIG=zonal-gateway` |
-| layout, body-controller, unit by unit | every unit routed, no DRC, no negative slack | jice_aes, jice_tag, jice_route, jice_outseq pass (commit 8f5bfeb); jice_regs, jice_wdma pass (commit c606481); jice_rdma stopped in detailed routing (out of memory beside other builds); six units not laid out | `make pnr CONFIG=body-controller UNIT=...` |
+| layout, body-controller, unit by unit, with minimum port delays and reset recovery and removal timed | every unit routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC | not met: jice_regs and jice_route pass (commit 33cbd8f; figures in the known issues); the ten other units have no layout under these constraints (earlier layouts of jice_aes, jice_tag, jice_outseq, jice_wdma were made without a real hold check at the ports) | `make pnr CONFIG=body-controller UNIT="jice_regs jice_route"` |
 | netlist from X through reset in Icarus (body-controller) | every control output known | passed (release commit fcb057d) | `make gls` |
 | GCM job test on the netlist in Icarus (body-controller) | passes | passed, 7 jobs with unaligned buffers (release commit fcb057d) | `make gls` |
 | formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 (release commit fcb057d, in `make ci`) | `make formal` |
@@ -289,38 +289,24 @@ a reason each.
   by no test at body-controller and is not in the coverage plan; every other CMAC cover
   point is required. `top_cmac_rekey` cannot see dispatch, so a job queued before an
   install and read after its acceptance may use either key in that test.
-- **Layout not complete:** `make pnr` (body-controller, unit by unit) has passed for
-  `jice_aes`, `jice_tag`, `jice_route` and `jice_outseq` (commit 8f5bfeb) and for `jice_regs`
-  (11,706 cells, setup +910.7 / +1,136.9 ps, hold +102.9 / +46.6 ps) and `jice_wdma` (21,124
-  cells, setup +137.2 / +495.6 ps, hold +99.8 / +46.6 ps) on commit c606481 (slow / fast
-  corner; no DRC violation, every net routed). The layout of `jice_rdma` (58,123 cells) on
-  that commit was killed in detailed routing at 15 GB, out of memory beside the session's
-  other builds, and was not rerun; `jice_sched`, `jice_fmt`, `jice_stream`, `jice_ctx` and
-  `jice_ghash` were not laid out (`jice_sched` was still running at the end). A second
-  run, `make pnr CONFIG=body-controller UNIT="jice_sched jice_fmt jice_ghash jice_ctx"` on a
-  copy of commit f596840, ended without a finished unit: `jice_sched` (50,255 cells) was
-  killed in detailed routing at 17 GB, out of memory beside other builds; `jice_fmt`
-  (12,997 cells, 4,050 pins) stopped at pin placement (PPL-0024: the die edge at 40%
-  utilization is too short for its pins; `syn/config.mk` now gives pin-limited units a core
-  for 20%); `jice_ghash` (67,455 cells) was stopped after its synthesis to free the memory
-  for other checks; `jice_ctx` did not start. A third run, on a copy of the release commit
-  fcb057d, laid out `jice_route`: passed (2,526 cells, setup +804.1 / +1,139.8 ps, hold
-  +103.2 / +50.8 ps, no DRC violation, every net routed); its next unit, `jice_tag`, was
-  stopped in global routing after an hour, when the machine ran out of memory beside
-  other builds. A fourth run on a copy of fcb057d, `make pnr CONFIG=body-controller
-  UNIT="jice_outseq jice_regs jice_fmt jice_wdma"`, laid out `jice_outseq`: passed (14,633
-  cells, setup +403.2 / +619.0 ps, hold +103.9 / +51.5 ps, no DRC violation, every net
-  routed) and `jice_regs`: passed (11,722 cells, area 1,548 um^2, setup +907.0 / +1,136.9
-  ps, hold +101.3 / +44.2 ps, no DRC violation, every net routed); `jice_fmt` was stopped
-  at the start of detailed routing to free the host for the CI run, and `jice_wdma` did not
-  start. A fifth run on a copy of fcb057d, `make pnr CONFIG=body-controller UNIT="jice_fmt
-  jice_wdma jice_tag"`: `jice_fmt` was killed (signal 9, out of memory at 7.1 GB peak) in
-  detailed routing after 44 minutes, beside the session's simulation builds; `jice_wdma` passed (21,084 cells, area 2,994
-  um^2, setup +116.5 / +487.2 ps, hold +99.6 / +48.8 ps, no DRC violation, every net
-  routed); `jice_tag` was still running at the end of the session. `jice_route`,
-  `jice_outseq`, `jice_regs` and `jice_wdma` have layouts of the release commit; the other
-  eight units do not. The release
-  check of the requirement is therefore not met.
+- **Layout not complete:** with the current constraints (a minimum delay at every port,
+  relative to the clock pin of one of the unit's flops; `rst_ni` timed, with recovery and
+  removal checked; every unit built with the parameters `jice_top` gives it: specification,
+  "Synthesis and timing"), `make pnr CONFIG=body-controller UNIT="jice_regs jice_route"` on
+  a copy of commit 33cbd8f passed for both units (slow / fast corner, no DRC violation,
+  every net routed): `jice_regs` 11,856 cells, setup +585.6 / +968.1 ps, hold +21.2 / +16.6
+  ps, recovery +903.1 / +1,141.9 ps, removal +46.5 / +37.7 ps; `jice_route` 4,572 cells,
+  setup +633.2 / +1,042.9 ps, hold +31.9 / +16.7 ps, recovery +1,359.1 / +1,383.5 ps, removal
+  +31.9 / +30.5 ps. Their RTL on that commit is the landing commit's apart from one comment
+  in `jice_reg_queue.sv`. The ten other units have no layout under these constraints: the
+  layouts of `jice_aes`, `jice_tag`, `jice_outseq` and `jice_wdma` on earlier commits were
+  made with the maximum port delay as the minimum (no real hold check at the ports) and
+  `rst_ni` false-pathed, and `jice_sched`, `jice_rdma`, `jice_fmt`, `jice_ctx`, `jice_ghash`
+  and `jice_stream` have never been laid out to the end (runs killed out of memory or
+  stopped; synthesis page, "Layout"). At body-controller the scheduler (51,940 cells after
+  synthesis), the formatter (71,757), the read DMA (69,559) and the context store (94,362)
+  are past the 50,000 cells that need about 18 GB, most of this 23 GB machine. The
+  release check of the requirement is therefore not met.
 - **AES inverse cipher, users and layout:** the key import's unwrap steps and XTS
   decryption are the inverse tokens (CMAC runs the forward cipher); the top-level import
   tests (`top_import`, `top_import_fail`, `top_import_traffic`, `top_import_err`,
