@@ -968,10 +968,9 @@ memory model with a 50-cycle read latency; the test fails when the target is mis
        ``top_perf_la_64b_w4_a16``, ``top_perf_la_64b_w4_a256``, ``top_perf_la_64b_w1_a64``,
        ``top_perf_la_64b_w1_a16``, ``top_perf_la_64b_w1_a256``
      - none
-     - not met at weights of 1 and with 16-byte aligned buffers (worst of four rounds:
-       weights 4: 9.36, 10.24 and 9.24 cycles per completion with 64-, 16- and 256-byte
-       aligned buffers; weights 1: 10.11, 11.00 and 10.06); the four failing entries are in
-       ``dv/tests/known_failures.txt``
+     - tested: met in all six (worst of four rounds on commit ``95edf7b``: weights 4: 9.38,
+       9.44 and 9.32 cycles per completion with 64-, 16- and 256-byte aligned buffers;
+       weights 1: 9.78, 9.84 and 9.80)
    * - Inline encryption, AES-256: at most 72 cycles from the first ingress beat to the
        first egress beat, with the look-aside channel idle and saturating the engine
      - ``top_il_perf``
