@@ -709,8 +709,8 @@ AES-CMAC (descriptor ALG 1; :doc:`formats`, "CMAC descriptor (ALG 1)"; :doc:`uni
 checked at the model against the examples of NIST SP 800-38B, appendix D, and the Python
 cryptography package (:doc:`model`, "CMAC and XTS semantics"), and at the top level by the
 ``top_cmac*`` and ``top_perf_cmac_*`` tests against the model, in the suite's block "CMAC"
-(``top_cmac``, ``top_cmac_err``, ``top_cmac_mix``, ``top_cmac_il`` and ``top_cmac_rekey``
-in both configurations, the performance tests at zonal-gateway), and in the acceptance run
+(``top_cmac``, ``top_cmac_s161``, ``top_cmac_err``, ``top_cmac_mix``, ``top_cmac_pair``,
+``top_cmac_il`` and ``top_cmac_rekey`` in both configurations, the performance tests at zonal-gateway), and in the acceptance run
 (``top_accept_full``, 2,500 CMAC jobs beside the 10,000 GCM jobs; ``top_accept`` in the
 suite with 15). A CMAC test fails, never skips, in a configuration
 with CMAC_EN = 0. ``top_random`` adds CMAC jobs where CMAC_EN is 1 and fails when none was
@@ -759,6 +759,15 @@ checked.
        jobs (one candidate key per job, never a mixture; the key-load port's ordering)
      - ``top_cmac_mix``
      - the CMAC cover points below
+     - tested
+   * - Directed CMAC cases that random traffic reaches only by chance: four one-block
+       generates of one context rung with one doorbell, on every queue and key size (chain
+       results in consecutive cycles); MAC destinations 1, 6 or 11 bytes before a 4 KB
+       boundary for every MAC length longer than that (the MAC write split at the page);
+       the performance tests' memory
+     - ``top_cmac_pair``; ``top_cmac_s161`` (``top_cmac`` on a second seed)
+     - ``jice_wdma_macw.mac_page_c``, ``jice_fmt_chain_cmac.c_gen_wait``
+       (``jice_fmt_chain.c_cm_res_two`` is not reached: README, known issues)
      - tested
    * - CMAC jobs on every queue beside inline frames of GCM contexts (every length class,
        MAC lengths 4, 8, 16 and others, SG sources, failing verifies; jobs and frames

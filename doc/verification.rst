@@ -1235,6 +1235,14 @@ model, and every test ends with the final checks above.
   header kept and the rest zero (the model and the check rule typed into the test), the
   same frame passes under usage GCM (model), bypass frames pass unchanged, and the
   context's CMAC jobs end ``OK``; at least four refused frames must enter while they run.
+``top_cmac_pair``
+  Directed CMAC cases on the performance tests' memory: per round, four one-block (16-byte)
+  generates of one context rung on one queue with one doorbell, for every queue and key size
+  (their chains open, read and finish close together: chain results in consecutive cycles);
+  then generates whose MAC destination starts 1, 6 or 11 bytes before a 4 KB boundary, for
+  every MAC length 4 .. 16 longer than that (the MAC write split at the page). Every job
+  checked by the scoreboard against the model; fails unless every CMAC job was checked.
+  ``top_cmac_s161`` is ``top_cmac`` on another seed.
 ``top_cmac_rekey``
   GCM and CMAC background jobs on every queue throughout. Three rounds of a key-load INSTALL
   of a new CMAC key on a CMAC context with its CMAC jobs queued before it, rung during its

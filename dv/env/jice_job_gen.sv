@@ -432,7 +432,8 @@ class jice_job_gen;
     j.dst_segs = {};
     dst = 0;
     if (s.dir == DIR_ENC) begin
-      dst = alloc.get_buf(s.tag_len, s.align, s.align_exact);
+      if (s.mac_page_ofs != 0) dst = alloc.get(s.tag_len, 4096, s.mac_page_ofs);
+      else dst = alloc.get_buf(s.tag_len, s.align, s.align_exact);
       mem.write_bytes(dst, rand_bytes(s.tag_len));
       j.add_alloc(dst, s.tag_len);
       e.addr = dst;

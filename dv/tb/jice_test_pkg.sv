@@ -77,6 +77,7 @@ package jice_test_pkg;
   `include "jice_test_cmac.sv"
   `include "jice_test_cmac_err.sv"
   `include "jice_test_cmac_mix.sv"
+  `include "jice_test_cmac_pair.sv"
   `include "jice_test_perf_cmac.sv"
   `include "jice_test_cmac_il.sv"
   `include "jice_test_cmac_rekey.sv"
@@ -96,6 +97,11 @@ package jice_test_pkg;
       end
       "cmac_mix": begin
         jice_test_cmac_mix t;
+        t = new(name, env);
+        return t;
+      end
+      "cmac_pair": begin
+        jice_test_cmac_pair t;
         t = new(name, env);
         return t;
       end
