@@ -166,7 +166,46 @@ Software
 
 ``sw/jice_regs.h`` is generated from ``rtl/pkg/jice_reg_pkg.sv`` by ``sw/gen_regs_h.py``;
 ``sw/jice_drv.c`` shows ring setup, descriptor post, completion poll and interrupt
-acknowledge.
+acknowledge. The driver is C99 and also compiles as C++; ``sw/jice_drv.h`` gives its
+functions C linkage.
+
+Register access. Every register access of the driver goes through one read and one write
+function that take the register's byte offset (the ``JICE_REG_*`` and ``JICE_Q_REG``
+values of ``sw/jice_regs.h``). By default they are volatile 32-bit loads and stores at the
+base given to ``jice_init``. A platform whose CPU does not see the registers as memory (a
+bus bridge, or a simulator that drives the APB port of ``jice_top``) compiles the driver
+with ``JICE_REG_HOOKS`` defined and provides the two functions declared in
+``sw/jice_drv.h``::
+
+   uint32_t jice_platform_reg_rd(volatile uint32_t *base, uint32_t off);
+   void jice_platform_reg_wr(volatile uint32_t *base, uint32_t off, uint32_t val);
+
+The driver then makes no register access of its own: ``base`` is the pointer given to
+``jice_init``, passed unchanged and never dereferenced (it may be NULL), and ``off`` the
+byte offset. Each call completes its APB access (PREADY) before it returns, in the order
+of the calls. A C++ platform defines the two functions after including ``sw/jice_drv.h``,
+which declares them with C linkage. Descriptor and completion rings stay normal memory,
+reached through the CPU pointers given to ``jice_ring_setup``; ``JICE_WMB()`` and
+``JICE_RMB()`` order them against the register accesses and may be defined by the
+platform.
+
+Ring setup. ``jice_ring_setup`` follows :doc:`registers`, "Per-queue registers": it clears
+Q_CTRL (ENABLE with it) and waits for Q_STATUS.IDLE, reading Q_STATUS at most
+``JICE_IDLE_POLLS`` times (100000 unless the platform defines it at compile time, at least
+1); it then writes the ring base and size registers, prepares the completion ring as
+:doc:`formats`, "Completion record" says (zeroed, PHASE 1 in the entries below CR_PROD),
+sets DR_PROD to DR_CONS and CR_CONS to CR_PROD, and sets ENABLE with the WRR weight. It
+returns ``JICE_EBUSY``, with the queue disabled and its ring registers unchanged, when IDLE
+does not read 1 within the bound, or at the first Q_STATUS read with FLUSHING set (software
+that flushed the queue first polls ``jice_queue_flush_done`` until ``JICE_OK``). The
+bound counts register reads, not time: at the access time estimated under `Interfaces`_
+(about 9 APB cycles at 100 MHz), 100000 reads take about 9 ms.
+
+The driver waits for nothing else. A flush is polled: ``jice_queue_stop_flush`` starts it
+and returns ``JICE_EBUSY`` while it runs, and ``jice_queue_flush_done`` reads Q_CTRL.FLUSH
+once per call. The context window commands (READ, WRITE, RAISE) need no poll, as their
+CTX_CMD write completes when the command has; ``jice_key_busy`` returns STATUS.KEY_BUSY as
+read.
 
 Next release: algorithms and key import
 ---------------------------------------

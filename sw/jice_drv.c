@@ -4,16 +4,26 @@
 #include "jice_drv.h"
 
 /* ---------------------------------------------------------------------------------------
- * MMIO and byte helpers
+ * Register access and byte helpers
  * ------------------------------------------------------------------------------------- */
+/* The only two places that reach the registers: the platform's hooks with JICE_REG_HOOKS,
+   volatile MMIO otherwise. */
 static uint32_t reg_rd(const struct jice_dev *dev, uint32_t off)
 {
+#ifdef JICE_REG_HOOKS
+  return jice_platform_reg_rd(dev->base, off);
+#else
   return dev->base[off / 4u];
+#endif
 }
 
 static void reg_wr(const struct jice_dev *dev, uint32_t off, uint32_t val)
 {
+#ifdef JICE_REG_HOOKS
+  jice_platform_reg_wr(dev->base, off, val);
+#else
   dev->base[off / 4u] = val;
+#endif
 }
 
 static void put_le(uint8_t *p, uint64_t v, unsigned bytes)
@@ -48,9 +58,14 @@ int jice_init(struct jice_dev *dev, volatile void *base)
   uint32_t cfg1;
   unsigned q;
 
-  if (dev == NULL || base == NULL) {
+  if (dev == NULL) {
     return JICE_EINVAL;
   }
+#ifndef JICE_REG_HOOKS
+  if (base == NULL) {
+    return JICE_EINVAL;
+  }
+#endif
   dev->base = (volatile uint32_t *)base;
   if (reg_rd(dev, JICE_REG_ID) != JICE_ID_VALUE ||
       (reg_rd(dev, JICE_REG_VERSION) >> JICE_VERSION_MAJOR_LSB) != JICE_VERSION_MAJOR) {
@@ -73,6 +88,28 @@ int jice_init(struct jice_dev *dev, volatile void *base)
   return JICE_OK;
 }
 
+/* Clears Q_CTRL (ENABLE with it) and waits for Q_STATUS.IDLE, one Q_STATUS read per poll, at
+   most JICE_IDLE_POLLS reads. Q_STATUS.FLUSHING reads the flush-pending bit that
+   Q_CTRL.FLUSH reads: a flush running gives JICE_EBUSY at once. A disabled queue starts no
+   fetch and takes no job, so IDLE stays 1 once read, until ENABLE is set again. */
+static int queue_disable_wait_idle(struct jice_dev *dev, unsigned q)
+{
+  unsigned long n;
+  uint32_t st;
+
+  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL), 0u);
+  for (n = 0; n < (unsigned long)JICE_IDLE_POLLS; n++) {
+    st = reg_rd(dev, JICE_Q_REG(q, JICE_Q_STATUS));
+    if ((st & (1u << JICE_QSTAT_FLUSHING_BIT)) != 0u) {
+      return JICE_EBUSY;
+    }
+    if ((st & (1u << JICE_QSTAT_IDLE_BIT)) != 0u) {
+      return JICE_OK;
+    }
+  }
+  return JICE_EBUSY;
+}
+
 int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys,
                     unsigned dr_log2, void *cr, uint64_t cr_phys, unsigned cr_log2,
                     unsigned weight)
@@ -88,10 +125,8 @@ int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys
     return JICE_EINVAL;
   }
   /* The engine rejects ring base and size writes (PSLVERR, no effect) unless the queue is
-   * disabled, idle and not flushing: disable it first and give up while jobs remain. */
-  reg_wr(dev, JICE_Q_REG(q, JICE_Q_CTRL), 0u);
-  if ((reg_rd(dev, JICE_Q_REG(q, JICE_Q_STATUS)) & (1u << JICE_QSTAT_IDLE_BIT)) == 0u ||
-      (reg_rd(dev, JICE_Q_REG(q, JICE_Q_CTRL)) & (1u << JICE_QCTRL_FLUSH_BIT)) != 0u) {
+   * disabled, idle and not flushing: disable it and wait for its jobs to end. */
+  if (queue_disable_wait_idle(dev, q) != JICE_OK) {
     return JICE_EBUSY;
   }
   r = &dev->q[q];

@@ -16,7 +16,24 @@
  * Platform hooks (define before including to override):
  *   JICE_WMB()  order normal-memory writes before a following MMIO write (doorbell)
  *   JICE_RMB()  order an MMIO or ring read before following reads of the ring entry
- * The driver takes physical (bus) addresses from the caller and never translates them. */
+ * The driver takes physical (bus) addresses from the caller and never translates them.
+ *
+ * Register access: every register read and write of the driver goes through one read and
+ * one write function given the register's byte offset (the JICE_REG_* and JICE_Q_REG values
+ * of jice_regs.h). Without JICE_REG_HOOKS they are volatile 32-bit loads and stores at the
+ * base given to jice_init. With JICE_REG_HOOKS defined at compile time the driver makes no
+ * MMIO access of its own and calls instead two functions that the platform provides (a bus
+ * bridge, or a simulator that makes each call an APB access):
+ *   uint32_t jice_platform_reg_rd(volatile uint32_t *base, uint32_t off);
+ *   void jice_platform_reg_wr(volatile uint32_t *base, uint32_t off, uint32_t val);
+ * base is the pointer given to jice_init, passed unchanged and never dereferenced by the
+ * driver (NULL is then allowed); off is the byte offset. Each call completes its access
+ * before it returns, in the order of the calls. The rings stay normal memory, reached
+ * through the pointers given to jice_ring_setup. This header gives its functions and the
+ * two hooks C linkage, so a C++ platform defines the hooks after including it.
+ *
+ * JICE_IDLE_POLLS (default 100000; define to override, at least 1): jice_ring_setup reads
+ * Q_STATUS at most this many times while it waits for the disabled queue to become idle. */
 #ifndef JICE_DRV_H
 #define JICE_DRV_H
 
@@ -30,6 +47,23 @@
 #endif
 #ifndef JICE_RMB
 #define JICE_RMB() __sync_synchronize()
+#endif
+
+#ifndef JICE_IDLE_POLLS
+#define JICE_IDLE_POLLS 100000
+#endif
+#if JICE_IDLE_POLLS < 1
+#error "JICE_IDLE_POLLS must be at least 1"
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#ifdef JICE_REG_HOOKS
+/* Provided by the platform (see the header comment): one register access each. */
+uint32_t jice_platform_reg_rd(volatile uint32_t *base, uint32_t off);
+void jice_platform_reg_wr(volatile uint32_t *base, uint32_t off, uint32_t val);
 #endif
 
 #define JICE_MAX_QUEUES 8u
@@ -190,16 +224,18 @@ struct jice_dev {
   struct jice_ring q[JICE_MAX_QUEUES];
 };
 
-/* Checks ID and VERSION, reads the configuration, disables the engine and interrupts. */
+/* Checks ID and VERSION, reads the configuration, disables the engine and interrupts.
+ * JICE_EINVAL for a NULL base, except with JICE_REG_HOOKS. */
 int jice_init(struct jice_dev *dev, volatile void *base);
 
 /* Programs queue q's rings (physical addresses, log2 sizes 1..15) and enables it with WRR
  * weight 1..15. dr/cr are the CPU views of the rings; the completion ring is prepared for
- * its first lap, which starts at CR_PROD mod its size. The queue is disabled first;
- * JICE_EBUSY (queue left disabled, rings unchanged) while it still has jobs in flight or a
- * flush running: call again once Q_STATUS.IDLE is set. On a queue used before, descriptors
- * prefetched from the old ring are dropped and fetching resumes at DR_CONS mod the new
- * size: posted work not yet completed is abandoned. */
+ * its first lap, which starts at CR_PROD mod its size. The queue is disabled first and the
+ * function waits for Q_STATUS.IDLE, reading Q_STATUS at most JICE_IDLE_POLLS times.
+ * JICE_EBUSY (queue left disabled, rings unchanged) when IDLE never reads 1 within that
+ * bound, or at once when a flush is running (poll jice_queue_flush_done until JICE_OK
+ * first). On a queue used before, descriptors prefetched from the old ring are dropped and fetching
+ * resumes at DR_CONS mod the new size: posted work not yet completed is abandoned. */
 int jice_ring_setup(struct jice_dev *dev, unsigned q, void *dr, uint64_t dr_phys,
                     unsigned dr_log2, void *cr, uint64_t cr_phys, unsigned cr_log2,
                     unsigned weight);
@@ -265,5 +301,9 @@ int jice_ctx_rx_pn_raise(struct jice_dev *dev, unsigned ctx, uint64_t pn, uint64
 
 /* Key-load port activity as software can see it (STATUS.KEY_BUSY). */
 int jice_key_busy(struct jice_dev *dev);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif /* JICE_DRV_H */
