@@ -4,9 +4,10 @@ Jerez-ICE is a multi-context AES-GCM and GMAC crypto engine IP in SystemVerilog 
 automotive SoCs: a 128-bit datapath at one block per cycle, AES-128, -192 and -256 keys, up to
 256 key contexts, up to eight descriptor queues over scatter-gather AXI4 DMA, a key-load port,
 key import by AES key wrap (KW and KWP), AES-CMAC message authentication, AES-XTS storage
-encryption (zonal-gateway), APB4 registers in their own clock domain, and an AXI4-Stream port for inline MACsec frame protection. All
-variation is by parameters of `jice_top`; two parameter sets ship. The specification is in
-`doc/` (reStructuredText; its index page is "Jerez-ICE specification").
+encryption (zonal-gateway), APB4 registers in their own clock domain, and an AXI4-Stream port
+for inline MACsec frame protection. All variation is by parameters of `jice_top`; two
+parameter sets ship. The specification is in `doc/` (reStructuredText; its index page is
+"Jerez-ICE specification").
 
 ## Block diagram
 
@@ -19,10 +20,10 @@ variation is by parameters of `jice_top`; two parameter sets ship. The specifica
                                  |                           ^ one context read per job
  AXI AR/R <-> jice_rdma <--- jice_sched (prefetch 4/queue, WRR, job table, completions)
                 | field items, destination segments,         |
-                | chain reads (key blobs)                    |
+                | chain reads (key blobs, CMAC messages)     |
                 v                                            v
  AXIS in --> jice_stream --> jice_fmt [inline | HKEY | chain | look-aside] -> token arbiter
-  (ingress, split, tokens, PN state)  (chain unit: key unwrap, return path)            |
+  (ingress, split, tokens, PN state)  (chain unit: unwrap, CMAC, XTS tweaks)          |
                                                                                       |
       +------------ jice_aes (unrolled or iterative) + companion FIFO <----------------+
       v
@@ -43,7 +44,8 @@ variation is by parameters of `jice_top`; two parameter sets ship. The specifica
   beside the forward cipher (`AES_INV_EN`): direction per token, one S-box inversion core with
   the affine maps folded into per-token basis-change matrices, the key expansion run
   backwards from the inverse-cipher key, the same latency; the unit also gives each forward
-  token's inverse-cipher key. The key import's unwrap steps are the inverse tokens.
+  token's inverse-cipher key. The key import's unwrap steps and XTS decryption are the
+  inverse tokens.
 - GHASH: Karatsuba GF(2^128) multipliers reduced by x^128+x^7+x^2+x+1, q lanes in the
   modified Horner form (tail of n blocks closed with H^n..H, no block count in advance),
   ping-pong accumulator slots per channel, an IV-hash slot for IVs that are not 96 bits, and a
@@ -51,19 +53,20 @@ variation is by parameters of `jice_top`; two parameter sets ship. The specifica
 - Tag unit: E(K,J0) combine, truncation to 4, 8 or 12..16 bytes, constant-time compare.
 - Look-aside path: descriptor rings with prefetch of four per queue, weighted round robin,
   descriptor checks, a job table, completion records in ring order after their data's write
-  responses, stop and flush per queue, prefetched descriptors dropped when a ring is moved;
+  responses, stop and flush per queue, a ring moved or resized restarted at its indices
+  modulo the new size (completions with PHASE 1, prefetched descriptors dropped);
   read DMA with 16 (4) read IDs each free again at its burst's last R beat, reorder storage
   reserved per beat at AR issue in one ring per consumer and freed as it drains (RREADY
   always high), SG lists and gather realignment; write DMA
   with unaligned scatter and byte strobes, tag and completion writes; the job formatter (J0
   from a 96-bit IV or GHASH(IV), inc32 counters, padding and masks, LEN block, expected tag)
   with the token arbiter and output-buffer credits.
-- Contexts and keys: key, H-power, state and salt arrays behind the single-port RAM wrapper;
-  keys only over the key-load port (install, zeroize one, zeroize all); H = E(K,0^128) through the
-  AES and H^2..H^q through the GHASH side port; an install waits for the context's dispatched
-  jobs and holds new ones; usage policy (direction, path, queue). No register read returns key
-  or H bits. Every zeroize clears each copy of key-derived state outside the context store
-  (AES flush, GHASH scrub, per-job clearing at last use) before its response.
+- Contexts and keys: key, H-power, state, salt and inverse-cipher key arrays behind the single-port
+  RAM wrapper; keys only over the key-load port (install, zeroize one, zeroize all); H = E(K,0^128)
+  through the AES and H^2..H^q through the GHASH side port; an install waits for the context's
+  dispatched jobs and holds new ones; usage policy (direction, path, queue). No register read
+  returns key or H bits. Every zeroize clears each copy of key-derived state outside the context
+  store (AES flush, GHASH scrub, per-job clearing at last use) before its response.
 - AES-CMAC (NIST SP 800-38B; descriptor ALG 1), built in both shipped configurations
   (`CMAC_EN` = 1): contexts of usage CMAC (L = E(K,0^128) is the install's H; K1 and K2
   formed per job), generate (the MAC, 4 to 16 bytes, written at DSTPTR) and verify (the
@@ -83,25 +86,24 @@ variation is by parameters of `jice_top`; two parameter sets ship. The specifica
   inverse cipher and T in the companion word for the output XOR; ciphertext stealing in
   both directions with the last full block's output returned through the chain unit
   (specification, "AES-XTS: tweak chains and ciphertext stealing").
-- Key import by AES key wrap (NIST SP 800-38F, KW and KWP; descriptor ALG 3 and 4), built
-  in both shipped configurations (`KWRAP_EN` = 1; `CHAINS` 16 at zonal-gateway, 4 at
-  body-controller): an import descriptor names a KEK context (usage KEK), the wrapped blob
-  and the target context with its install attributes (key size, usage GCM or KEK, policy,
-  XPN flag and SSCI). The chain unit of the formatter (`jice_fmt_chain`) reads the blob
-  through the read DMA's chain path (a fifth consumer, reads tagged by chain), runs the 6n
-  unwrap steps as inverse-cipher tokens under the KEK's inverse-cipher key (which every
-  install stores in a fifth context array), each AES output coming back over the route
-  stage's return path, and checks the integrity value and the KWP length and padding. On a
-  pass the key, salt and SSCI go straight into the key-load sequencer's install sequence
-  (drain interlock, H powers, inverse-cipher key), never to memory, a register or a bus,
-  and the completion follows the install; on a failure the job ends with UNWRAP_FAIL, the
-  target untouched and every unwrapped bit cleared; a blob read error ends it with
-  RD_SLVERR or RD_DECERR in phase BLOB. The scheduler serializes imports with the key-load
-  commands, dispatches no job of the target until the import's slot is released, and
-  writes completions in ring order per queue (an import finishes detached from the
-  look-aside output order). Context usage (GCM or KEK) is set at install: the key-load
-  port's INSTALL carries it and its response is 3 bits (BAD_USAGE); a job whose algorithm
-  does not match its context's usage ends with POLICY_DENIED.
+- Key import by AES key wrap (NIST SP 800-38F, KW and KWP; descriptor ALG 3 and 4), built in both
+  shipped configurations (`KWRAP_EN` = 1; `CHAINS` 16 at zonal-gateway, 4 at body-controller): an
+  import descriptor names a KEK context (usage KEK), the wrapped blob and the target context with
+  its install attributes (key size, usage, policy, XPN flag and SSCI; for usage XTS the blob holds
+  Key2 too). The chain unit of the formatter (`jice_fmt_chain`) reads the blob through the read
+  DMA's chain path (a fifth consumer, reads tagged by chain), runs the 6n unwrap steps as
+  inverse-cipher tokens under the KEK's inverse-cipher key (which every install stores in a fifth
+  context array), each AES output coming back over the route stage's return path, and checks the
+  integrity value and the KWP length and padding. On a pass the key, salt and SSCI go straight into
+  the key-load sequencer's install sequence (drain interlock, H powers, inverse-cipher key), never
+  to memory, a register or a bus, and the completion follows the install; on a failure the job ends
+  with UNWRAP_FAIL, the target untouched and every unwrapped bit cleared; a blob read error ends it
+  with RD_SLVERR or RD_DECERR in phase BLOB. The scheduler serializes imports with the key-load
+  commands, dispatches no job of the target until the import's slot is released, and writes
+  completions in ring order per queue (an import finishes detached from the look-aside output
+  order). Context usage (GCM, CMAC, XTS or KEK) is set at install: the key-load port's INSTALL
+  carries it and its response is 3 bits (BAD_USAGE); a job whose algorithm does not match its
+  context's usage ends with POLICY_DENIED.
 - Inline MACsec port (`jice_stream`): AXI4-Stream ingress and egress at the bus width, a
   96-bit sideband on TUSER (context, 64-bit PN field, header length, confidentiality offset,
   mode, direction), bypass, integrity only and confidentiality with offsets 0..255; IV =
@@ -139,9 +141,12 @@ variation is by parameters of `jice_top`; two parameter sets ship. The specifica
 | outstanding reads / job slots | 16 / 24 | 4 / 4 |
 | inline frames in flight | 8 | 4 |
 | AXI address width | 40 | 32 |
+| key import, AES-CMAC / AES-XTS / chains of the chain unit | built / built / 16 | built / not built / 4 |
 
-The sets are `cfg/zonal-gateway.cfg` and `cfg/body-controller.cfg`; every target takes
-`CONFIG=<name>` and runs both without it. Integration: the specification's "Integration guide".
+The sets are `cfg/zonal-gateway.cfg` and `cfg/body-controller.cfg`. `lint`, `elab`, `test`,
+`coverage` and `accept` take `CONFIG=<name>` and run both without it; `synth` defaults to
+zonal-gateway, `pnr` and `gls` to body-controller. Integration: the specification's
+"Integration guide".
 
 ## Build and test
 
@@ -153,14 +158,15 @@ make ci
 
 It runs every check target, each to its end whatever the others give, and closes with one line
 `N passed, N failed` over all their checks. `lint`: Verible format and lint, Verilator
-`-Wall` and slang on each configuration (waivers with reasons in `lint/`). `elab`: Yosys
-with `read_slang` per configuration, failing on a latch, loop, undriven or multiply driven
-net. `formal`: SymbiYosys proofs of the arbiters, FIFO and credit counter, every task
-passing. `test` and `coverage`: the suite of `dv/tests/suite.txt` runs once, on fixed seeds
-from random initial state with assertions on, in benches built with Verilator's coverage
-counters; its results are the test checks, and its data must reach 90% of lines and
-branches after `dv/coverage/exclusions.txt` and hit every cover point of
-`dv/coverage/cover_points.txt`. `mutants`: the 30 one-line faults of
+`-Wall` and slang on each common cell alone and on each configuration, the register header
+against its generator and the driver compiled with warnings as errors (waivers with reasons
+in `lint/`). `elab`: Yosys with `read_slang` per configuration, failing on a latch, loop,
+undriven or multiply driven net. `formal`: SymbiYosys proofs of the arbiters, FIFO, credit
+counter and SECDED code cells, every task passing. `test` and `coverage`: the suite of
+`dv/tests/suite.txt` runs once, on fixed seeds from random initial state with assertions on,
+in benches built with Verilator's coverage counters; its results are the test checks, and
+its data must reach 90% of lines and branches after `dv/coverage/exclusions.txt` and hit
+every cover point of `dv/coverage/cover_points.txt`. `mutants`: the 30 one-line faults of
 `dv/mutants/mutants.tsv`, each on a copy against its test, the suite run above as the
 unmutated baseline; every fault killed, proved equivalent or one of at most two waived
 survivors. `make test` runs the suite alone. Tools: Verilator 5.052, slang, Verible, Yosys
@@ -189,85 +195,106 @@ next release goes on in later commits, which do not change these figures.
 | inline 64-byte / 1,518-byte frames back to back (in CI) | one per 13 cycles / >= 0.92 egress beats/cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
 | timing of `jice_top`, zonal-gateway, slow corner, before placement | no negative setup slack at 2 ns | 629,047 cells, 97,836 flops, area 109,001 um2; worst setup slack +328.2 ps, TNS 0 (per-unit table: specification, "Synthesis and timing", "Release 1.0") | `make synth CONFIG=zonal-gateway` |
 | netlist of `jice_top`, body-controller: reset from X in Icarus; job test on the netlist | every control output known; passes | passed: 387,756 cells, setup met (+621.3 ps); reset from X, 421 core-cycle and 82 pclk-cycle checks of the control outputs with no X or Z; 7 GCM jobs (unaligned buffers, IV hash, forged tag) bit-exact on the netlist (309 s in Icarus) | `make gls JOBS=2` |
-| layout, body-controller, every unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met: on `fcb057d`, `jice_route` (2,526 cells, setup +804.1 / +1,139.8 ps, hold +103.2 / +50.8 ps) `jice_outseq` (14,633 cells, setup +403.2 / +619.0 ps, hold +103.9 / +51.5 ps) and `jice_regs` (11,722 cells, setup +907.0 / +1,136.9 ps, hold +101.3 / +44.2 ps) and `jice_wdma` (21,084 cells, setup +116.5 / +487.2 ps, hold +99.6 / +48.8 ps) passed; the other units have no layout of that commit. Earlier layouts: `jice_aes` and `jice_route` passed on commit 8f5bfeb, whose files of the two units and of the RAM wrapper they use are those of `fcb057d` (the shared package has changed since only in types they do not use); `jice_tag`, `jice_outseq`, `jice_regs` and `jice_wdma` passed on earlier RTL; the other six units have no finished layout (known issues) | `make pnr CONFIG=body-controller UNIT=...` |
+| layout, body-controller, every unit | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met: on `fcb057d`, `jice_route` (2,526 cells, setup +804.1 / +1,139.8 ps, hold +103.2 / +50.8 ps) `jice_outseq` (14,633 cells, setup +403.2 / +619.0 ps, hold +103.9 / +51.5 ps) and `jice_regs` (11,722 cells, setup +907.0 / +1,136.9 ps, hold +101.3 / +44.2 ps) and `jice_wdma` (21,084 cells, setup +116.5 / +487.2 ps, hold +99.6 / +48.8 ps) passed; the other units have no layout of that commit. Earlier layouts: `jice_aes` and `jice_route` passed on commit 8f5bfeb, whose files of the two units and of the RAM wrapper they use are those of `fcb057d` (the shared package has changed since only in types they do not use); `jice_tag`, `jice_outseq`, `jice_regs` and `jice_wdma` passed on earlier RTL; the other six units have no finished layout; every one of these layouts ran with the constraints of its commit, whose minimum port delay was the maximum (no real hold check at the ports) and which false-pathed `rst_ni` (no recovery or removal check) | `make pnr CONFIG=body-controller UNIT=...` |
 
-Not met in release 1.0: the layout check above; the known issues below hold for it.
+The performance figures of this table were measured with the tests and memory model of that
+commit: the first R beat 51 cycles after the AR handshake, no reordering, each write
+response 1 to 12 cycles after its burst, and `top_perf_la_64b` as one run of 384 jobs at
+equal WRR weights of 4 with 64-byte aligned buffers. Not met in release 1.0: the layout
+check above.
 
 ## Measured results
 
-Each figure names the make target that measured it; the specification pages named hold the
-details. Cycle figures are core-clock cycles at zonal-gateway with the 50-cycle memory model.
+Figures measured after release 1.0 (the release's own figures: the table above), each with
+the commit it was measured on and the make target that measures it. Where the
+specification's "Verification", "What was run", or "Synthesis and timing" holds a record
+of the run, it is named; "not recorded" marks a figure whose commit no record gives. Cycle
+figures are core-clock cycles at zonal-gateway against the performance tests' memory: each
+read burst's first R beat 50 cycles after its AR handshake, the oldest ready burst first at
+one beat per cycle, ARREADY, AWREADY and WREADY always high, B 4 cycles after the last W
+beat.
 
-| what | target | measured | by |
-|---|---|---|---|
-| `make ci`, both configurations | pass, about half an hour | 399 passed, 0 failed (lint 6, elab 2, formal 7, tests 133, coverage 221, mutants 30); 29 min 48 s on a clean clone with an empty HOME (release commit fcb057d, other release checks beside it) | `.ci/run` (calls `make ci`) |
-| `.ci/run` (`make ci`) with key import built, both configurations | pass | 538 passed, 0 failed (lint 6, elab 2, formal 39, tests 173, coverage 288, mutants 30); about 58 minutes on a clean clone with an empty HOME, beside a layout run (commit 7c60eba) | `.ci/run` |
-| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.974 (release commit fcb057d); 0.979 with CMAC and XTS built and the memory model's in-order read setting (also on commit cde9766) | `make test TESTS='^top_perf_la_4k$'` |
-| 64-byte jobs, 16-byte AAD, new key each job, eight queues, equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.38 in the worst of four rounds of 320 jobs (9.21 to 9.38; commit 95edf7b), memory with the first R beat 50 cycles after the AR and B 4 cycles after the last W beat (earlier form of the test, 384 jobs, R beat at 51 cycles, random B: 9.65 on release commit fcb057d, 9.85 with key import built, 9.44 with CMAC and XTS built) | `make test TESTS='^top_perf_la_64b$' CONFIG=zonal-gateway` |
-| the same with 16- and 256-byte aligned buffers | <= 10 cycles/completion | 9.44 (9.20 to 9.44) and 9.32 (9.29 to 9.32), commit 95edf7b (10.24 and 9.24 before the paced descriptor prefetch and the one-burst short extents) | `make test TESTS='^top_perf_la_64b_w4_a(16|256)$' CONFIG=zonal-gateway` |
-| the same at equal WRR weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-, 16- and 256-byte aligned buffers | <= 10 cycles/completion | 9.78 (9.45 to 9.78), 9.84 (9.57 to 9.84), 9.80 (9.40 to 9.80), commit 95edf7b (before the same change: 10.11, 11.00, 10.06) | `make test TESTS='^top_perf_la_64b_w1_a(64|16|256)$' CONFIG=zonal-gateway` |
-| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 6.98 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
-| the same with 64-byte messages | <= 20 cycles/completion | 15.84 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
-| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
-| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,107 against 15,765 cycles; commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
-| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.77 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
-| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.960 / 0.960 (commit cde9766) | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc|dec)$'` |
-| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | 61 / 61 cycles added (4,096 bytes 459, 4,095 bytes 520 cycles; commit 95edf7b, the memory's B 4 cycles after the last W beat; 59 / 69 with the earlier memory's random B latency) | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
-| inline AES-256 encryption, first ingress beat to first egress beat | <= 72 cycles | 68, look-aside idle and saturating | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
-| ICV after the last payload beat | <= 16 cycles | 7 (64-byte frames), 9 (1,518-byte frames) | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
-| inline 64-byte frames / 1,518-byte frames | one per 13 cycles / >= 0.92 egress beats per cycle | 10.12 cycles / 0.925 | `make test TESTS='^top_il_perf$' CONFIG=zonal-gateway` |
-| inline XPN frames protected by scapy, both directions, AES-128/256 (and 192 at zonal-gateway) | bit-exact egress, ICV and status | 140 vectors at zonal-gateway, 96 at body-controller, 0 mismatches; every passing frame also round-tripped | `make test TESTS='^top_il_xpn$'` |
-| receive next-PN raise against back-to-back receive frames, 32-bit and XPN contexts | every verdict and the final RX_PN as the model predicts | 704 frames at body-controller, 0 mismatches (OK 538, AUTH_FAIL 51, REPLAY 115, 120 random rounds and directed cases); passes at zonal-gateway | `make test TESTS='^top_il_pn_raise$'` |
-| key import of a 256-bit key under an AES-256 KEK (KW, 24 unwrap steps), first step's AES acceptance to the end of the install | <= 1,570 cycles (the specification's budget, "Chain unit and return path", "Import time at zonal-gateway") | 1,558 cycles; unwrap step round trip 61 cycles (AES latency 57 + 4) | `make test TESTS='^top_perf_import$' CONFIG=zonal-gateway` |
-| ring setup by the procedure of "Registers": rings shrunk below their indices, grown, moved at an odd lap count, written again with the values they hold, a descriptor ring shrunk while it holds prefetched descriptors | every descriptor read, completion record and PHASE as the ring rules predict; DR_CONS, CR_PROD and Q_JOBS exact; held descriptors never dispatched | passes in both configurations, 7 cases (commit 56d6b89) | `make test TESTS='^top_ring_setup$'` |
-| unrolled AES, mixed key sizes and bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles | `make test TESTS='^aes_random$' CONFIG=zonal-gateway` |
-| unrolled AES inverse cipher, random direction, key size and key, bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles; 1,000 inverse per key size in 1,000 cycles | `make test TESTS='^aes_random_inv$' CONFIG=zonal-gateway` |
-| iterative AES inverse cipher (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 inverse blocks in 604 cycles, 4 in <= 40; AES-256 844 cycles, 4 in <= 56 | `make test TESTS='^aes_random_inv$' CONFIG=body-controller` |
-| iterative AES (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 blocks in 604 cycles, 4 in <= 40 | `make test TESTS='^aes_random$' CONFIG=body-controller` |
-| acceptance: random jobs against the model | 10,000 per configuration, 0 mismatches | 10,000 per configuration with 501 and 518 forged tags, 0 mismatches (release commit fcb057d) | `make accept` |
-| acceptance with CMAC and XTS jobs, zonal-gateway | 10,000 random GCM jobs with at least 2,000 CMAC and 2,000 XTS jobs, 0 mismatches | 15,000 jobs (10,000 GCM on 8 queues, 3 key sizes, 64 IV lengths, 7 tag lengths, 501 forged tags; 2,500 CMAC: 6 key size x direction pairs, 13 MAC lengths, 672 SG sources, 36 empty, 132 failing verifies; 2,500 XTS: both key sizes and directions, 3 unit sizes, 16 residues, 996 multi-unit, 1,364 short last units, 1,140 with SG lists): 0 bad, 0 stray writes, 633 AUTH_FAIL as predicted (1,437 s) | `make accept CONFIG=zonal-gateway JOBS=1` |
-| timing of jice_top, zonal-gateway, slow corner, before placement | no negative slack at 2 ns | 629,047 cells, worst setup slack +328.2 ps (release commit fcb057d) | `make synth CONFIG=zonal-gateway` |
-| layout, body-controller, unit by unit, with minimum port delays and reset recovery and removal timed | every unit routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC | not met: jice_regs and jice_route pass (commit 33cbd8f; figures in the known issues); the ten other units have no layout under these constraints (earlier layouts of jice_aes, jice_tag, jice_outseq, jice_wdma were made without a real hold check at the ports) | `make pnr CONFIG=body-controller UNIT="jice_regs jice_route"` |
-| netlist from X through reset in Icarus (body-controller) | every control output known | passed (release commit fcb057d) | `make gls` |
-| GCM job test on the netlist in Icarus (body-controller) | passes | passed, 7 jobs with unaligned buffers (release commit fcb057d) | `make gls` |
-| formal proofs of the arbiters, FIFO, credit counter | every task passes | 7 of 7 (release commit fcb057d, in `make ci`) | `make formal` |
-| line and branch coverage, cover points | 90%, every cover point | 99.8% lines (1,250 of 1,252), 99.4% branches (1,908 of 1,920), every cover point (release commit fcb057d, in `make ci`) | `make coverage` |
-| line and branch coverage, cover points, with key import built | 90%, every cover point | 94.6% lines (1,486 of 1,571), 98.8% branches (2,287 of 2,314), every required cover point, the 18 of key import included (commit b825dde, in `make ci`; the suite there: 161 passed, 0 failed) | `make coverage` |
-| one-line RTL faults | 30 killed, at most 2 waived | 27 killed, 3 proved equivalent (M01 and M25 by eqy, M08 by sby), none waived: passes, 30 of 30 (table drawn on commit a3e71e6; all rows on its RTL, then the five rows with new proofs and checks again; M30 killed since by the bypass cases of `top_il_xpn_inflight`, on the RTL with the receive next-PN raise) | `make mutants JOBS=3 MUTANTS_UPDATE=1`, then `MUTANTS="M01 M08 M21 M25 M28"`, then `MUTANTS="M30"` |
+The small-job target runs as six suite entries, each four rounds of 320 jobs (eight queues
+with 128-entry rings, 40 jobs a queue posted with one doorbell, job *k* on context *k* mod 64
+with AES-128, -192 and -256 keys in turn, 96-bit inline IV, 16-byte AAD, 64-byte payload),
+measured over completions 40 to 280 of each round; the figure is the worst round, the range
+over the four rounds in brackets. The AAD, source and destination buffers are at odd
+multiples of the alignment ("16-byte aligned": 16 or 48 modulo 64); no entry has weights
+other than 1 and 4 or buffers at other offsets (32 modulo 64, 128 modulo 256, multiples of
+512 bytes).
 
-Acceptance, synthesis, layout and netlist checks are not part of CI (the specification's
-"Coverage and mutation targets", "Verification" and "Synthesis and timing" say what each run
-was made on).
+| what | target | measured | commit | by |
+|---|---|---|---|---|
+| `.ci/run` (`make ci`) with key import built, both configurations | pass; the requirement aims at half an hour | 538 passed, 0 failed (lint 6, elab 2, formal 39, tests 173, coverage 288, mutants 30); about 58 minutes on a clean clone with an empty HOME, beside a layout run | 7c60eba (before AES-CMAC and AES-XTS) | `.ci/run` |
+| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.979 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_4k$'` |
+| 64-byte jobs, `top_perf_la_64b`: equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.38 (9.21 to 9.38) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b$'` |
+| 64-byte jobs, `top_perf_la_64b_w4_a16`: weights of 4, 16-byte aligned | <= 10 cycles/completion | 9.44 (9.20 to 9.44) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w4_a16$'` |
+| 64-byte jobs, `top_perf_la_64b_w4_a256`: weights of 4, 256-byte aligned | <= 10 cycles/completion | 9.32 (9.29 to 9.32) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w4_a256$'` |
+| 64-byte jobs, `top_perf_la_64b_w1_a64`: weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-byte aligned | <= 10 cycles/completion | 9.78 (9.45 to 9.78) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a64$'` |
+| 64-byte jobs, `top_perf_la_64b_w1_a16`: weights of 1, 16-byte aligned | <= 10 cycles/completion | 9.84 (9.57 to 9.84) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a16$'` |
+| 64-byte jobs, `top_perf_la_64b_w1_a256`: weights of 1, 256-byte aligned | <= 10 cycles/completion | 9.80 (9.40 to 9.80) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a256$'` |
+| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 6.98 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
+| the same with 64-byte messages | <= 20 cycles/completion | 15.84 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
+| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
+| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,107 against 15,765 cycles) | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
+| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.77 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
+| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.960 / 0.960 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc\|dec)$'` |
+| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | 61 / 61 cycles added (4,096 bytes 459, 4,095 bytes 520 cycles) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
+| key import of a 256-bit key under an AES-256 KEK (KW, 24 unwrap steps), first step's AES acceptance to the end of the install | <= 1,570 cycles (the specification's budget, "Chain unit and return path", "Import time at zonal-gateway") | 1,558 cycles; unwrap step round trip 61 cycles (AES latency 57 + 4) | not recorded (the key import RTL, and again on the integrated XTS tree) | `make test CONFIG=zonal-gateway TESTS='^top_perf_import$'` |
+| inline XPN frames protected by scapy, both directions, AES-128/256 (and 192 at zonal-gateway) | bit-exact egress, ICV and status | 140 vectors at zonal-gateway, 96 at body-controller, 0 mismatches; every passing frame also round-tripped | not recorded | `make test TESTS='^top_il_xpn$'` |
+| receive next-PN raise against back-to-back receive frames, 32-bit and XPN contexts | every verdict and the final RX_PN as the model predicts | 704 frames at body-controller, 0 mismatches (OK 538, AUTH_FAIL 51, REPLAY 115, 120 random rounds and directed cases); passes at zonal-gateway | not recorded (the tree with the raise merged; "What was run") | `make test TESTS='^top_il_pn_raise$'` |
+| ring setup by the procedure of "Registers": rings shrunk below their indices, grown, moved at an odd lap count, written again with the values they hold, a descriptor ring shrunk while it holds prefetched descriptors | every descriptor read, completion record and PHASE as the ring rules predict; DR_CONS, CR_PROD and Q_JOBS exact; held descriptors never dispatched | passes in both configurations, 7 cases ("What was run", ring setup) | 56d6b89 | `make test TESTS='^top_ring_setup$'` |
+| unrolled AES, mixed key sizes and bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles | not recorded | `make test CONFIG=zonal-gateway TESTS='^aes_random$'` |
+| unrolled AES inverse cipher, random direction, key size and key, bypass tokens | 1 block/cycle | 4,000 tokens in 4,000 cycles; 1,000 inverse per key size in 1,000 cycles | not recorded (the unit with the inverse cipher; "What was run") | `make test CONFIG=zonal-gateway TESTS='^aes_random_inv$'` |
+| iterative AES inverse cipher (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 inverse blocks in 604 cycles, 4 in <= 40; AES-256 844 cycles, 4 in <= 56 | not recorded (as above) | `make test CONFIG=body-controller TESTS='^aes_random_inv$'` |
+| iterative AES (body-controller) | 4 blocks per 4*Nr cycles | 64 AES-128 blocks in 604 cycles, 4 in <= 40 | not recorded | `make test CONFIG=body-controller TESTS='^aes_random$'` |
+| acceptance with CMAC and XTS jobs, zonal-gateway | 10,000 random GCM jobs with at least 2,000 CMAC and 2,000 XTS jobs, 0 mismatches | 15,000 jobs (10,000 GCM on 8 queues, 3 key sizes, 64 IV lengths, 7 tag lengths, 501 forged tags; 2,500 CMAC: 6 key size x direction pairs, 13 MAC lengths, 672 SG sources, 36 empty, 132 failing verifies; 2,500 XTS: both key sizes and directions, 3 unit sizes, 16 residues, 996 multi-unit, 1,364 short last units, 1,140 with SG lists): 0 bad, 0 stray writes, 633 AUTH_FAIL as predicted (1,437 s) | not recorded | `make accept CONFIG=zonal-gateway JOBS=1` |
+| line and branch coverage, cover points, with key import built | 90%, every cover point | 94.6% lines (1,486 of 1,571), 98.8% branches (2,287 of 2,314), every required cover point, the 18 of key import included (the suite there: 161 passed, 0 failed) | b825dde (in `make ci`) | `make coverage` |
+| one-line RTL faults | 30 killed or proved, at most 2 waived | 27 killed, 3 proved equivalent (M01 and M25 by eqy, M08 by sby), none waived: 30 of 30 (table drawn on commit a3e71e6; all rows on its RTL, then the five rows with new proofs and checks again; M30 killed since by the bypass cases of `top_il_xpn_inflight`; specification, "Coverage and mutation targets") | a3e71e6, M30 on the tree with the receive next-PN raise (not recorded) | `make mutants JOBS=3 MUTANTS_UPDATE=1`, then `MUTANTS="M01 M08 M21 M25 M28"`, then `MUTANTS="M30"` |
+| layout, body-controller, unit by unit, with minimum port delays and reset recovery and removal timed | every unit routed, no DRC, no negative setup, hold, recovery or removal slack at WC and BC | not met: `jice_regs` and `jice_route` pass (figures in the known issues); the ten other units have no layout under these constraints | 33cbd8f | `make pnr CONFIG=body-controller UNIT="jice_regs jice_route"` |
+
+The figures given for commits 95edf7b and cde9766 and the acceptance run with CMAC and XTS
+have no run record in the specification's "Verification", "What was run". Not run on a commit
+after release 1.0 (so not on the design with key import, the AES inverse cipher, AES-CMAC
+and AES-XTS): `make synth` of the whole `jice_top` and `make gls`. Not run to completion:
+`make accept` at body-controller (known issues). The last recorded `.ci/run` is that of
+commit 7c60eba above; the last recorded run of the whole suite is that of the tree that
+integrated AES-XTS, before its bench fixes (195 passed, 5 failed; "What was run"). Acceptance,
+synthesis, layout and netlist checks are not part of CI (the specification's "Coverage and
+mutation targets", "Verification" and "Synthesis and timing" say what each run was made on).
 
 ## Known issues
 
 One list: features not built, missed targets, failing tests and known weaknesses, a line and
-a reason each.
+a reason each. `dv/tests/known_failures.txt` and `dv/tests/accept_known_failures.txt` list no
+test, and `dv/mutants/waivers.txt` waives no mutant. The other waivers, each with its
+reason: lint (specification, "Build, lint and test flow", "Waivers"), coverage exclusions
+(`dv/coverage/exclusions.txt`; "Coverage and mutation targets") and timing exceptions
+("Synthesis and timing", "Constraints").
 
-- **AES-XTS, built at zonal-gateway (`XTS_EN` = 1), limits and gaps:** body-controller
-  does not build it (`XTS_EN` = 0: an XTS descriptor ends DESC_MALFORMED, an XTS install
-  BAD_USAGE; `top_xts_dispatch` checks both). A 4 KiB unit ending in a stolen block adds 61 cycles in each
-  direction against the target of AES latency + 8 = 65 (`top_perf_xts_cts`), the
-  specification's L + 4, with the performance memory's fixed write-response time (B 4
-  cycles after the last W beat); with a random write-response time of 2 to 13 cycles it
-  measured 69 in decryption. The XTS page's known limitations
-  hold: ciphertext stealing holds the look-aside token generator for one AES round trip
-  at the end of such a job; XTS jobs shorter than about 64 blocks back to back wait for
-  their first tweak; a third XTS job waits in the J0 stage while both tweak buffers are
-  held. The chain unit does not see the token generator's stealing return token, so the
-  generator releases an XTS job only after that return is back (an abort or read error in
-  XC2 waits for it; asserted). The zeroize remanence scan does not yet read the key-load
-  sequencer's Key2 register (zeroed with the key, asserted). The coverage plan requires
-  `cg_xts` and the chain unit's XTS points (`c_xt_*`); the `JICE_COVER` points of the
-  token generator (`jice_fmt_la_xts`, `jice_fmt_iv`), the route stage, the context store
-  and the scheduler for XTS are in the RTL but not yet in the plan, and the import of an
-  XTS key pair (`c_pass_xts`) is not listed. No synthesis of the whole
-  engine with XTS has been run: `make synth-unit` of the formatter, the context store and
-  the scheduler, each with the parameters of its instance in `jice_top` (CMAC, and XTS at
-  zonal-gateway), meets 2 ns at the slow corner in both configurations on commit 0a3931d
-  (synthesis page; `jice_fmt` at zonal-gateway with the chain unit, CMAC and XTS: 171,763
-  cells, worst setup slack +217.7 ps, register to register +655.7 ps); the route stage was
-  not synthesized with XTS.
+- **AES-XTS, built at zonal-gateway (`XTS_EN` = 1), limits and gaps:** body-controller does not
+  build it (`XTS_EN` = 0: an XTS descriptor ends DESC_MALFORMED, an XTS install BAD_USAGE;
+  `top_xts_dispatch` checks both). A 4 KiB unit ending in a stolen block adds 61 cycles in each
+  direction against the target of AES latency + 8 = 65 (`top_perf_xts_cts`), the specification's
+  L + 4, with the performance memory's fixed write-response time (B 4 cycles after the last W
+  beat); with the memory model's random write-response time (1 to 12 cycles after the burst) it
+  measured 69 in decryption. The known limitations of the specification's "AES-XTS: tweak chains
+  and ciphertext stealing" hold: ciphertext stealing holds the look-aside token generator for one
+  AES round trip at the end of such a job; XTS jobs shorter than about 64 blocks back to back wait
+  for their first tweak; a third XTS job waits in the J0 stage while both tweak buffers are held.
+  The chain unit does not see the token generator's stealing return token, so the generator
+  releases an XTS job only after that return is back (an abort or read error in XC2 waits for it;
+  asserted). The zeroize remanence scan does not yet read the key-load sequencer's Key2 register
+  (zeroed with the key, asserted). The coverage plan requires `cg_xts` and the chain unit's XTS
+  points (`c_xt_*`); the `JICE_COVER` points of the token generator (`jice_fmt_la_xts`,
+  `jice_fmt_iv`), the route stage, the context store and the scheduler for XTS are in the RTL but
+  not yet in the plan, and the import of an XTS key pair (`c_pass_xts`) is not listed. No synthesis
+  of the whole engine with XTS has been run: `make synth-unit` of the formatter, the context store
+  and the scheduler, each with the parameters of its instance in `jice_top` (CMAC, and XTS at
+  zonal-gateway), meets 2 ns at the slow corner in both configurations on commit 0a3931d (the
+  scheduler again on 95edf7b; specification, "Synthesis and timing"; `jice_fmt` at zonal-gateway
+  with the chain unit, CMAC and XTS: 171,763 cells, worst setup slack +217.7 ps, register to
+  register +655.7 ps); the route stage was not synthesized with XTS.
 - **64-byte jobs, small margin at equal WRR weights of 1:** the six cases of
   `top_perf_la_64b*` meet one completion per 10 cycles, the weight-1 cases with a worst
   round of 9.78 to 9.84 (9.90 on another seed, not a suite entry); the figures move by about
@@ -276,19 +303,18 @@ a reason each.
   `jice_sched_pf.sv`) is a constant chosen by these measurements at zonal-gateway (20 missed
   the target on one seed at weights of 1, 28 slowed the weight-4 cases); it is not a
   parameter and was not measured at body-controller, which has no small-job target.
-- **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the CMAC page's known
-  limitations hold (a job waiting for a free chain holds the look-aside token generator;
-  the jobs of a queue behind a long CMAC job complete after it). With CMAC and XTS built
-  the 64-byte GCM target's margin is small (the known issue above).
-  `make accept` at zonal-gateway passed with 2,500 CMAC and 2,500 XTS jobs beside the
-  10,000 GCM jobs (Measured results); at body-controller (2,500 CMAC jobs on the iterative AES) the run was
-  stopped unfinished after about an hour to leave the host to the CI: not run to
-  completion. The CI-sized `top_accept` runs 15 CMAC
-  jobs (and 15 XTS jobs at zonal-gateway) beside its 60 GCM jobs. The cover point
-  `jice_fmt_chain.c_cm_abort_load` (a CMAC chain aborted before its first step) is reached
-  by no test at body-controller and is not in the coverage plan; every other CMAC cover
-  point is required. `top_cmac_rekey` cannot see dispatch, so a job queued before an
-  install and read after its acceptance may use either key in that test.
+- **AES-CMAC, built (`CMAC_EN` = 1 in both configurations), limits:** the known limitations of the
+  specification's "AES-CMAC in the chain unit" hold (a job waiting for a free chain holds the
+  look-aside token generator; the jobs of a queue behind a long CMAC job complete after it). With
+  CMAC and XTS built the 64-byte GCM target's margin is small (the known issue above). `make
+  accept` at zonal-gateway passed with 2,500 CMAC and 2,500 XTS jobs beside the 10,000 GCM jobs
+  (Measured results; commit not recorded); at body-controller (2,500 CMAC jobs on the iterative
+  AES) the run was stopped unfinished after about an hour: not run to completion. The CI-sized
+  `top_accept` runs 15 CMAC jobs (and 15 XTS jobs at zonal-gateway) beside its 60 GCM jobs. The
+  cover point `jice_fmt_chain.c_cm_abort_load` (a CMAC chain aborted before its first step) is
+  reached by no test at body-controller and is not in the coverage plan; every other CMAC cover
+  point is required. `top_cmac_rekey` cannot see dispatch, so a job queued before an install and
+  read after its acceptance may use either key in that test.
 - **Layout not complete:** with the current constraints (a minimum delay at every port,
   relative to the clock pin of one of the unit's flops; `rst_ni` timed, with recovery and
   removal checked; every unit built with the parameters `jice_top` gives it: specification,
@@ -303,21 +329,23 @@ a reason each.
   made with the maximum port delay as the minimum (no real hold check at the ports) and
   `rst_ni` false-pathed, and `jice_sched`, `jice_rdma`, `jice_fmt`, `jice_ctx`, `jice_ghash`
   and `jice_stream` have never been laid out to the end (runs killed out of memory or
-  stopped; synthesis page, "Layout"). At body-controller the scheduler (51,940 cells after
-  synthesis), the formatter (71,757), the read DMA (69,559) and the context store (94,362)
-  are past the 50,000 cells that need about 18 GB, most of this 23 GB machine. The
-  release check of the requirement is therefore not met.
-- **AES inverse cipher, users and layout:** the key import's unwrap steps and XTS
-  decryption are the inverse tokens (CMAC runs the forward cipher); the top-level import
-  tests (`top_import`, `top_import_fail`, `top_import_traffic`, `top_import_err`,
-  `top_perf_import`) and the XTS decryption tests (`top_xts`, `top_xts_err`,
-  `top_perf_xts_4k_dec`, zonal-gateway) run it through `jice_top`, and the AES unit bench
-  tests it alone (`aes_fips_inv`, `aes_random_inv`, `aes_reset_inv`, both configurations).
-  The inverse-cipher key of every install goes from the AES unit's output through the route
-  stage into the context store. The unit with the inverse cipher is synthesized alone at
-  zonal-gateway (`make synth-unit UNIT=jice_aes CONFIG=zonal-gateway`: 213,586 cells,
-  +995.8 ps, against 169,489 cells forward-only) but not laid out (the `jice_aes` layout
-  figures are from before it).
+  stopped; specification, "Synthesis and timing", "Layout"). At body-controller the
+  scheduler (51,940 cells after synthesis), the formatter (71,757), the read DMA (69,559)
+  and the context store (94,362) are past 50,000 cells. Hold at the units' ports rests on
+  the minimum port delays: the clock skew between two units is not modelled, and the core
+  reset's net from `u_rst_sync` to the units is neither built nor timed, since `jice_top`
+  is never laid out whole ("Synthesis and timing", "Known weaknesses of these figures").
+  The release check of the requirement is therefore not met.
+- **AES inverse cipher, users and layout:** the key import's unwrap steps and XTS decryption are
+  the inverse tokens (CMAC runs the forward cipher); the top-level import tests (`top_import`,
+  `top_import_fail`, `top_import_traffic`, `top_import_err`, `top_perf_import`) and the XTS
+  decryption tests (`top_xts`, `top_xts_err`, `top_perf_xts_4k_dec`, zonal-gateway) run it through
+  `jice_top`, and the AES unit bench tests it alone (`aes_fips_inv`, `aes_random_inv`,
+  `aes_reset_inv`, both configurations). The inverse-cipher key of every install goes from the AES
+  unit's output through the route stage into the context store. The unit with the inverse cipher is
+  synthesized alone at zonal-gateway (`make synth-unit UNIT=jice_aes CONFIG=zonal-gateway` on
+  commit 066f739: 213,586 cells, +995.8 ps, against 169,489 cells forward-only) but not laid out
+  (the `jice_aes` layout figures are from before it).
 - **PN recovery bypass reached at one timing only:** `top_il_xpn_inflight`'s bypass cases
   (a frame recovered again after its wait, a new frame of its context checked in the next
   cycle) hit the bypass of `jice_stream_pnrec.sv` at one TREADY offset of the 65 swept per
@@ -389,13 +417,18 @@ a reason each.
   the random rounds of `top_il_pn_raise` never move the lowest acceptable PN across a
   multiple of 2^31 (only its directed held-verdict case tests a raise's effect on an XPN
   recovery).
-- **Next-release features, driver:** of key import, AES-CMAC and AES-XTS everything is
-  built; the sections still marked "Specified; not yet built in RTL" in the formats,
-  registers, interfaces, integration and unit pages belong to the safety mechanisms (item
-  below). `sw/` has the key import's and XTS's driver functions (`jice_import_post`,
-  `jice_import_blob_len`, `jice_algs_get`, `jice_xts_post`, `jice_xts_tweak_add`; compiled
-  by `make lint`, not run by any test) but none for CMAC jobs (`jice_desc_post` with its
-  ALG field posts them; the integration guide lists the fields).
+- **Next-release features, driver:** of key import, extended packet numbers, AES-CMAC and
+  AES-XTS everything is built; the sections still marked "Specified; not yet built in RTL"
+  in the specification's "Memory and record formats", "Registers", "Unit interfaces" and
+  "Test plan" belong to the safety mechanisms (item below). The requirement's two striped
+  pipelines for double throughput are neither specified nor built. `sw/` has the key
+  import's and XTS's driver functions (`jice_import_post`, `jice_import_blob_len`,
+  `jice_algs_get`, `jice_xts_post`, `jice_xts_tweak_add`; compiled by `make lint`, not run
+  by any test) but none for CMAC jobs (`jice_desc_post` with its ALG field posts them; the
+  specification's "Integration guide" lists the fields).
+- **CI time:** the last recorded `.ci/run` (commit 7c60eba, before AES-CMAC and AES-XTS,
+  beside a layout run) took about 58 minutes against the requirement's aim of half an hour;
+  the suite has grown since, and no later run is recorded.
 - **Safety mechanisms not built (next release), except the code cells:** specified in full
   (specification, "Safety mechanisms: ECC, error handling, scrubbing and diagnostics":
   array classes, widths and macro mapping, read latency, error handling per class, FAULT
@@ -403,7 +436,7 @@ a reason each.
   test plan), with its open points listed on that page. The SECDED (Hsiao)
   encoder and decoder (`jice_secded_enc`, `jice_secded_dec`, specification "Common cells",
   "SECDED code cells") and the RAM wrappers' `ECC` and `OUT_REG` options are built and
-  verified by the `secded` bench (`secded_encode`, `secded_single`, `secded_double`,
+  tested by the `secded` bench (`secded_encode`, `secded_single`, `secded_double`,
   `secded_ram`, both configurations, against an independent model and a Python-generated
   vector file) and by SymbiYosys proofs at 8, 64, 72 and 130 bits (`make formal`); the two
   wrappers share one code and output stage (`jice_ram_ecc`); every
@@ -463,7 +496,7 @@ a reason each.
   shrunk while descriptors not yet fetched are posted is not tested (case G covers fetched,
   undispatched ones). A queue whose STOP is cleared while its flush runs may dispatch again
   before FLUSH reads 0; jobs dispatched then are not aborted and keep the flush open until
-  they complete (the registers page says only that the flush runs to its end).
+  they complete (the specification's "Registers" says only that the flush runs to its end).
 - **Coverage exclusion at body-controller is line-wide:** the exclusion of the H-power unit's
   `HS_DONE` arm of `HS_HWAIT` (`rtl/ctx/jice_ctx_hpow.sv` line 135, `config=body-controller`
   in `dv/coverage/exclusions.txt`) removes every branch point of that line there, also the
