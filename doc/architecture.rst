@@ -31,9 +31,9 @@ Block diagram
     AXI AR/R <-> jice_rdma <---- jice_sched (prefetch 4/queue, WRR, job table, completions)
                    | field items, dst segments                   |
                    v                                             v
-    AXIS in --> (inline unit) --> jice_fmt [inline | HKEY | look-aside] -> token arbiter
-                                                                              |
-         +------------- jice_aes (unrolled or iterative) + companion FIFO <----+
+    AXIS in --> (inline unit) --> jice_fmt [inline | HKEY | chain | look-aside] -> arbiter
+                                                                                      |
+         +------------- jice_aes (unrolled or iterative) + companion FIFO <-----------+
          v
       jice_route --> jice_ghash (q lanes, slots, IV hash, side port) --> jice_tag
          | LA buffer            | IL buffer                                 |
@@ -43,7 +43,8 @@ Block diagram
     AXI AW/W/B <- jice_wdma   jice_outseq (IL) --> (inline unit) --> AXIS out
 
 The inline unit is ``jice_stream`` (:doc:`units/stream`): ingress on the left, egress at
-the bottom.
+the bottom. The chain unit of the formatter and its return path from the route stage are
+drawn in "Next release: return path, algorithms and key import".
 
 Clocks and resets
 -----------------
@@ -94,8 +95,9 @@ known; only the TEXT tokens of a job whose IV is not 96 bits wait for GHASH (the
 
 Token arbiter, per cycle: inline tokens first (strict priority at block granularity, so a
 long look-aside job never delays a frame), then HKEY requests of the H-power unit, then the
-look-aside channel. Jobs of the two channels interleave block by block; each channel is in
-order by itself.
+chain unit's tokens (key import, CMAC and XTS chains; "Next release: return path,
+algorithms and key import"), then the look-aside channel. Jobs of the two channels
+interleave block by block; each channel is in order by itself.
 
 The route stage, one registered stage after the AES, XORs the keystream into TEXT data,
 forces bytes beyond the byte count to zero (pad bytes are zero for GHASH and never leave the
@@ -248,14 +250,18 @@ The requirement's targets at zonal-gateway, against a memory with a 50-cycle rea
 jobs with 16-byte AAD and a new key every job across eight queues at one completion per 10
 cycles or fewer. The performance tests' memory answers each read burst's first R beat 50
 cycles after its AR handshake at the earliest, bursts in AR order at one beat per cycle,
-with no backpressure.
+with no backpressure, and each write burst's B 4 cycles after its last W beat.
 
-The small-job target holds for any equal WRR weights (the reset weight, Q_CTRL.WEIGHT 0
-taken as 1, included) and for buffers at any 16-byte alignment. A 64-byte job with a 96-bit
-inline IV needs 9 R beats (4 descriptor beats, 1 AAD, 4 payload), 2.25 read bursts (a
-quarter of a four-descriptor burst, the AAD, the payload: an extent of at most 16 beats
-inside its 4 KB page is one burst wherever it starts, :doc:`units/rdma`, "Job intake and read
-plan"), one
+The small-job target is to hold for any equal WRR weights (the reset weight, Q_CTRL.WEIGHT
+0 taken as 1, included) and for buffers at any 16-byte alignment; the arrangement below is
+built for that. It is measured at equal weights of 1 and of 4, each with the AAD, source and
+destination buffers at odd multiples of 16 bytes (16 or 48 modulo 64), of 64 bytes and of
+256 bytes (the six cases in the table at the end of this section); other weights and
+buffers at other offsets (32 modulo 64, 128 modulo 256, multiples of 512 bytes) are not
+measured. A 64-byte job with a 96-bit inline IV needs 9 R beats (4 descriptor beats, 1 AAD,
+4 payload), 2.25 read bursts (a quarter of a four-descriptor burst, the AAD, the payload: an
+extent of at most 16 beats inside its 4 KB page is one burst wherever it starts,
+:doc:`units/rdma`, "Job intake and read plan"), one
 context read, 7 tokens, 6 W beats and one job slot. At one job per 10 cycles the R channel is
 90 % busy, so the read latency must be covered by bursts in flight: a burst holds its ARID
 from its take to two cycles after its last R beat (one cycle to the AR, 50 cycles of
@@ -283,7 +289,10 @@ adds no queueing. Every other per-job resource is freed at its last use:
 
 Timeline of one 64-byte job at steady state, counted from the take of its slot (averages
 over the jobs whose slot was freed in cycles 13,000 to 16,000 of ``top_perf_la_64b``,
-counted with counters in a copy of the design, not by a make target):
+counted with counters in a copy of the design, not by a make target). It was counted with
+the earlier form of the test and of its memory (one run of 384 jobs at weights of 4, the
+write responses 1 to 12 cycles after the burst) and before the descriptor requests were
+paced; the lifetimes with the current prefetch are given after it:
 
 ===============================================  ========  ================================
 Event                                            cycle     what the interval holds
@@ -351,18 +360,19 @@ Measured figures (zonal-gateway, 50-cycle memory; each by the make target named)
        TESTS='^top_perf_la_64b'``: ``top_perf_la_64b``, ``top_perf_la_64b_w4_a16``,
        ``top_perf_la_64b_w4_a256``)
      - <= 10
-     - worst round of four 9.38, 9.44 and 9.32 cycles per completion; R beats on 92.7 to
-       94.6 % of the cycles, 15.0 bursts outstanding on average, peak 16
+     - worst round of four 9.38, 9.44 and 9.32 cycles per completion (commit ``95edf7b``);
+       R beats on 92.7 to 94.6 % of the cycles, 15.0 bursts outstanding on average, peak 16
    * - the same with equal weights of 1 (``top_perf_la_64b_w1_a64``, ``_w1_a16``,
        ``_w1_a256``)
      - <= 10
-     - worst round of four 9.78, 9.84 and 9.80 cycles per completion; R beats on 90.2 to
-       93.7 % of the cycles
+     - worst round of four 9.78, 9.84 and 9.80 cycles per completion (commit ``95edf7b``);
+       R beats on 90.2 to 93.7 % of the cycles
    * - 4 KiB AES-256-GCM jobs, 32-byte AAD (``make test CONFIG=zonal-gateway
        TESTS='^top_perf_la_4k$'``)
      - >= 0.92
-     - 0.974 output beats per cycle with the 256-beat field ring of the release (0.985 with
-       the 128-beat ring measured before; R beats on 99.3 % of the cycles then)
+     - 0.979 output beats per cycle (commit ``cde9766``), with the 256-beat field ring
+       (0.985 with a 128-beat ring, measured before release 1.0; R beats on 99.3 % of the
+       cycles then)
 
 Next release: return path, algorithms and key import
 ----------------------------------------------------
