@@ -47,8 +47,10 @@ File lists and configurations
 Targets
 -------
 
-Each target takes ``CONFIG=zonal-gateway`` or ``CONFIG=body-controller`` and runs every
-shipped configuration when ``CONFIG`` is not given. Other variables: ``TESTS=<regex>``
+Each target takes ``CONFIG=zonal-gateway`` or ``CONFIG=body-controller``. Without it,
+``lint``, ``elab``, ``test``, ``coverage`` and ``accept`` run every shipped configuration;
+``synth`` and ``synth-unit`` take zonal-gateway, ``pnr`` and ``gls`` body-controller
+(:doc:`synthesis`); ``formal`` has no configuration. Other variables: ``TESTS=<regex>``
 (select tests by name), ``JOBS`` (parallel jobs, default ``nproc``), ``TIMEOUT`` (seconds per
 test, default 600), ``BUILD`` (output folder, default ``build``), ``RTL_F`` and ``TOP``
 (file list and top module, default ``rtl/jice.f`` and ``jice_top``).

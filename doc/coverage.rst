@@ -283,8 +283,9 @@ Coverage on commit ``91fb8da`` (the previous release)
   and ``top_key_latency`` (a zeroize of an idle context under traffic took 140 cycles in
   zonal-gateway and about 820 in body-controller against the specification's 11) fail in
   both configurations, and the same way in a body-controller build without coverage
-  (``make test``); they are not known failures, and their data is not merged. Line and branch points hit, over both configurations, after
-  the exclusions (the ``excluded`` column counts excluded points):
+  (``make test``); they are not known failures, and their data is not merged. Line and branch points
+  hit, over both configurations, after the exclusions (the ``excluded`` column counts excluded
+  points):
 
   ========  ===============  =======  ===================  =======  ========
   unit      lines hit/total  %        branches hit/total   %        excluded

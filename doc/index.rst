@@ -3,7 +3,8 @@ Jerez-ICE specification
 
 Jerez-ICE is a multi-context AES-GCM and GMAC engine IP with descriptor queues over
 scatter-gather AXI4 DMA, an inline AXI4-Stream MACsec port, a key-load port and APB4
-registers, configured by parameters (zonal-gateway and body-controller configurations).
+registers, with key import by AES key wrap, AES-CMAC and (zonal-gateway) AES-XTS, configured
+by parameters (zonal-gateway and body-controller configurations).
 
 .. toctree::
    :maxdepth: 2

@@ -32,9 +32,10 @@ AES_UNROLLED          1 unrolled pipeline, 0 iterative round unit        0, 1
 AES_KS_MASK           supported key sizes: bit 0 128, bit 1 192, bit 2   non-zero
                       256
 AES_INV_EN            1 builds the AES inverse cipher (key import's      0, 1
-                      unwrap steps)
+                      unwrap steps, XTS decryption)
 KWRAP_EN              1 builds key import by AES key wrap (KW, KWP);     0, 1
                       needs AES_INV_EN = 1
+CMAC_EN               1 builds AES-CMAC (descriptor ALG 1)               0, 1
 CHAINS                chains of the chain unit (:doc:`units/chain`)      2..16, checked
                                                                          with KWRAP_EN,
                                                                          CMAC_EN or XTS_EN
@@ -78,6 +79,7 @@ AES_UNROLLED          1               0
 AES_KS_MASK           3'b111          3'b101
 AES_INV_EN            1               1
 KWRAP_EN              1               1
+CMAC_EN               1               1
 CHAINS                16              4
 XTS_EN                1               0
 GHASH_LANES           4               2

@@ -193,16 +193,16 @@ only when its SG flag is set), then the IV (when not inline), AAD, payload and, 
 the expected tag (``tag_len`` bytes of the source after the payload). Field items: dense
 128-bit blocks in internal block order (first byte in bits [127:120]), each field zero-padded
 at its end, ``nbytes`` 1..16, ``fld_last`` on the field's last block, ``job_last`` on the job's
-last item. A job with no bytes to read has no field items. Destination segments: for every ``ST_OK`` job, its segments in order ending with ``last`` (a
-non-SG destination is one segment ``{dst_ptr, total}``; total = ``pld_len`` plus ``tag_len``
-on encryption; a total of zero is one segment of length 0). When the job stops early (a read
-error of its destination SG list or of any other read, an SG mismatch, an abort), the segments
-already delivered stay delivered and one segment with ``err`` set and ``last`` set ends the
-job's list. A read error (SLVERR, DECERR) or ``SG_MISMATCH`` on a field or SG list, the
-destination SG list included: one field item with ``err`` set and the phase ends that job's
-field stream (``nbytes`` 0, ``fld_last`` and ``job_last`` set, ``fld`` the field being read;
-an ``ST_ABORTED`` item has phase ``PH_NONE``); no further read of the job is issued; its
-remaining beats are discarded. Every data item of a field is 16 bytes except the field's
+last item. A job with no bytes to read has no field items. Destination segments: for every ``ST_OK``
+job, its segments in order ending with ``last`` (a non-SG destination is one segment ``{dst_ptr,
+total}``; total = ``pld_len`` plus ``tag_len`` on encryption; a total of zero is one segment of
+length 0). When the job stops early (a read error of its destination SG list or of any other read,
+an SG mismatch, an abort), the segments already delivered stay delivered and one segment with
+``err`` set and ``last`` set ends the job's list. A read error (SLVERR, DECERR) or ``SG_MISMATCH``
+on a field or SG list, the destination SG list included: one field item with ``err`` set and the
+phase ends that job's field stream (``nbytes`` 0, ``fld_last`` and ``job_last`` set, ``fld`` the
+field being read; an ``ST_ABORTED`` item has phase ``PH_NONE``); no further read of the job is
+issued; its remaining beats are discarded. Every data item of a field is 16 bytes except the field's
 last. The read DMA supports ``AXI_ADDR_W`` up to 40 at 128 bits and 39 at 64 bits (checked at
 elaboration).
 
@@ -642,16 +642,15 @@ self-result markers are emitted from the entry itself); ``jice_tag`` adds
 ``cmac_set_*``, ``cmac_mac_*`` and ``mres_*`` (:doc:`units/tag`, "Chain MAC compare");
 ``jice_wdma`` adds ``mres_*``, ``cres_*`` and ``det_seen_o`` (:doc:`units/wdma`, "Next
 release: detached chain jobs and the MAC write"); ``jice_rdma`` adds the ``crd_*`` ports
-and the parameter ``CHAINS`` (its chain realigner's carry per chain) of :doc:`units/rdma`; ``jice_sched`` adds ``imp_req_o``, ``imp_gnt_i``,
-``imp_take_o`` and the parameters ``KS_MASK``, ``CMAC_EN``, ``XTS_EN``, ``KWRAP_EN``;
-``jice_ctx`` adds ``imp_req_i``, ``imp_gnt_o``, ``imp_take_i``, ``imp_res_valid_i``,
-``imp_res_ready_o``, ``imp_res_i``, ``imp_done_o``, ``kill_valid_o``, ``kill_all_o``,
-``kill_ctx_o``, ``h_ikey_i``, ``imp_refused_o`` and the same three enables. ``jice_sched``'s
-done port accepts jobs in any order (:doc:`units/sched`, "Next release: completions in ring
-order per queue"). ``kreq_i``/``krsp_o`` (top-level
-key-load port) carry the wider ``kreq_t`` (``usage``, ``key2``) and ``krsp_t`` (3-bit
-status): the HSM's side of the port changes width, and a first-release HSM drives ``usage``
-and ``key2`` with zeros (usage GCM).
+and the parameter ``CHAINS`` (its chain realigner's carry per chain) of :doc:`units/rdma`;
+``jice_sched`` adds ``imp_req_o``, ``imp_gnt_i``, ``imp_take_o`` and the parameters ``KS_MASK``,
+``CMAC_EN``, ``XTS_EN``, ``KWRAP_EN``; ``jice_ctx`` adds ``imp_req_i``, ``imp_gnt_o``,
+``imp_take_i``, ``imp_res_valid_i``, ``imp_res_ready_o``, ``imp_res_i``, ``imp_done_o``,
+``kill_valid_o``, ``kill_all_o``, ``kill_ctx_o``, ``h_ikey_i``, ``imp_refused_o`` and the same three
+enables. ``jice_sched``'s done port accepts jobs in any order (:doc:`units/sched`, "Next release:
+completions in ring order per queue"). ``kreq_i``/``krsp_o`` (top-level key-load port) carry the
+wider ``kreq_t`` (``usage``, ``key2``) and ``krsp_t`` (3-bit status): the HSM's side of the port
+changes width, and a first-release HSM drives ``usage`` and ``key2`` with zeros (usage GCM).
 
 Shared definitions added to ``jice_pkg`` (the RTL implements exactly these):
 
@@ -753,7 +752,8 @@ tag)
 ``jice_ghash``         ``kill_o`` (valid and slot)
 =====================  ======================================================================
 
-Shared definitions to add to ``jice_pkg`` (the integrator fixes them from this list):
+Shared definitions to add to ``jice_pkg`` when the safety mechanisms are built (fixed from
+this list):
 
 ============================  ================================================================
 Definition                    Content

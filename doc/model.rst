@@ -57,20 +57,19 @@ Classes and API
 
 ``jice_keywrap_ref`` (NIST SP 800-38F)
    AES key wrap of "Recommendation for Block Cipher Modes of Operation: Methods for Key
-   Wrapping". Byte strings in and out; the KEK is a key field with its key size; each function returns 1
-   on success. ``wrap_w(kek, ks, s, c)`` and ``unwrap_w(kek, ks, c, s)``: the wrapping
+   Wrapping". Byte strings in and out; the KEK is a key field with its key size; each function
+   returns 1 on success. ``wrap_w(kek, ks, s, c)`` and ``unwrap_w(kek, ks, c, s)``: the wrapping
    function W and its inverse W^-1 of section 6.1 (algorithms 1 and 2), written as the
-   recommendation states them, with the semiblock register R2..Rn shifted at each of the
-   6(n-1) steps and the step count t XORed into A. ``kw_ae``/``kw_ad``: KW-AE and KW-AD of
-   section 6.2 (algorithms 3 and 4; ICV1 = A6A6A6A6A6A6A6A6; plaintexts of at least two whole
-   semiblocks, blobs of at least three). ``kwp_ae``/``kwp_ad``: KWP-AE and KWP-AD of section
-   6.3 (algorithms 5 and 6; ICV2 = A65959A6 with the 32-bit plaintext length, zero padding to
-   a multiple of 8 bytes, one cipher call when the padded plaintext is one semiblock; the
-   unwrap checks ICV2, that the length indicator leaves 0 to 7 padding bytes, and that they
-   are zero). An unwrap fails (returns 0) on a blob length the mode does not allow, a wrong
-   integrity value or a failed padding check, and then returns no byte: its output is empty
-   and its copy of the unwrapped string is cleared, as the engine must clear every unwrapped
-   bit (architecture, "Next release", key import).
+   recommendation states them, with the semiblock register R2..Rn shifted at each of the 6(n-1)
+   steps and the step count t XORed into A. ``kw_ae``/``kw_ad``: KW-AE and KW-AD of section 6.2
+   (algorithms 3 and 4; ICV1 = A6A6A6A6A6A6A6A6; plaintexts of at least two whole semiblocks, blobs
+   of at least three). ``kwp_ae``/``kwp_ad``: KWP-AE and KWP-AD of section 6.3 (algorithms 5 and 6;
+   ICV2 = A65959A6 with the 32-bit plaintext length, zero padding to a multiple of 8 bytes, one
+   cipher call when the padded plaintext is one semiblock; the unwrap checks ICV2, that the length
+   indicator leaves 0 to 7 padding bytes, and that they are zero). An unwrap fails (returns 0) on a
+   blob length the mode does not allow, a wrong integrity value or a failed padding check, and then
+   returns no byte: its output is empty and its copy of the unwrapped string is cleared, as the
+   engine must clear every unwrapped bit (architecture, "Next release", key import).
 
 ``jice_xts_ref`` (IEEE Std 1619-2018)
    AES-XTS of "IEEE Standard for Cryptographic Protection of Data on Block-Oriented Storage
@@ -562,21 +561,21 @@ Key-load port and import, added to "Key import semantics":
 * An import whose unwrap passes with usage XTS and Key1 equal to Key2: ``KEY_REFUSED``
   (status 14), phase ``NONE``, the target unchanged.
 
-Checked against (for the model bench; CMAC built and checked, XTS when it is built): the
+Checked against (for the model bench; CMAC and XTS built and checked): the
 CMAC examples of SP 800-38B (its appendix D, AES-128, -192 and -256, messages of 0, 16, 40
 and 64 bytes) and the Python cryptography package's ``cmac.CMAC`` with ``algorithms.AES``
 for random keys, lengths 0 .. 9 KiB and every TAG_LEN (the truncation taken from the full
-MAC; see "What each part is checked against"); the XTS-AES test vectors of IEEE Std 1619-2018, annex B (vectors with full blocks and with
-a partial last block), and OpenSSL's libcrypto (``EVP_aes_128_xts``, ``EVP_aes_256_xts``,
-which steal ciphertext for a last partial block) for random data units of 16 .. 4,096
-bytes, each unit encrypted separately with its tweak value, in both directions; the
-vectors file and its generator in ``dv/tests/cases/``. A vector with Key1 = Key2 comes from
-the model alone (libraries refuse it): it is the refusal case. As built for XTS: the
-independent implementation is the Python cryptography package's XTS mode
-(``algorithms.AES`` with ``modes.XTS``, which runs OpenSSL's XTS), not libcrypto called
-directly, and the generated units go up to 9 KiB; the annex B vector with Key1 = Key2
-(vector 1) is typed in from the annex, computed by the model and refused by
-``install_status`` (section "What each part is checked against").
+MAC; see "What each part is checked against"); the XTS-AES test vectors of IEEE Std 1619-2018, annex
+B (vectors with full blocks and with a partial last block), and OpenSSL's libcrypto
+(``EVP_aes_128_xts``, ``EVP_aes_256_xts``, which steal ciphertext for a last partial block) for
+random data units of 16 .. 4,096 bytes, each unit encrypted separately with its tweak value, in both
+directions; the vectors file in ``dv/tests/cases/``, its generator ``dv/tests/gen_xts.py``. A
+vector with Key1 = Key2 comes from the model alone (libraries refuse it): it is the refusal case.
+As built for XTS: the
+independent implementation is the Python cryptography package's XTS mode (``algorithms.AES`` with
+``modes.XTS``, which runs OpenSSL's XTS), not libcrypto called directly, and the generated units go
+up to 9 KiB; the annex B vector with Key1 = Key2 (vector 1) is typed in from the annex, computed by
+the model and refused by ``install_status`` (section "What each part is checked against").
 
 What each part is checked against
 ---------------------------------
@@ -794,10 +793,10 @@ non-zero padding byte, a length indicator too long, 8 below the padded length or
 plaintext followed by 8 more zero bytes under its own length (and a zero length over eight
 zero bytes in one semiblock), which only the range check of the length indicator refuses,
 and a wrong ICV2 (built with W over the package's AES, its W checked against
-``aes_key_wrap`` on every genuine KW vector). One case a line: ``name mode kek_bits kek blob result plaintext``;
-the header says so. Rerun from the repository root with the same virtual environment:
-``build/venv/bin/python dv/tests/gen_keywrap.py`` writes the file, ``--check`` compares it.
-The top-level key-import tests (``top_import``, ``top_import_fail``) use the same file.
+``aes_key_wrap`` on every genuine KW vector). One case a line: ``name mode kek_bits kek blob result
+plaintext``; the header says so. Rerun from the repository root with the same virtual environment:
+``build/venv/bin/python dv/tests/gen_keywrap.py`` writes the file, ``--check`` compares it. The
+top-level key-import tests (``top_import``, ``top_import_fail``) use the same file.
 
 Lint
 ----

@@ -288,11 +288,11 @@ Bits       Name        Value
 Bits [23:19] and [31:29] read 0. Both shipped configurations build key import and AES-CMAC
 (``KWRAP_EN`` = 1 and ``CMAC_EN`` = 1 in their ``cfg/`` files); zonal-gateway also builds
 XTS (``XTS_EN`` = 1), body-controller does not (``XTS_EN`` = 0), so zonal-gateway reads
-CFG2[18:16] = 3'b111 and CHAINS = 16, body-controller 3'b101 and CHAINS = 4 (``jice_top`` forms ``CFG2_VALUE`` from the
-parameters; ``top_regs`` expects the fields from the configuration). Software checks these bits before it posts a CMAC, XTS or
-import descriptor: a
-descriptor of an algorithm the configuration leaves out ends with ``DESC_MALFORMED``
-(:doc:`formats`, "Descriptor", the algorithm table).
+CFG2[18:16] = 3'b111 and CHAINS = 16, body-controller 3'b101 and CHAINS = 4 (``jice_top`` forms
+``CFG2_VALUE`` from the parameters; ``top_regs`` expects the fields from the configuration).
+Software checks these bits before it posts a CMAC, XTS or import descriptor: a descriptor of an
+algorithm the configuration leaves out ends with ``DESC_MALFORMED`` (:doc:`formats`, "Descriptor",
+the algorithm table).
 
 The context's usage in CTX_STATUS:
 

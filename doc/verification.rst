@@ -3,9 +3,8 @@ Verification
 
 The design is checked by simulation with Verilator (:doc:`build`): unit benches for the
 common cells, the SECDED code cells and the RAM wrappers' ECC option, the AES unit, the GHASH
-unit and the chain unit's key import (next release),
-a self-test of the reference model, and a
-class-based top-level bench that drives ``jice_top`` through its ports only. Expected values
+unit and the chain unit (key import and the XTS tweak chains), a self-test of the reference
+model, and a class-based top-level bench that drives ``jice_top`` through its ports only. Expected values
 come from the transaction-level reference model (:doc:`model`) and from independent vectors,
 never from the design. This section describes the top-level environment, lists every
 top-level test with what it checks, maps the requirement's corner cases to the tests, and

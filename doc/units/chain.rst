@@ -6,21 +6,22 @@ of :doc:`cmac`) and for the tweak chains of AES-XTS (``XTS_EN``, the chain side 
 :doc:`xts`), in six modules of ``rtl/fmt``: ``jice_fmt_chain.sv`` (the chain table
 with the key, value and tweak arrays, the open, the candidate, the return register, the
 request port and the ends of a chain), ``jice_fmt_chain_rdy.sv`` (the ready FIFO and its
-push arbitration), ``jice_fmt_chain_res.sv`` (the results to the write DMA), ``jice_fmt_chain_kw.sv`` (the key unwrap with its verdict and
-the import port), ``jice_fmt_chain_cmac.sv`` (the CMAC message reads, message buffer,
-folds and the tag unit's CMAC port) and ``jice_fmt_chain_xts.sv`` (the XTS open, the tweak
-values and their increment, the tweak tokens' ready condition and the tweak buffers), with the formatter's side (:doc:`fmt`, "Next release: algorithms, chain
-jobs and the return path"). At ``jice_top`` it is connected to its partner units (the route
-stage's return path, the read DMA's chain path, the key-load sequencer's import install,
-the write DMA's detached intake, the tag unit's CMAC port) in both shipped configurations.
-Key import is verified by the unit bench (:doc:`../verification`, "Chain unit bench: key
-import"; imports only) and by the top-level import tests (``top_import``,
-``top_import_fail``, ``top_import_traffic``, ``top_import_err``, ``top_perf_import``);
-CMAC by the top-level CMAC tests (:doc:`cmac`, top of the page).
+push arbitration), ``jice_fmt_chain_res.sv`` (the results to the write DMA),
+``jice_fmt_chain_kw.sv`` (the key unwrap with its verdict and the import port),
+``jice_fmt_chain_cmac.sv`` (the CMAC message reads, message buffer, folds and the tag unit's CMAC
+port) and ``jice_fmt_chain_xts.sv`` (the XTS open, the tweak values and their increment, the tweak
+tokens' ready condition and the tweak buffers), with the formatter's side (:doc:`fmt`, "Next
+release: algorithms, chain jobs and the return path"). At ``jice_top`` it is connected to its
+partner units (the route stage's return path, the read DMA's chain path, the key-load sequencer's
+import install, the write DMA's detached intake, the tag unit's CMAC port) in both shipped
+configurations. Key import is tested by the unit bench (:doc:`../verification`, "Chain unit bench:
+key import"; imports only) and by the top-level import tests (``top_import``, ``top_import_fail``,
+``top_import_traffic``, ``top_import_err``, ``top_perf_import``); CMAC by the top-level CMAC tests
+(:doc:`cmac`, top of the page).
 
 The XTS part of the chain unit (the parameter ``XTS_EN``, default 0 in the module, the
 ports ``xopen_*``, ``xtw_*`` and ``xrel_*``, the XTS open, the tweak tokens, the tweak
-buffers and the release) is built and verified by the chain unit bench's XTS tests
+buffers and the release) is built and tested by the chain unit bench's XTS tests
 (``chain_xts``, ``chain_xts_rel``, ``chain_xts_carry``, ``chain_xts_cts``, zonal-gateway;
 :doc:`../verification`); whether ``jice_fmt`` and ``jice_top`` build it is said in
 :doc:`xts` and :doc:`../interfaces`, "Formatter". Where
@@ -205,11 +206,11 @@ flight beside the table's ``tok_out`` (both count up to ``XTW_DEPTH``). The tabl
 stealing return (issued by the token generator, not counted) leaves it at zero. An XTS
 chain's ``ctx`` is written with 0 (no kill reaches it), its ``aes_dir`` with ``AES_FWD``
 and its ``dir`` with ``DIR_ENC`` (``xopen_t`` has no direction; the tweak token's
-``comp.dir`` is not used by the return path). For imports, ``cnt``, ``ridx`` and ``nsemi`` are not per-chain fields but
-the registers of the one import in flight (in ``jice_fmt_chain_kw``) (``kw_t``, 6 bits,
-with its next value ``kw_tn``; ``kw_ridx``, 3 bits, with its next value ``kw_rn``;
-``kw_nm1`` = *n* - 1), since at most one import chain is open; ``rd_out`` and ``tok_out``
-are 3-bit counters, 0 or 1 for an import. The per-chain ``cnt`` comes with CMAC.
+``comp.dir`` is not used by the return path). For imports, ``cnt``, ``ridx`` and ``nsemi`` are not
+per-chain fields but the registers of the one import in flight (in ``jice_fmt_chain_kw``) (``kw_t``,
+6 bits, with its next value ``kw_tn``; ``kw_ridx``, 3 bits, with its next value ``kw_rn``;
+``kw_nm1`` = *n* - 1), since at most one import chain is open; ``rd_out`` and ``tok_out`` are 3-bit
+counters, 0 or 1 for an import. The per-chain ``cnt`` comes with CMAC.
 
 Per-chain arrays, in flops (each at most 4,096 bits by the ``CHAINS`` check):
 
@@ -336,8 +337,8 @@ order, the last from a priority encoder over registered per-chain conditions (:d
 "Tweak chains", all from flops of ``jice_fmt_chain_xts`` and the chain's ``inq``) is one
 more bit of that last priority encoder, so it is pushed in the cycle after the pop that
 gives its buffer a free word unless a return, a fold, an import's first step or a lower
-ready chain has the push port. A CMAC chain's MAC token (the candidate with ``comp.mac``) does not raise
-``tok_out[c]``: it does not return, and the chain is ``FREE`` in the next cycle.
+ready chain has the push port. A CMAC chain's MAC token (the candidate with ``comp.mac``) does not
+raise ``tok_out[c]``: it does not return, and the chain is ``FREE`` in the next cycle.
 
 Chains are served in the order they became ready, one token per cycle: no chain waits for
 another chain's progress, only for its turn among the chains ready in the same cycles, and
@@ -396,10 +397,10 @@ Reads tagged by chain
 ---------------------
 
 A chain reads its data through the read DMA's chain path (:doc:`rdma`, "Next release:
-reads tagged by chain"), never through the in-order field stream of the look-aside jobs, so a chain that
-reads a long message holds no other job's fields. The rules, the same for an import blob
-and a CMAC message (CMAC chooses what each request covers, :doc:`cmac`, "Message reads";
-XTS chains read nothing: an XTS job's payload is in the in-order field stream):
+reads tagged by chain"), never through the in-order field stream of the look-aside jobs, so a chain
+that reads a long message holds no other job's fields. The rules, the same for an import blob and a
+CMAC message (CMAC chooses what each request covers, :doc:`cmac`, "Message reads"; XTS chains read
+nothing: an XTS job's payload is in the in-order field stream):
 
 * A request (``crd_req_t``: chain, slot, address, length 1 .. 256 bytes, field, the
   ``cont``, ``fend`` and ``sgl`` flags, AXI attributes) is made only when the chain has
@@ -595,9 +596,9 @@ The first cause wins; a later one changes nothing. As built, causes in the same 
 rank read error, abort, kill; an import's verdict is its end, so an abort seen in the
 verdict's own cycle (*a+L+3*) wins over it (``imp_res`` without install, with the flush),
 and one seen after it changes nothing; a kill that named a running import's KEK would end
-it like a CMAC chain (``ST_CTX_INVALID``), which an assertion checks never happens. The result (``chain_res_t``: slot,
-status, phase, ``nbytes`` and ``data`` zero) is offered to the write DMA ("Results of
-chain jobs"); the chain is ``FREE`` when the write DMA takes it.
+it like a CMAC chain (``ST_CTX_INVALID``), which an assertion checks never happens. The result
+(``chain_res_t``: slot, status, phase, ``nbytes`` and ``data`` zero) is offered to the write DMA
+("Results of chain jobs"); the chain is ``FREE`` when the write DMA takes it.
 
 Results of chain jobs
 ---------------------

@@ -9,7 +9,7 @@ CMAC port, the SG field totals), the CMAC rows of the chain table in
 (``jice_sched_chk``); on the other side the read DMA's multi-request chain reads, the route
 stage's ``cmac_mac`` output, the tag unit's "Chain MAC compare", the write DMA's MAC write
 and usage CMAC in the context store; all connected at ``jice_top``. Where the built unit
-differs in detail from the text, the text says "as built". Verified by the top-level CMAC
+differs in detail from the text, the text says "as built". Tested by the top-level CMAC
 tests against the reference model (``top_cmac``, ``top_cmac_err``, ``top_cmac_mix``,
 ``top_cmac_il``, ``top_cmac_rekey``, CMAC jobs in ``top_random`` and ``top_accept``; both
 configurations) and measured by ``top_perf_cmac_16b``, ``_64b``, ``_4k``, ``_4k8`` and
@@ -492,17 +492,17 @@ round trip is not part of the occupancy.
        on the seven other queues (``TESTS='^top_perf_cmac_mix$'``)
      - GCM completions at most 12 cycles apart (the mean spacing of the GCM completions
        between the CMAC job's first and last step)
-     - the GCM jobs keep 23 slots and about 15.5 IDs (``top_perf_la_64b`` measures 9.65
-       cycles per completion with 24 and 16) and lose one token cycle in 61 to the chain:
-       about 10 cycles per completion. The CMAC job holds no other queue's completion
+     - the GCM jobs keep 23 slots and about 15.5 IDs (``top_perf_la_64b`` measured 9.38
+       cycles per completion with 24 and 16, commit ``95edf7b``) and lose one token cycle in 61 to
+       the chain: about 10 cycles per completion. The CMAC job holds no other queue's completion
        (next paragraph).
 
-Measured at zonal-gateway (``make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_.*$'
-JOBS=2``, with the 50-cycle memory model): 16-byte messages 8.67 cycles per completion
-(target 12), 64-byte messages 16.25 (target 20), one 4 KiB message 15,765 cycles from the
-doorbell to the completion (target 15,916), eight 4 KiB messages at once 16,118 cycles,
-1.02 x one alone (15,771 in that run; target 1.25 x), 64-byte GCM jobs beside one 4 KiB
-CMAC job 10.23 cycles apart (target 12).
+Measured at zonal-gateway on commit ``cde9766`` (``make test CONFIG=zonal-gateway
+TESTS='^top_perf_cmac_.*$'``, the performance tests' memory with the 50-cycle read
+latency): 16-byte messages 6.98 cycles per completion (target 12), 64-byte messages 15.84
+(target 20), one 4 KiB message 15,765 cycles from the doorbell to the completion (target
+15,916), eight 4 KiB messages at once 16,107 cycles, 1.02 x one alone (target 1.25 x),
+64-byte GCM jobs beside one 4 KiB CMAC job 9.77 cycles apart (target 12).
 
 Output ordering: a CMAC job's chain-end marker leaves the look-aside output sequencer at
 once as a detached end record (:doc:`chain`, "Results of chain jobs"), so the GCM jobs

@@ -4,9 +4,9 @@ Context store, key-load port and H-power unit
 ``rtl/ctx`` holds every key context of the engine: the five context arrays in single-port
 SRAM, their port arbiter, the per-context valid and install-pending flops, the key-load port
 of the HSM with install and zeroize, the install of key imports, and the H-power unit that
-computes H = E(K, 0^128) and H^2..H^q for an install. Ports: ``jice_ctx`` in :doc:`../interfaces`; formats: the key-load
-port, ``ctx_state_t`` and the context salt word (``ctx_salt_t``) in :doc:`../formats` and
-``jice_pkg``.
+computes H = E(K, 0^128) and H^2..H^q for an install. Ports: ``jice_ctx`` in :doc:`../interfaces`;
+formats: the key-load port, ``ctx_state_t`` and the context salt word (``ctx_salt_t``) in
+:doc:`../formats` and ``jice_pkg``.
 
 The section "Next release: usage, inverse-cipher key and key import" is built in RTL, with
 the XTS parts built in ``jice_ctx`` with its parameter ``XTS_EN`` (default 0). The section
@@ -174,13 +174,12 @@ sampled in the response cycle, the context's ``valid`` and ``hold`` flops. The a
 response register is loaded only from ``st_q`` (the state array's output) or from the
 merged state word: no path leads from the key, inverse-cipher key, H-power or salt
 arrays, the command key, SSCI or salt or the H-power registers to ``attr_rsp_o``
-(``ctx_state_t`` has no key, SSCI or salt field). Writable fields are exactly the six of ``CTX_WMASK`` (SCI, TX PN, PN
-threshold, RX next PN, replay window, replay enable); key size, policy, has_key, xpn and
-usage change only by install and zeroize, rx_exh only by an IL_PN (set), install and zeroize
-(cleared), and ATTR_RD returns them (CTX_STATUS, :doc:`regs`). An attribute write of RX next
-PN leaves rx_exh as it is.
-An index at or above ``NUM_CTX`` (the register file gives PSLVERR and does not send one) is
-answered with a zero word and no RAM access.
+(``ctx_state_t`` has no key, SSCI or salt field). Writable fields are exactly the six of
+``CTX_WMASK`` (SCI, TX PN, PN threshold, RX next PN, replay window, replay enable); key size,
+policy, has_key, xpn and usage change only by install and zeroize, rx_exh only by an IL_PN (set),
+install and zeroize (cleared), and ATTR_RD returns them (CTX_STATUS, :doc:`regs`). An attribute
+write of RX next PN leaves rx_exh as it is. An index at or above ``NUM_CTX`` (the register file
+gives PSLVERR and does not send one) is answered with a zero word and no RAM access.
 
 Key-load port
 -------------
@@ -193,9 +192,9 @@ the xpn flag and the usage only for INSTALL (otherwise 0 and ``USE_GCM``), and t
 and salt (``kreq_i.salt``) only for an INSTALL with xpn = 1 (otherwise the register is
 loaded with zeros). The key, SSCI and salt registers are key material: they are loaded with
 zeros when the response becomes valid or a check fails (every command) and at the end of
-the reset initialization, so they hold zeros whenever no command is in progress. Responses do not depend on xpn: an
-INSTALL with xpn = 1 is checked exactly as one without.
-In the cycle after acceptance the command is checked, in this order:
+the reset initialization, so they hold zeros whenever no command is in progress. Responses do not
+depend on xpn: an INSTALL with xpn = 1 is checked exactly as one without. In the cycle after
+acceptance the command is checked, in this order:
 
 =================  =============================================================================
 Response           Condition (nothing changes)

@@ -354,9 +354,9 @@ Built in RTL for key import (``ALG_KW_IMPORT``, ``ALG_KWP_IMPORT``) and AES-CMAC
 its top, and for the formatter's side of XTS: ``jice_fmt`` has the parameter ``XTS_EN``
 (default 0) and passes it to ``jice_fmt_ctxq``, ``jice_fmt_iv``, ``jice_fmt_la`` and
 ``jice_fmt_chain``; with ``XTS_EN`` = 0 no XTS logic is built (XTS jobs end
-``DESC_MALFORMED`` at the scheduler and never reach the formatter). At ``jice_top`` every new port is connected
-(:doc:`../interfaces`, "Next release: chain unit, key import and algorithms"). The formatter
-gains the chain unit ``jice_fmt_chain`` (:doc:`chain`) and these changes to the modules
+``DESC_MALFORMED`` at the scheduler and never reach the formatter). At ``jice_top`` every new port
+is connected (:doc:`../interfaces`, "Next release: chain unit, key import and algorithms"). The
+formatter gains the chain unit ``jice_fmt_chain`` (:doc:`chain`) and these changes to the modules
 above.
 
 Structure: ``jice_fmt_chain`` sits beside ``jice_fmt_la``; the token arbiter has four
@@ -463,8 +463,8 @@ that is not a return token.
 Next release: CMAC and XTS jobs
 -------------------------------
 
-Built in RTL for ``ALG_CMAC`` (with ``CMAC_EN``; verified by the top-level CMAC tests,
-:doc:`cmac`) and for ``ALG_XTS`` (with ``XTS_EN``; verified by the top-level XTS tests at
+Built in RTL for ``ALG_CMAC`` (with ``CMAC_EN``; tested by the top-level CMAC tests,
+:doc:`cmac`) and for ``ALG_XTS`` (with ``XTS_EN``; tested by the top-level XTS tests at
 zonal-gateway, :doc:`xts`). Changes to the modules above and to the
 previous section for ``ALG_CMAC`` (:doc:`cmac`) and ``ALG_XTS`` (:doc:`xts`). As built for
 CMAC: ``fmt_ctx_t.aux`` (256 bits) holds L in ``aux[255:128]`` for a CMAC job and is zero

@@ -77,12 +77,12 @@ AR issue
 
 Five sources each hold one registered candidate (a burst or a marker, below) until it is
 taken: descriptor requests, SGL list reads, DST list reads, field reads and chain reads. A
-``jice_rr_arb`` (five requesters, registered grant) picks among the *eligible* sources; a source is eligible
-when its candidate is valid, its consumer's order FIFO has room, and, for a burst, the AR
+``jice_rr_arb`` (five requesters, registered grant) picks among the *eligible* sources; a source is
+eligible when its candidate is valid, its consumer's order FIFO has room, and, for a burst, the AR
 register has room, an ARID is free and the consumer's ring has room for ARLEN + 1 beats (a
-registered count compared with the registered candidate's ARLEN, no add before the compare).
-The take is checked again against the current eligibility, so a source that cannot proceed
-never blocks the others.
+registered count compared with the registered candidate's ARLEN, no add before the compare). The
+take is checked again against the current eligibility, so a source that cannot proceed never blocks
+the others.
 
 The AR register is a ``jice_skid`` (two entries): its input ready is a flop, so
 ``m_axi_arready_i`` ends there and never reaches the eligibility, the grant, the ID search
@@ -144,13 +144,13 @@ the control RAM 1 x 3 ``fakeregfile_128x64`` at zonal-gateway (as for 96 words) 
 The field ring holds a full burst of 16 beats for every read ID, so the reads of the next
 job (above all a long IV, whose hash must run while the current job streams) are issued
 while a long job streams through the formatter, and it covers the 50-cycle read latency at
-one beat per cycle with room for the formatter to lag by a few jobs; the descriptor ring holds four descriptor bursts of 16 beats
-at zonal-gateway (two at body-controller); a list ring holds the largest list burst (16
-beats on a 64-bit bus), which on a 128-bit bus is the 16 entries that the list credits allow
-in flight; the chain ring holds two bursts of 16 beats ("Next release: reads tagged by
-chain"). Every ring holds at least one burst of 16 beats. With its own RAM
-the field stream has a read port of its own: descriptor beats (four per job for small
-jobs), which arrive in bursts of 16, never hold the field stream back.
+one beat per cycle with room for the formatter to lag by a few jobs; the descriptor ring holds four
+descriptor bursts of 16 beats at zonal-gateway (two at body-controller); a list ring holds the
+largest list burst (16 beats on a 64-bit bus), which on a 128-bit bus is the 16 entries that the
+list credits allow in flight; the chain ring holds two bursts of 16 beats ("Next release: reads
+tagged by chain"). Every ring holds at least one burst of 16 beats. With its own RAM the field
+stream has a read port of its own: descriptor beats (four per job for small jobs), which arrive in
+bursts of 16, never hold the field stream back.
 
 R channel: registered (``jice_rdma_rob``); the registered beat is written into its ID's RAM
 at its ID's write address, which then advances inside the ID's ring (offset incremented
@@ -185,8 +185,9 @@ bits: the destination total (``pld_len`` plus ``tag_len`` on encryption), the no
 address ``src_ptr + pld_len`` (low 24 bits with carry, then the upper bits incremented in
 the next stage), and the list flags (an SG flag with a total of zero reads no list). The job
 leaves the first stage (is *accepted*) only once its slot has no read work of an earlier
-job left ("A stop belongs to its job" below). The job is then pushed to three queues: SGL lists (AAD and source list, when present), DST (the
-destination list, or one pass-through segment ``{dst_ptr, total}``) and the planner.
+job left ("A stop belongs to its job" below). The job is then pushed to three queues: SGL lists (AAD
+and source list, when present), DST (the destination list, or one pass-through segment ``{dst_ptr,
+total}``) and the planner.
 
 ``jice_rdma_lstrd`` (two instances) reads lists: bursts of up to 8 entries (128 bytes),
 never across a 128-byte boundary (so never across 4 KB), 16-byte aligned (pointer bits [3:0]
@@ -370,14 +371,14 @@ Throughput
   after its last R beat, about 56 cycles on average with the 50-cycle memory when it does
   not wait in the R channel, and 9 R beats per job keep the R channel 90 % busy at one job
   per 10 cycles. ``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` (equal weights
-  of 4 and of 1, buffers 64-, 16- and 256-byte aligned) measures 9.32 to 9.84 cycles per
-  completion (worst round of four per case) with R beats on 90 to 95 % of the cycles and
-  15.0 bursts outstanding at the memory on average (peak 16): the IDs and the R channel are
-  the limit (:doc:`../architecture`, "Performance", has the timeline).
+  of 4 and of 1, buffers 64-, 16- and 256-byte aligned) measured 9.32 to 9.84 cycles per
+  completion on commit ``95edf7b`` (worst round of four per case) with R beats on 90 to 95 % of the
+  cycles and 15.0 bursts outstanding at the memory on average (peak 16): the IDs and the R channel
+  are the limit (:doc:`../architecture`, "Performance", has the timeline).
 * 4 KiB jobs: ``top_perf_la_4k`` (``make test CONFIG=zonal-gateway
-  TESTS='^top_perf_la_4k$'``) measures 0.974 output beats per cycle (target 0.92) with the
-  256-beat field ring; with a 128-beat ring it measured 0.985, R beats on 99.3 % of the
-  cycles, 4.4 bursts outstanding on average (the R channel is the limit).
+  TESTS='^top_perf_la_4k$'``) measured 0.979 output beats per cycle on commit ``cde9766``
+  (target 0.92) with the 256-beat field ring; with a 128-beat ring it measured 0.985, R beats on
+  99.3 % of the cycles, 4.4 bursts outstanding on average (the R channel is the limit).
 * SG jobs: a list burst every two cycles per reader; the planner takes up to three cycles per
   segment. A job's first AAD or source segment is needed before its field extents, so an SG
   job waits for its list latency unless the list reader ran ahead during the previous job.
@@ -394,11 +395,11 @@ one consumer; no burst of a stopped job offered (field, SGL and DST sources) or 
 stage, per source), an offered candidate kept until taken unless withdrawn, a withdrawn
 ``job_last`` burst offered again as a marker; a job accepted only with its slot's pending
 flags clear, an end only of a pending path, and every AR take, list or field element and
-error report of a slot whose path is pending (nothing of a job is seen after its end); per ring, the room count within the ring size, a reservation only with room, a
-drain only of a reserved word, and reserved words equal to the distance of the write and read
-pointers; read only of arrived beats, no read while a burst is being discarded; list
-credits within the queue depth; error items only once per job; realigner carry count below
-16.
+error report of a slot whose path is pending (nothing of a job is seen after its end); per ring, the
+room count within the ring size, a reservation only with room, a drain only of a reserved word, and
+reserved words equal to the distance of the write and read pointers; read only of arrived beats, no
+read while a burst is being discarded; list credits within the queue depth; error items only once
+per job; realigner carry count below 16.
 
 Known limitations
 -----------------

@@ -188,20 +188,18 @@ Added assertions: a ``ret`` or ``mac`` token is a cipher token of the look-aside
 and never has ``last``; ``cend`` and ``sres`` only on a FILL with ``last``, never both; an
 ``xts`` token never GHASH-bound; at most one of ``ret_valid_o``,
 ``gh_valid_o``, ``obuf_we_o`` and the tag outputs per token; ``h_ikey_o`` loaded only with
-``h_valid_o`` or a flush token. Built: a ``ret`` token is a TEXT token of the look-aside channel without ``last``; a
-``mac`` token is a TEXT token of the look-aside channel without ``last`` and without
-``ret``; ``cend`` only on a look-aside FILL with ``last``; ``sres`` only on a look-aside
-FILL with ``last`` and without ``cend`` (``sres_kind_a``); ``last`` on a FILL only with
-``cend`` or ``sres``; an ``xts`` token is a look-aside TEXT or FILL (``xts_kind_a``),
-never a MAC token, a chain-end marker or a ``first`` token (``xts_flags_a``), and never
-GHASH-bound (``xts_no_gh_a``); an XTS TEXT token (not a return) has ``nbytes`` 16 and the
-XTS tail 1 .. 15 (``xts_text_bytes_a``, ``xts_tail_bytes_a``); ``ret_valid_o`` and
-``cmac_mac_valid_o`` one-hot with ``gh_valid_o``, the tag outputs and ``h_valid_o``, and
-never with an output-buffer write; ``cmac_mac_o`` known while valid; no ``det`` or
-``sres`` marker in the inline buffer; ``h_ikey_o`` changes only with ``h_valid_o`` or
-after a flush token, and is known with ``h_valid_o``. Cover points: a return output, a MAC
-output (``mac_c``), a chain-end marker written (``cend_c``); XTS: a TEXT token's output
-(``xts_text_c``), the stealing return with T1 (``xts_ret_c``), the tail (``xts_tail_c``),
-an XTS end marker written (``sres_c``); in the output sequencer, an XTS end record
-emitted (``sres_out_c``). The XTS cover points are not in the coverage plan
-(``dv/coverage/cover_points.txt``).
+``h_valid_o`` or a flush token. Built: a ``ret`` token is a TEXT token of the look-aside channel
+without ``last``; a ``mac`` token is a TEXT token of the look-aside channel without ``last`` and
+without ``ret``; ``cend`` only on a look-aside FILL with ``last``; ``sres`` only on a look-aside
+FILL with ``last`` and without ``cend`` (``sres_kind_a``); ``last`` on a FILL only with ``cend`` or
+``sres``; an ``xts`` token is a look-aside TEXT or FILL (``xts_kind_a``), never a MAC token, a
+chain-end marker or a ``first`` token (``xts_flags_a``), and never GHASH-bound (``xts_no_gh_a``); an
+XTS TEXT token (not a return) has ``nbytes`` 16 and the XTS tail 1 .. 15 (``xts_text_bytes_a``,
+``xts_tail_bytes_a``); ``ret_valid_o`` and ``cmac_mac_valid_o`` one-hot with ``gh_valid_o``, the tag
+outputs and ``h_valid_o``, and never with an output-buffer write; ``cmac_mac_o`` known while valid;
+no ``det`` or ``sres`` marker in the inline buffer; ``h_ikey_o`` changes only with ``h_valid_o`` or
+after a flush token, and is known with ``h_valid_o``. Cover points: a return output, a MAC output
+(``mac_c``), a chain-end marker written (``cend_c``); XTS: a TEXT token's output (``xts_text_c``),
+the stealing return with T1 (``xts_ret_c``), the tail (``xts_tail_c``), an XTS end marker written
+(``sres_c``); in the output sequencer, an XTS end record emitted (``sres_out_c``). The XTS cover
+points are not in the coverage plan (``dv/coverage/cover_points.txt``).

@@ -881,7 +881,7 @@ options in the common cells; (2) every user switched to ``ECC = 1`` with its lat
 ``flip_i`` tied to 0, results unused, the control copies added: the whole suite must pass
 unchanged, and the targets hold; (3) the events, ``jice_regs`` registers, pins and
 injection; (4) the error handling per class; (5) FAULT, write-back and scrubber; (6)
-parity. The shared definitions the integrator adds to ``jice_pkg`` and ``jice_reg_pkg``
+parity. The shared definitions added to ``jice_pkg`` and ``jice_reg_pkg``
 (``ecc_evt_t``, ``ecc_inj_t``, ``ECC_CLASSES``, ``ST_ECC_ERR``, ``ST_CTX_FAULT``,
 ``PH_CTX``, ``PH_BUF``, ``KRSP_BAD_PARITY``, ``KRSP_ECC_ERR``, the register offsets) are
 those of this page and :doc:`../formats`.

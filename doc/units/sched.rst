@@ -222,10 +222,10 @@ arrival into an empty buffer, a flush). The flags lag their inputs by one cycle.
 A queue is eligible (request to ``jice_wrr_arb``) when ``eng_enable_i``, ``enable``, not
 ``stop``, not halted, it holds a descriptor, its completion ring is not full for one more
 job, it is not at its chain cap, not (``fresh`` and ``hold_flag``), and, when its head is a
-key import, the import rule holds ("Key import" below). A take needs: a valid grant, the granted queue
-eligible and ``fresh``, a slot available, and no ``IMP_PAUSE`` cycle. A queue that is eligible but not ``fresh``
-keeps its request, so the arbiter keeps its grant and weight count, and takes in the next
-cycle: weights are kept, and one queue dispatches at most every other cycle.
+key import, the import rule holds ("Key import" below). A take needs: a valid grant, the granted
+queue eligible and ``fresh``, a slot available, and no ``IMP_PAUSE`` cycle. A queue that is eligible
+but not ``fresh`` keeps its request, so the arbiter keeps its grant and weight count, and takes in
+the next cycle: weights are kept, and one queue dispatches at most every other cycle.
 
 Completion ring space: a queue may dispatch one more job when
 ``(cr_disp & mask) != ((cr_cons - 1) & mask)``, that is, when the written, unconsumed entries
@@ -264,9 +264,9 @@ t+3           status: ``ST_DESC_MALFORMED`` if any flag, else ``ST_CTX_INVALID``
 ============  ==================================================================
 
 The checks are those of :doc:`../formats`, "Descriptor checks" and "Key import
-descriptor". Field totals need no add: the source total is non-zero when ``PLDLEN != 0`` or (decrypt and ``TAG_LEN != 0``),
-the destination total likewise with encrypt. The IV pointer is in use whenever the IV is not
-inline (not for an import, whose IV field holds its attributes); AADPTR when
+descriptor". Field totals need no add: the source total is non-zero when ``PLDLEN != 0`` or (decrypt
+and ``TAG_LEN != 0``), the destination total likewise with encrypt. The IV pointer is in use
+whenever the IV is not inline (not for an import, whose IV field holds its attributes); AADPTR when
 ``AADLEN != 0``; SRCPTR and DSTPTR when their totals are non-zero.
 
 Inline IV: descriptor byte ``24+k`` (field bits ``[8k+7:8k]``) goes to job bits
@@ -361,22 +361,21 @@ At the ``cpl`` handshake (queue, IRQ bit) enters the B FIFO (eight deep: the wri
 at most six completion writes between the handshake and their B, its two-entry request FIFO
 and four writes outstanding; a push without room is asserted against). A ``cpl_rsp`` pops it
 (its queue is asserted equal) and is registered; the cycle after, the queue's in-flight
-count falls, ``cr_prod`` advances and ``q_cpl_evt_o`` pulses (when the descriptor's IRQ bit was set) in the next cycle. A
-completion with ``cpl_rsp_err_i != ST_OK`` halts its queue (``halt_phase`` = ``PH_CPL_WR``)
-and freezes ``cr_prod`` and ``prod_phase`` (no advance, no event) until the restart: the
-entries before ``cr_prod`` are the completions known written. The queue's other jobs in
-flight still complete and still request their completion writes.
+count falls, ``cr_prod`` advances and ``q_cpl_evt_o`` pulses (when the descriptor's IRQ bit was set)
+in the next cycle. A completion with ``cpl_rsp_err_i != ST_OK`` halts its queue
+(``halt_phase`` = ``PH_CPL_WR``) and freezes ``cr_prod`` and ``prod_phase`` (no advance, no event)
+until the restart: the entries before ``cr_prod`` are the completions known written. The queue's
+other jobs in flight still complete and still request their completion writes.
 
 Completion ring moves. ``jice_sched_qctl`` registers the register file's pulse
 ``q_cfg_i.cr_ring_wr`` (each accepted write of Q_CR_BASE_LO, Q_CR_BASE_HI or Q_CR_SIZE,
 whatever its value: the shipped driver's ring setup prepares the completion ring for a first
 lap, PHASE 1, also when it writes the ring it had). The register file accepts the write only while
 the queue is disabled and idle, so no job is in flight and ``cr_disp = cr_wr = cr_prod``. In
-the cycle after the pulse, with ``mask`` already of the new size, the three indices become ``x & mask`` and
-``wr_phase`` and ``prod_phase`` become 1: the next completion is written at entry
-``CR_PROD mod 2^CR_SIZE`` of the new ring with PHASE 1. The reduction of ``cr_prod`` gives
-no ``cpl_adv`` pulse and no ``q_cpl_evt_o``, so neither Q_JOBS nor the interrupt
-coalescing sees it.
+the cycle after the pulse, with ``mask`` already of the new size, the three indices become ``x &
+mask`` and ``wr_phase`` and ``prod_phase`` become 1: the next completion is written at entry
+``CR_PROD mod 2^CR_SIZE`` of the new ring with PHASE 1. The reduction of ``cr_prod`` gives no
+``cpl_adv`` pulse and no ``q_cpl_evt_o``, so neither Q_JOBS nor the interrupt coalescing sees it.
 
 Stop, flush, halt, restart
 --------------------------
@@ -459,10 +458,10 @@ with the 50-cycle memory is about 232 cycles at zonal-gateway with equal weights
 latencies and the rest waiting for read IDs and the R channel (:doc:`../architecture`,
 "Performance", gives the timeline; counted with counters in a copy of the design, not by a
 make target); the read IDs are the limit, and the slots let the read DMA run that far ahead.
-``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` measures 9.32 to 9.84 cycles per
-completion (target 10; worst round of four, equal weights of 4 and of 1, buffers 64-, 16-
-and 256-byte aligned). ``JOB_SLOTS`` + ``INLINE_FRAMES`` is at most ``MAX_SLOTS`` = 32
-(``SLOT_W`` = 5), so 24 is the most beside zonal-gateway's 8 inline frames.
+``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` measured 9.32 to 9.84 cycles
+per completion on commit ``95edf7b`` (target 10; worst round of four, equal weights of 4 and
+of 1, buffers 64-, 16- and 256-byte aligned). ``JOB_SLOTS`` + ``INLINE_FRAMES`` is at most
+``MAX_SLOTS`` = 32 (``SLOT_W`` = 5), so 24 is the most beside zonal-gateway's 8 inline frames.
 
 Memories
 --------
@@ -693,8 +692,9 @@ target; the pick adds 2 cycles to every job's latency and nothing to the rate.
 Verification
 ------------
 
-The unit has no testbench of its own (unit benches are kept for the AES and GHASH units); it
-is verified at the top level against the reference model. Lint (Verilator ``-Wall``, slang,
+The unit has no testbench of its own (unit benches are kept for the common cells, the AES
+and GHASH units, the chain unit and the SECDED code cells); it is tested at the top level
+against the reference model. Lint (Verilator ``-Wall``, slang,
 with and without ``SYNTHESIS``) and the Yosys elaboration check run on both shipped
 configurations.
 

@@ -1082,10 +1082,10 @@ Frame table: ``INLINE_FRAMES`` records (flops, ``il_frame_t``), indexed by inlin
 (admission order, a tail and a head pointer that wrap by compare), written at admission (static
 fields; PN + 1 one cycle later, below), at the check (status, copies; PN + window one cycle
 later; for a receive frame of an XPN context the recovered PN, PN + 1 and PN + window three
-cycles after the check, or after its second recovery when it waits), three cycles after the frame's last beat (``len_done``, ``eg_len``,
-``fill``), read in order by the egress (``head_o``: the record of the oldest frame, a
-registered pointer and an ``INLINE_FRAMES``:1 selection), freed by ``release_i``.
-``slot_free_o`` while fewer than ``INLINE_FRAMES`` frames are recorded.
+cycles after the check, or after its second recovery when it waits), three cycles after the frame's
+last beat (``len_done``, ``eg_len``, ``fill``), read in order by the egress (``head_o``: the record
+of the oldest frame, a registered pointer and an ``INLINE_FRAMES``:1 selection), freed by
+``release_i``. ``slot_free_o`` while fewer than ``INLINE_FRAMES`` frames are recorded.
 
 Context read pipeline. The admitted frame's fields (slot, context, PN, direction, bypass,
 ``ctx_ok``, *H*) wait in a register beside the admission's read request (one read is pending
@@ -1095,8 +1095,9 @@ stage 2 meets ``ctx_rsp_valid_i`` in *t* + 2 (asserted: one answer per read, exa
 cycles after acceptance, with the read index). In *t* + 1 the forwarding lookup of both logs
 for the frame's context is registered into stage 2 (the log contents and the pushes of cycle
 *t* + 1: the RX push of the frame's context in *t* + 1 is the "s1 snoop"); the RX log and the
-RX push carry RX_EXH with the next PN, and every forwarding path takes the two together. ``hp_we_o`` = ``ctx_rsp_valid_i``, ``hp_slot_o`` = stage 2's slot: the frame's H
-powers go into the GHASH job-slot RAM in the answer's cycle.
+RX push carry RX_EXH with the next PN, and every forwarding path takes the two together.
+``hp_we_o`` = ``ctx_rsp_valid_i``, ``hp_slot_o`` = stage 2's slot: the frame's H powers go into the
+GHASH job-slot RAM in the answer's cycle.
 
 Check, in the answer's cycle *t* + 2 (the order of :doc:`../model`, "Inline frame
 semantics", and the packet-number rules of :doc:`../formats`):
@@ -1296,9 +1297,9 @@ port, which the context store carries out as a read-modify-write of that one fie
 it), so APB attribute writes to other fields are never lost. Wherever the unit carries a
 receive next PN (the RX log entries and its lookup, the RX push, the snoops of the read
 pipeline, the per-frame copies, the update register) it carries RX_EXH beside it, and every
-selection takes the two from the same source. Between a frame's read and the word's write, other frames of the
-same context may already be in flight; the logs and the per-frame copies keep every frame's
-view current:
+selection takes the two from the same source. Between a frame's read and the word's write, other
+frames of the same context may already be in flight; the logs and the per-frame copies keep every
+frame's view current:
 
 * Two logs (``jice_stream_log``, ``IL_LOG_DEPTH`` entries each, in age order): TX PN values
   and RX next-PN values. A push appends (ctx, value); when the youngest entry has the same

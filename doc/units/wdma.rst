@@ -226,11 +226,11 @@ the AW register and in the W-order FIFO (two bits per entry: data, completion or
 for a MAC burst room in the two-entry MAC beat FIFO that holds its W beat from its AW take
 until the W order reaches it. The AW and W registers are ``jice_skid`` buffers
 (two entries, registered input ready), so ``m_axi_awready_i`` and ``m_axi_wready_i`` end
-there and never reach the arbiter, the FIFO pops or the W order in the same cycle. A taken completion pushes its record into the
-completion W FIFO and its queue into the response FIFO (4 deep: at most four completion
-writes outstanding). One beat at 128 bits (WSTRB all ones), two at 64 bits (record bits
-[63:0] first). The W multiplexer follows the W-order FIFO, so W bursts leave in AW order and
-never before their AW has been registered. ``cpl_rsp_valid_o`` pulses with the queue and
+there and never reach the arbiter, the FIFO pops or the W order in the same cycle. A taken
+completion pushes its record into the completion W FIFO and its queue into the response FIFO (4
+deep: at most four completion writes outstanding). One beat at 128 bits (WSTRB all ones), two at 64
+bits (record bits [63:0] first). The W multiplexer follows the W-order FIFO, so W bursts leave in AW
+order and never before their AW has been registered. ``cpl_rsp_valid_o`` pulses with the queue and
 ``ST_OK``, ``ST_WR_SLVERR`` or ``ST_WR_DECERR`` per completion B, in request order.
 
 The arbiter, the W order and the AW and W registers are in ``jice_wdma_issue``; the AW and

@@ -389,7 +389,8 @@ Budget at zonal-gateway
        look-aside candidate), 1 end marker: 265 cycles for 256 output beats, 0.966 when
        nothing else waits. Reads: 4 descriptor and 256 payload beats per job, 260 R beats
        per 265 cycles (98 %): the R channel and the read IDs are as for 4 KiB GCM jobs
-       (``top_perf_la_4k`` measures 0.974 with 262 R beats per 260 tokens); the field
+       (``top_perf_la_4k`` measured 0.974 on release 1.0, 262 R beats per 260 tokens); the
+       field
        ring of 256 beats covers the read latency. Credits: 64 output-buffer entries
        against a credit round trip of about 61 cycles, as for GCM. Job to job: the next
        job's first tweak is computed during the current job (its J0 stage), so XT0 waits
