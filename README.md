@@ -185,7 +185,7 @@ next release goes on in later commits, which do not change these figures.
 |---|---|---|---|
 | CI, both configurations, clean clone, empty HOME | pass | 399 passed, 0 failed (lint 6, elab 2, formal 7, tests 133, coverage 221, mutants 30) in 29 min 48 s, with `make accept`, `make synth` and `make gls` on the same host beside it | `.ci/run` (calls `make ci`; `JOBS=6`) |
 | line and branch coverage, cover points (in CI) | 90%, every cover point | 99.8% lines (1,250 of 1,252), 99.4% branches (1,908 of 1,920) after the exclusions, every cover point of the coverage plan hit; 133 tests passed, 0 failed | `make coverage` |
-| one-line RTL faults (in CI) | 30 killed or proved, at most 2 waived | 26 killed, 3 proved equivalent (M01 and M25 by eqy, M08 by sby), 1 waived survivor (M30, reason in `dv/mutants/waivers.txt`): 30 of 30 pass; table drawn with `shuf` on commit a3e71e6, whose RTL `fcb057d` changes only by one assertion | `make mutants` |
+| one-line RTL faults (in CI) | 30 killed or proved, at most 2 waived | 26 killed, 3 proved equivalent (M01 and M25 by eqy, M08 by sby), 1 waived survivor (M30, reason in `dv/mutants/waivers.txt` of that commit): 30 of 30 pass; table drawn with `shuf` on commit a3e71e6, whose RTL `fcb057d` changes only by one assertion | `make mutants` |
 | acceptance, zonal-gateway | 10,000 random jobs against the model, forged-tag decryptions included, 0 mismatches | 10,000 jobs on 8 queues, 3 key sizes, all 64 IV lengths, all 7 tag lengths, both directions, SG lists on 2,529 AAD, 2,463 source and 2,489 destination fields, 288 empty jobs, 501 forged tags (AUTH_FAIL as predicted), AAD up to 9,215 and payload up to 9,216 bytes: 0 mismatches, 0 stray writes (516 s) | `make accept JOBS=2` |
 | acceptance, body-controller | as above | 10,000 jobs on 2 queues, 2 key sizes, all 64 IV lengths, all 7 tag lengths, 307 empty jobs, 518 forged tags: 0 mismatches, 0 stray writes (1,144 s) | `make accept JOBS=2` |
 | fixed subset against the cryptography package and OpenSSL | bit-exact | 200 vectors (OpenSSL for IVs under 8 bytes): 400 jobs at zonal-gateway, 260 at body-controller (the 70 AES-192 vectors are not in that configuration), 0 mismatches (in CI) | `make test TESTS='^top_vectors$'` |
