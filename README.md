@@ -209,16 +209,16 @@ Figures measured after release 1.0 (the release's own figures: the table above),
 the commit it was measured on and the make target that measures it. Where the
 specification's "Verification", "What was run", or "Synthesis and timing" holds a record
 of the run, it is named; "not recorded" marks a figure whose commit no record gives. Cycle
-figures are core-clock cycles at zonal-gateway against the performance tests' memory: each
-read burst's first R beat 50 cycles after its AR handshake, the oldest ready burst first at
-one beat per cycle, ARREADY, AWREADY and WREADY always high, B 4 cycles after the last W
-beat.
+figures are core-clock cycles, at zonal-gateway unless a row names body-controller; the
+performance tests run against their memory: each read burst's first R beat 50 cycles after
+its AR handshake, the oldest ready burst first at one beat per cycle, ARREADY, AWREADY and
+WREADY always high, B 4 cycles after the last W beat.
 
 The small-job target runs as six suite entries, each four rounds of 320 jobs (eight queues
 with 128-entry rings, 40 jobs a queue posted with one doorbell, job *k* on context *k* mod 64
 with AES-128, -192 and -256 keys in turn, 96-bit inline IV, 16-byte AAD, 64-byte payload),
 measured over completions 40 to 280 of each round; the figure is the worst round, the range
-over the four rounds in brackets. The AAD, source and destination buffers are at odd
+over the four rounds in parentheses. The AAD, source and destination buffers are at odd
 multiples of the alignment ("16-byte aligned": 16 or 48 modulo 64); no entry has weights
 other than 1 and 4 or buffers at other offsets (32 modulo 64, 128 modulo 256, multiples of
 512 bytes).
