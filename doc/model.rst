@@ -611,7 +611,7 @@ ran and passed, and has a time watchdog.
   0; the number of units and the length rule; the key-load port rule (XTS-AES-192
   ``BAD_USAGE`` before the key comparison, ``BAD_KEY2`` for keys equal over the key size
   with different bits below it, keys differing in the first or last bit accepted). Every
-  vector of ``dv/tests/cases/xts_ieee1619.txt`` (``+xts_ieee=<path>``; IEEE Std 1619-2018,
+  vector of ``dv/tests/fixtures/xts_ieee1619.txt`` (``+xts_ieee=<path>``; IEEE Std 1619-2018,
   annex B, vectors 1, 2, 3, 10, 11 and 15 to 18, typed in: XTS-AES-128 and -256, 32 and
   512 bytes, and 17 to 20 bytes with ciphertext stealing) and of
   ``dv/tests/cases/xts_vectors.txt`` (``+xts_vectors=<path>``, the Python cryptography
@@ -642,7 +642,7 @@ ran and passed, and has a time watchdog.
 * Key import (``tb_model_import.svh``): the cases listed at the end of "Key import
   semantics", with ``+keywrap_vectors=<path>`` as for the key-wrap test.
 * AES-CMAC (``tb_model_cmac.svh``): ``dbl`` on four values worked out by hand; every
-  example of ``dv/tests/cases/cmac_sp800_38b.txt`` (``+cmac_sp800_38b=<path>``: the twelve
+  example of ``dv/tests/fixtures/cmac_sp800_38b.txt`` (``+cmac_sp800_38b=<path>``: the twelve
   examples of "Recommendation for Block Cipher Modes of Operation: The CMAC Mode for
   Authentication", NIST SP 800-38B, appendix D, typed in: key, K1, K2, message of 0, 16,
   40 or 64 bytes, MAC), its subkeys, MAC, every truncation 4 .. 16 as the MAC's prefix,
@@ -756,7 +756,7 @@ modulo 16 up to 4 KiB, 9,215 and 9,216 bytes, jobs of 512-byte units (every resi
 tweak values whose increments carry across bytes and words and 2^128 - 1. One vector a
 line: ``name key_bits key1 key2 tweak du_size pt ct``; the header says so. Rerun with the
 virtual environment below: ``build/venv/bin/python dv/tests/gen_xts.py`` writes the file,
-``--check`` compares it. ``dv/tests/cases/xts_ieee1619.txt`` is typed in from IEEE Std
+``--check`` compares it. ``dv/tests/fixtures/xts_ieee1619.txt`` is typed in from IEEE Std
 1619-2018, annex B (``name key_bits key1 key2 tweak pt ct``); when it was typed in, its
 ciphertexts were compared once with the package's XTS (every vector but vector 1, whose
 equal keys the package refuses), which gave the same bytes; that comparison is not a
@@ -771,7 +771,7 @@ and eight long messages of 1,023 to 9,216 bytes; every MAC length 4 .. 16 in tur
 first TAG_LEN bytes of the MAC); and verify fail cases made from two pass cases in three:
 the MAC with one bit flipped, or the message with one bit flipped under the MAC of the
 original (the generator checks that each differs from the true MAC). One case a line:
-``name key_bits key msg mac result``; the header says so. ``dv/tests/cases/
+``name key_bits key msg mac result``; the header says so. ``dv/tests/fixtures/
 cmac_sp800_38b.txt`` holds the twelve examples of SP 800-38B, appendix D, typed in (not
 generated). Rerun from the repository root with the same virtual environment:
 ``build/venv/bin/python dv/tests/gen_cmac.py`` writes the file, ``--check`` compares it.

@@ -429,7 +429,7 @@ runs in ``build/gls/<config>/`` with ``dv/gls/gls.sh``:
    (AxCACHE and AxPROT set to values other than zero) in a memory model of 64 KiB filled
    with pseudo-random bytes, and posts seven jobs with one doorbell, built from test cases
    of "The Galois/Counter Mode of Operation (GCM)", appendix B
-   (``dv/tests/cases/gcm_spec_cases.txt``; expected values from that file): encryptions with
+   (``dv/tests/fixtures/gcm_spec_cases.txt``; expected values from that file): encryptions with
    a 96-bit IV, with AAD, with a 480-bit IV read through its pointer (IV hash) and a 12-byte
    tag, with a 64-bit inline IV and an 8-byte tag, an empty job, a decryption, and a
    decryption with a forged tag (status AUTH_FAIL, the plaintext written). Source and

@@ -729,7 +729,7 @@ checked.
        (every residue modulo 16, every MAC length, all key sizes, up to 9 KiB, verify
        failures); the job semantics (checks, usage, policy, SG lists, errors, abort, zeroize
        in flight)
-     - ``model_selftest`` (``dv/tests/cases/cmac_sp800_38b.txt``,
+     - ``model_selftest`` (``dv/tests/fixtures/cmac_sp800_38b.txt``,
        ``dv/tests/cases/cmac_vectors.txt``, generator ``dv/tests/gen_cmac.py``)
      - none
      - tested (model only)

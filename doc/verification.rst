@@ -244,12 +244,19 @@ The model (:doc:`model`) is written from the standards and the specification and
 test cases of "The Galois/Counter Mode of Operation (GCM)" (McGrew and Viega, appendix B),
 IEEE Std 802.1AE-2018 annex C and ``dv/tests/cases/gcm_vectors.txt``.
 
+Test inputs are in two folders. ``dv/tests/cases/`` holds the files the project writes
+itself: the vector files made by its generators (``dv/tests/gen_*.py``, each file's header
+names its generator and seed). ``dv/tests/fixtures/`` holds the vectors typed in from a
+published document, each file's header naming the document and its section: the GCM test
+cases of McGrew and Viega (``gcm_spec_cases.txt``), the CMAC examples of NIST SP 800-38B
+(``cmac_sp800_38b.txt``) and the XTS vectors of IEEE Std 1619-2018 (``xts_ieee1619.txt``).
+
 ``dv/tests/gen_vectors.py`` writes ``dv/tests/cases/gcm_vectors.txt``: 200 vectors fixed by
 a seed from the Python cryptography package's AESGCM, with OpenSSL's libcrypto for IVs under
 8 bytes (which AESGCM refuses), every vector decrypted again by OpenSSL (see :doc:`model`,
 "Independent vectors"). ``top_vectors`` runs every vector of a supported key size as a
 look-aside job in both directions; ``top_gcm_spec`` runs the typed-in test cases of the GCM
-paper (``dv/tests/cases/gcm_spec_cases.txt``).
+paper (``dv/tests/fixtures/gcm_spec_cases.txt``).
 
 ``dv/tests/gen_macsec.py`` writes ``dv/tests/cases/macsec_vectors.txt``: 240 frames fixed by
 a seed, built and protected by scapy's MACsec layer (over the cryptography package) and
@@ -274,7 +281,7 @@ NIST SP 800-38B fixed by a seed, 113 MACs by the Python cryptography package's
 message, random lengths up to 600 bytes and eight messages of 1,023 to 9,216 bytes, every
 MAC length 4 .. 16) and 72 verify failures (a MAC bit or a message bit flipped; see
 :doc:`model`, "Independent vectors"); ``--check`` compares the file with a fresh run.
-``dv/tests/cases/cmac_sp800_38b.txt`` holds the twelve examples of SP 800-38B, appendix D,
+``dv/tests/fixtures/cmac_sp800_38b.txt`` holds the twelve examples of SP 800-38B, appendix D,
 typed in. ``model_selftest`` runs both files through ``jice_cmac_ref``; ``top_cmac`` runs
 them through ``jice_top`` (it fails in a configuration with CMAC_EN = 0).
 
@@ -764,7 +771,7 @@ model, and every test ends with the final checks above.
   at zonal-gateway") and on another configuration.
 ``top_xts`` (zonal-gateway; fails where ``XTS_EN`` is 0)
   XTS contexts installed over the key-load port (XTS-AES-128 and -256); every vector of
-  IEEE Std 1619-2018 annex B (``dv/tests/cases/xts_ieee1619.txt``; the one with Key1 =
+  IEEE Std 1619-2018 annex B (``dv/tests/fixtures/xts_ieee1619.txt``; the one with Key1 =
   Key2 is left to the refusal tests) and of the cryptography package
   (``dv/tests/cases/xts_vectors.txt``: every residue modulo 16, whole, 512-byte and 4 KiB
   units, 16 bytes to 9 KiB) encrypted and decrypted, compared with the published output,

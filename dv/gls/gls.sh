@@ -7,7 +7,7 @@
 # 3. Icarus: dv/gls/tb_gls_reset.sv from an all-X start; every control output known in reset
 #    and after release.
 # 4. Icarus: dv/gls/tb_gls_jobs.sv on the netlist: keys installed, GCM jobs run from the
-#    vectors of dv/tests/cases/gcm_spec_cases.txt, output, tags and completions checked in
+#    vectors of dv/tests/fixtures/gcm_spec_cases.txt, output, tags and completions checked in
 #    the bench's memory.
 # Cell models: the platform's *RVT*.v and empty.v in $FLOW_HOME/platforms/asap7/verilog/stdcell,
 # read where they are. Any step that cannot run fails the whole check; the exit status is 0

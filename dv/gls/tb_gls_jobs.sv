@@ -5,7 +5,7 @@
 //           port; queue 0 gets a descriptor ring and a completion ring in a memory model filled
 //           with random bytes; NJOBS jobs built from cases of "The Galois/Counter Mode of
 //           Operation (GCM)", appendix B (+cases=<file>, default
-//           dv/tests/cases/gcm_spec_cases.txt) run from one doorbell: encryptions with full and
+//           dv/tests/fixtures/gcm_spec_cases.txt) run from one doorbell: encryptions with full and
 //           truncated tags, inline, 64-bit and 480-bit IVs, unaligned buffers, an empty job, a
 //           decryption and a decryption with a forged tag (AUTH_FAIL). Each completion record
 //           (cookie, status, phase, queue, context, bytes written) is checked as it appears, with
@@ -918,7 +918,7 @@ module tb_gls_jobs #(
     n_b         = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 300000;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
-    if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/gcm_spec_cases.txt";
+    if (!$value$plusargs("cases=%s", path)) path = "dv/tests/fixtures/gcm_spec_cases.txt";
     if (!AES_KS_MASK[0] || !AES_KS_MASK[2]) fail_now("the jobs need AES-128 and AES-256");
     read_cases(path);
     define_jobs();

@@ -1,7 +1,7 @@
 // jice_test_cmac: AES-CMAC generate and verify against the published and the independent
 //                 vectors and the reference model ("Memory and record formats", "CMAC
 //                 descriptor (ALG 1)"; "AES-CMAC in the chain unit").
-// Function: 1. the examples of NIST SP 800-38B, appendix D (dv/tests/cases/cmac_sp800_38b.txt)
+// Function: 1. the examples of NIST SP 800-38B, appendix D (dv/tests/fixtures/cmac_sp800_38b.txt)
 //              of every key size of the configuration (a size it leaves out is named in the
 //              log): generate with TAG_LEN 16, 4 and a random length, each MAC compared with
 //              the example's leading bytes; verify with the example's MAC (OK) and with a bit

@@ -146,7 +146,7 @@ class jice_test_cmac_base extends jice_test_import_base;
     sp  = new();
     if (!$value$plusargs("cmac_vectors=%s", path)) path = "dv/tests/cases/cmac_vectors.txt";
     void'(lib.read_lib(path));
-    if (!$value$plusargs("cmac_sp800_38b=%s", path)) path = "dv/tests/cases/cmac_sp800_38b.txt";
+    if (!$value$plusargs("cmac_sp800_38b=%s", path)) path = "dv/tests/fixtures/cmac_sp800_38b.txt";
     void'(sp.read_sp(path));
   endfunction
 

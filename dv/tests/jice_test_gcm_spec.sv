@@ -1,5 +1,5 @@
 // jice_test_gcm_spec: the test cases of "The Galois/Counter Mode of Operation (GCM)", McGrew
-//                     and Viega, appendix B (dv/tests/cases/gcm_spec_cases.txt, typed in), as
+//                     and Viega, appendix B (dv/tests/fixtures/gcm_spec_cases.txt, typed in), as
 //                     look-aside jobs.
 // Function: every case whose key size the configuration supports, on its own context:
 //           encryption with the full tag, encryption with a truncated tag through SG lists,
@@ -23,7 +23,7 @@ class jice_test_gcm_spec extends jice_test_base;
     int unsigned     c;
     key_size_e       ks;
     v = new();
-    if (!$value$plusargs("spec_cases=%s", path)) path = "dv/tests/cases/gcm_spec_cases.txt";
+    if (!$value$plusargs("spec_cases=%s", path)) path = "dv/tests/fixtures/gcm_spec_cases.txt";
     if (!v.read(path)) return;
     if (v.size() != 18) jice_tb_log::error($sformatf("%s: %0d cases, expected 18", path, v.size()));
     env.irq_on();

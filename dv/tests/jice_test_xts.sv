@@ -4,7 +4,7 @@
 //           installed over the key-load port with Key1 and Key2 (key sizes of the
 //           configuration of 128 and 256 bits); then, every job checked by the scoreboard
 //           against the reference model and, for vectors, against the published output:
-//           - the vectors of IEEE Std 1619-2018 annex B (dv/tests/cases/xts_ieee1619.txt;
+//           - the vectors of IEEE Std 1619-2018 annex B (dv/tests/fixtures/xts_ieee1619.txt;
 //             the one with Key1 = Key2 is the refusal case of top_xts_err) and of the Python
 //             cryptography package (dv/tests/cases/xts_vectors.txt: every length residue,
 //             whole, 512-byte and 4 KiB units), each encrypted and decrypted, in batches of
@@ -216,7 +216,7 @@ class jice_test_xts extends jice_test_base;
     if (xts_ctx.size() == 0) return;
     c0 = env.sb.n_checked;
     env.phase_name = "xts: IEEE Std 1619-2018 vectors";
-    run_vectors("dv/tests/cases/xts_ieee1619.txt", 1'b1, 1000);
+    run_vectors("dv/tests/fixtures/xts_ieee1619.txt", 1'b1, 1000);
     env.phase_name = "xts: cryptography vectors";
     if (!$value$plusargs("XTS_VEC_MAX=%d", vmax)) vmax = 100_000;
     run_vectors("dv/tests/cases/xts_vectors.txt", 1'b0, vmax);

@@ -195,7 +195,7 @@ class jice_test_xts_key extends jice_test_key_base;
     // Annex B vectors whose pair arrives by import, both directions.
     v = new();
     n_vec = 0;
-    if (v.read("dv/tests/cases/xts_ieee1619.txt", 1'b1)) begin
+    if (v.read("dv/tests/fixtures/xts_ieee1619.txt", 1'b1)) begin
       foreach (sz[k]) begin
         for (int unsigned i = 0; i < v.size(); i++) begin
           if (v.ks[i] != sz[k] || jice_xts_ref::keys_equal(v.key1[i], v.key2[i], v.ks[i])) continue;

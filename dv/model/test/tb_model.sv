@@ -19,13 +19,13 @@
 //             expected values are worked out beside them;
 //           - the memory model, the look-aside job semantics and the inline frame checks
 //             (directed cases, expected bytes from the published vectors above);
-//           - AES-XTS (IEEE Std 1619-2018): the annex B vectors of dv/tests/cases/
+//           - AES-XTS (IEEE Std 1619-2018): the annex B vectors of dv/tests/fixtures/
 //             xts_ieee1619.txt (+xts_ieee=<path>) and every vector of dv/tests/cases/
 //             xts_vectors.txt (Python cryptography package, +xts_vectors=<path>), both
 //             directions; alpha and tweak increments worked out by hand; the XTS job
 //             semantics (checks at dispatch, usage and policy, errors, SG lists) and the
 //             key-load port's refusal of XTS-AES-192 and of Key1 = Key2;
-//           - AES-CMAC (NIST SP 800-38B): the examples of its appendix D (dv/tests/cases/
+//           - AES-CMAC (NIST SP 800-38B): the examples of its appendix D (dv/tests/fixtures/
 //             cmac_sp800_38b.txt, +cmac_sp800_38b=<path>), every case of dv/tests/cases/
 //             cmac_vectors.txt (Python cryptography package, +cmac_vectors=<path>), and the
 //             CMAC job semantics (checks at dispatch, usage and policy, SG lists, read and
@@ -119,7 +119,7 @@ module tb_model;
       kw_path = "dv/tests/cases/keywrap_vectors.txt";
     end
     if (!$value$plusargs("xts_ieee=%s", xts_ieee_path)) begin
-      xts_ieee_path = "dv/tests/cases/xts_ieee1619.txt";
+      xts_ieee_path = "dv/tests/fixtures/xts_ieee1619.txt";
     end
     if (!$value$plusargs("xts_vectors=%s", xts_vec_path)) begin
       xts_vec_path = "dv/tests/cases/xts_vectors.txt";
@@ -128,7 +128,7 @@ module tb_model;
       cmac_path = "dv/tests/cases/cmac_vectors.txt";
     end
     if (!$value$plusargs("cmac_sp800_38b=%s", sp38b_path)) begin
-      sp38b_path = "dv/tests/cases/cmac_sp800_38b.txt";
+      sp38b_path = "dv/tests/fixtures/cmac_sp800_38b.txt";
     end
     #1;
     test_aes_fips197();

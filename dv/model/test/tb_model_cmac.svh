@@ -1,7 +1,7 @@
 // AES-CMAC test of tb_model: jice_cmac_ref (NIST SP 800-38B) and the CMAC job semantics of
 // jice_job_ref ("Memory and record formats", "CMAC descriptor (ALG 1)"; "Reference model",
 // "CMAC and XTS semantics").
-// 1. dv/tests/cases/cmac_sp800_38b.txt (+cmac_sp800_38b=<path>): the examples of SP 800-38B,
+// 1. dv/tests/fixtures/cmac_sp800_38b.txt (+cmac_sp800_38b=<path>): the examples of SP 800-38B,
 //    appendix D, typed in: subkeys K1 and K2, the 16-byte MAC, every truncation 4..16 as
 //    its prefix, verify of the MAC and of the MAC with each bit position class flipped.
 // 2. dv/tests/cases/cmac_vectors.txt (+cmac_vectors=<path>, the Python cryptography package,

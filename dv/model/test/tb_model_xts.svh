@@ -1,6 +1,6 @@
 // AES-XTS test of tb_model: jice_xts_ref and the XTS jobs of jice_job_ref against IEEE Std
 // 1619-2018, "IEEE Standard for Cryptographic Protection of Data on Block-Oriented Storage
-// Devices" (annex B vectors typed in, dv/tests/cases/xts_ieee1619.txt, +xts_ieee=<path>), the
+// Devices" (annex B vectors typed in, dv/tests/fixtures/xts_ieee1619.txt, +xts_ieee=<path>), the
 // Python cryptography package (dv/tests/cases/xts_vectors.txt, +xts_vectors=<path>: every
 // data unit of a job encrypted alone with its tweak value) and the specification ("Memory and
 // record formats", "XTS descriptor (ALG 2)" and "Key-load port"). Directed values (alpha,
