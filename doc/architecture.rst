@@ -360,12 +360,12 @@ Measured figures (zonal-gateway, 50-cycle memory; each by the make target named)
        TESTS='^top_perf_la_64b'``: ``top_perf_la_64b``, ``top_perf_la_64b_w4_a16``,
        ``top_perf_la_64b_w4_a256``)
      - <= 10
-     - worst round of four 9.38, 9.44 and 9.32 cycles per completion (commit ``95edf7b``);
+     - worst round of four 9.44, 9.62 and 9.40 cycles per completion (commit ``e492183``);
        R beats on 92.7 to 94.6 % of the cycles, 15.0 bursts outstanding on average, peak 16
    * - the same with equal weights of 1 (``top_perf_la_64b_w1_a64``, ``_w1_a16``,
        ``_w1_a256``)
      - <= 10
-     - worst round of four 9.78, 9.84 and 9.80 cycles per completion (commit ``95edf7b``);
+     - worst round of four 9.85, 9.95 and 9.72 cycles per completion (commit ``e492183``);
        R beats on 90.2 to 93.7 % of the cycles
    * - 4 KiB AES-256-GCM jobs, 32-byte AAD (``make test CONFIG=zonal-gateway
        TESTS='^top_perf_la_4k$'``)

@@ -977,9 +977,9 @@ memory model with a 50-cycle read latency; the test fails when the target is mis
        ``top_perf_la_64b_w4_a16``, ``top_perf_la_64b_w4_a256``, ``top_perf_la_64b_w1_a64``,
        ``top_perf_la_64b_w1_a16``, ``top_perf_la_64b_w1_a256``
      - none
-     - tested: met in all six (worst of four rounds on commit ``95edf7b``: weights 4: 9.38,
-       9.44 and 9.32 cycles per completion with 64-, 16- and 256-byte aligned buffers;
-       weights 1: 9.78, 9.84 and 9.80)
+     - tested: met in all six (worst of four rounds on commit ``e492183``: weights 4: 9.44,
+       9.62 and 9.40 cycles per completion with 64-, 16- and 256-byte aligned buffers;
+       weights 1: 9.85, 9.95 and 9.72)
    * - Inline encryption, AES-256: at most 72 cycles from the first ingress beat to the
        first egress beat, with the look-aside channel idle and saturating the engine
      - ``top_il_perf``

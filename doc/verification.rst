@@ -1819,6 +1819,23 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   copy. ``make lint CONFIG=body-controller``: passed. Not run for this section: the rest of
   the suite, ``make coverage``, ``make mutants``, ``make lint`` at zonal-gateway.
 
+``make test CONFIG=zonal-gateway BUILD=<folder> JOBS=3 TESTS='^(top_perf_.*|top_il_perf|top_gcm_spec|top_cmac|top_xts|top_xts_key|model_selftest)$'``, performance
+  Commit e492183 (RTL as 8ef77df), one build, two runs: 22 passed, 0 failed. Worst round of
+  four (all four rounds) in cycles per completion, target 10: ``top_perf_la_64b`` 9.44
+  (9.21, 9.37, 9.43, 9.44), ``_w4_a16`` 9.62 (9.17, 9.33, 9.40, 9.62), ``_w4_a256`` 9.40
+  (9.23, 9.28, 9.38, 9.40), ``_w1_a64`` 9.85 (9.55, 9.74, 9.80, 9.85), ``_w1_a16`` 9.95
+  (9.60, 9.77, 9.88, 9.95), ``_w1_a256`` 9.72 (9.65, 9.70, 9.72, 9.72); R beats on 88.9 to
+  95.1 % of the window's cycles. ``top_perf_la_4k`` 0.979 output beats per cycle;
+  ``top_perf_xts_4k_enc`` and ``_dec`` 0.960; ``top_perf_xts_cts`` 61 cycles added each
+  direction (target 65); ``top_perf_cmac_16b`` 6.98, ``_64b`` 15.84 cycles per completion,
+  ``_4k`` 15,765 cycles, ``_4k8`` 1.02 x one alone, ``_mix`` 9.77 cycles between GCM
+  completions; ``top_perf_import`` 1,558 cycles (budget 1,570); ``top_il_perf`` 68 cycles
+  first ingress to first egress beat, ICV 7 (64-byte) and 9 (1,518-byte) cycles, 10.12
+  cycles per 64-byte frame, 0.925 egress beats per cycle of 1,518-byte frames.
+  ``top_gcm_spec``, ``top_cmac``, ``top_xts``, ``top_xts_key`` and ``model_selftest`` ran
+  after their typed-in vector files moved to ``dv/tests/fixtures/``. Not run for this
+  section: the rest of the suite, body-controller, ``make coverage``, ``make mutants``.
+
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit
 benches (see :doc:`coverage` and :doc:`build` for their own figures). The requirement's

@@ -492,8 +492,8 @@ round trip is not part of the occupancy.
        on the seven other queues (``TESTS='^top_perf_cmac_mix$'``)
      - GCM completions at most 12 cycles apart (the mean spacing of the GCM completions
        between the CMAC job's first and last step)
-     - the GCM jobs keep 23 slots and about 15.5 IDs (``top_perf_la_64b`` measured 9.38
-       cycles per completion with 24 and 16, commit ``95edf7b``) and lose one token cycle in 61 to
+     - the GCM jobs keep 23 slots and about 15.5 IDs (``top_perf_la_64b`` measured 9.44
+       cycles per completion with 24 and 16, commit ``e492183``) and lose one token cycle in 61 to
        the chain: about 10 cycles per completion. The CMAC job holds no other queue's completion
        (next paragraph).
 

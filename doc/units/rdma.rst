@@ -371,9 +371,9 @@ Throughput
   after its last R beat, about 56 cycles on average with the 50-cycle memory when it does
   not wait in the R channel, and 9 R beats per job keep the R channel 90 % busy at one job
   per 10 cycles. ``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` (equal weights
-  of 4 and of 1, buffers 64-, 16- and 256-byte aligned) measured 9.32 to 9.84 cycles per
-  completion on commit ``95edf7b`` (worst round of four per case) with R beats on 90 to 95 % of the
-  cycles and 15.0 bursts outstanding at the memory on average (peak 16): the IDs and the R channel
+  of 4 and of 1, buffers 64-, 16- and 256-byte aligned) measured 9.40 to 9.95 cycles per
+  completion on commit ``e492183`` (worst round of four per case) with R beats on 89 to 95 %
+  of the cycles and 15.0 bursts outstanding at the memory on average (peak 16): the IDs and the R channel
   are the limit (:doc:`../architecture`, "Performance", has the timeline).
 * 4 KiB jobs: ``top_perf_la_4k`` (``make test CONFIG=zonal-gateway
   TESTS='^top_perf_la_4k$'``) measured 0.979 output beats per cycle on commit ``cde9766``

@@ -458,8 +458,8 @@ with the 50-cycle memory is about 232 cycles at zonal-gateway with equal weights
 latencies and the rest waiting for read IDs and the R channel (:doc:`../architecture`,
 "Performance", gives the timeline; counted with counters in a copy of the design, not by a
 make target); the read IDs are the limit, and the slots let the read DMA run that far ahead.
-``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` measured 9.32 to 9.84 cycles
-per completion on commit ``95edf7b`` (target 10; worst round of four, equal weights of 4 and
+``make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b'`` measured 9.40 to 9.95 cycles
+per completion on commit ``e492183`` (target 10; worst round of four, equal weights of 4 and
 of 1, buffers 64-, 16- and 256-byte aligned). ``JOB_SLOTS`` + ``INLINE_FRAMES`` is at most
 ``MAX_SLOTS`` = 32 (``SLOT_W`` = 5), so 24 is the most beside zonal-gateway's 8 inline frames.
 

@@ -226,21 +226,21 @@ other than 1 and 4 or buffers at other offsets (32 modulo 64, 128 modulo 256, mu
 | what | target | measured | commit | by |
 |---|---|---|---|---|
 | `.ci/run` (`make ci`) with key import built, both configurations | pass; the requirement aims at half an hour | 538 passed, 0 failed (lint 6, elab 2, formal 39, tests 173, coverage 288, mutants 30); about 58 minutes on a clean clone with an empty HOME, beside a layout run | 7c60eba (before AES-CMAC and AES-XTS) | `.ci/run` |
-| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.979 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_4k$'` |
-| 64-byte jobs, `top_perf_la_64b`: equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.38 (9.21 to 9.38) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b$'` |
-| 64-byte jobs, `top_perf_la_64b_w4_a16`: weights of 4, 16-byte aligned | <= 10 cycles/completion | 9.44 (9.20 to 9.44) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w4_a16$'` |
-| 64-byte jobs, `top_perf_la_64b_w4_a256`: weights of 4, 256-byte aligned | <= 10 cycles/completion | 9.32 (9.29 to 9.32) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w4_a256$'` |
-| 64-byte jobs, `top_perf_la_64b_w1_a64`: weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-byte aligned | <= 10 cycles/completion | 9.78 (9.45 to 9.78) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a64$'` |
-| 64-byte jobs, `top_perf_la_64b_w1_a16`: weights of 1, 16-byte aligned | <= 10 cycles/completion | 9.84 (9.57 to 9.84) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a16$'` |
-| 64-byte jobs, `top_perf_la_64b_w1_a256`: weights of 1, 256-byte aligned | <= 10 cycles/completion | 9.80 (9.40 to 9.80) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a256$'` |
-| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 6.98 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
-| the same with 64-byte messages | <= 20 cycles/completion | 15.84 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
-| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
-| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,107 against 15,765 cycles) | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
-| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.77 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
-| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.960 / 0.960 | cde9766 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc\|dec)$'` |
-| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | 61 / 61 cycles added (4,096 bytes 459, 4,095 bytes 520 cycles) | 95edf7b | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
-| key import of a 256-bit key under an AES-256 KEK (KW, 24 unwrap steps), first step's AES acceptance to the end of the install | <= 1,570 cycles (the specification's budget, "Chain unit and return path", "Import time at zonal-gateway") | 1,558 cycles; unwrap step round trip 61 cycles (AES latency 57 + 4) | not recorded (the key import RTL, and again on the integrated XTS tree) | `make test CONFIG=zonal-gateway TESTS='^top_perf_import$'` |
+| AES-256-GCM, 4 KiB jobs, 32-byte AAD | >= 0.92 output beats/cycle | 0.979 | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_4k$'` |
+| 64-byte jobs, `top_perf_la_64b`: equal WRR weights of 4, 64-byte aligned buffers | <= 10 cycles/completion | 9.44 (9.21 to 9.44) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b$'` |
+| 64-byte jobs, `top_perf_la_64b_w4_a16`: weights of 4, 16-byte aligned | <= 10 cycles/completion | 9.62 (9.17 to 9.62) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w4_a16$'` |
+| 64-byte jobs, `top_perf_la_64b_w4_a256`: weights of 4, 256-byte aligned | <= 10 cycles/completion | 9.40 (9.23 to 9.40) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w4_a256$'` |
+| 64-byte jobs, `top_perf_la_64b_w1_a64`: weights of 1 (Q_CTRL.WEIGHT at its reset value 0), 64-byte aligned | <= 10 cycles/completion | 9.85 (9.55 to 9.85) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a64$'` |
+| 64-byte jobs, `top_perf_la_64b_w1_a16`: weights of 1, 16-byte aligned | <= 10 cycles/completion | 9.95 (9.60 to 9.95) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a16$'` |
+| 64-byte jobs, `top_perf_la_64b_w1_a256`: weights of 1, 256-byte aligned | <= 10 cycles/completion | 9.72 (9.65 to 9.72) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_la_64b_w1_a256$'` |
+| AES-128-CMAC generate, 16-byte messages, a new key each job, eight queues | <= 12 cycles/completion | 6.98 | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_16b$'` |
+| the same with 64-byte messages | <= 20 cycles/completion | 15.84 | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_64b$'` |
+| one 4 KiB CMAC message alone, doorbell to completion | <= 256 x (AES latency + 4) + 300 = 15,916 cycles | 15,765 | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k$'` |
+| eight 4 KiB CMAC messages on eight queues at once | <= 1.25 x one alone | 1.02 (16,107 against 15,765 cycles) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_4k8$'` |
+| 64-byte GCM jobs on the other queues while one 4 KiB CMAC runs | <= 12 cycles apart | 9.77 | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_cmac_mix$'` |
+| XTS-AES-256, 4 KiB jobs of 512-byte data units, encryption / decryption | >= 0.92 output beats/cycle each | 0.960 / 0.960 | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_4k_(enc\|dec)$'` |
+| one 4 KiB unit ending in a stolen block (4,095 bytes) against 4,096 bytes, doorbell to completion, each direction | <= AES latency + 8 = 65 cycles added | 61 / 61 cycles added (4,096 bytes 459, 4,095 bytes 520 cycles) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_xts_cts$'` |
+| key import of a 256-bit key under an AES-256 KEK (KW, 24 unwrap steps), first step's AES acceptance to the end of the install | <= 1,570 cycles (the specification's budget, "Chain unit and return path", "Import time at zonal-gateway") | 1,558 cycles; unwrap step round trip 61 cycles (AES latency 57 + 4) | e492183 | `make test CONFIG=zonal-gateway TESTS='^top_perf_import$'` |
 | inline XPN frames protected by scapy, both directions, AES-128/256 (and 192 at zonal-gateway) | bit-exact egress, ICV and status | 140 vectors at zonal-gateway, 96 at body-controller, 0 mismatches; every passing frame also round-tripped | not recorded | `make test TESTS='^top_il_xpn$'` |
 | receive next-PN raise against back-to-back receive frames, 32-bit and XPN contexts | every verdict and the final RX_PN as the model predicts | 704 frames at body-controller, 0 mismatches (OK 538, AUTH_FAIL 51, REPLAY 115, 120 random rounds and directed cases); passes at zonal-gateway | not recorded (the tree with the raise merged; "What was run") | `make test TESTS='^top_il_pn_raise$'` |
 | ring setup by the procedure of "Registers": rings shrunk below their indices, grown, moved at an odd lap count, written again with the values they hold, a descriptor ring shrunk while it holds prefetched descriptors | every descriptor read, completion record and PHASE as the ring rules predict; DR_CONS, CR_PROD and Q_JOBS exact; held descriptors never dispatched | passes in both configurations, 7 cases ("What was run", ring setup) | 56d6b89 | `make test TESTS='^top_ring_setup$'` |
@@ -296,9 +296,9 @@ reason: lint (specification, "Build, lint and test flow", "Waivers"), coverage e
   with the chain unit, CMAC and XTS: 171,763 cells, worst setup slack +217.7 ps, register to
   register +655.7 ps); the route stage was not synthesized with XTS.
 - **64-byte jobs, small margin at equal WRR weights of 1:** the six cases of
-  `top_perf_la_64b*` meet one completion per 10 cycles, the weight-1 cases with a worst
-  round of 9.78 to 9.84 (9.90 on another seed, not a suite entry); the figures move by about
-  0.15 from round to round and by about 0.3 per cycle of memory latency. The descriptor
+  `top_perf_la_64b*` meet one completion per 10 cycles on e492183, the weight-1 cases with
+  a worst round of 9.72 to 9.95 (16-byte aligned buffers: 9.95, 0.05 cycles of margin); the
+  rounds of one case differ by up to 0.45 cycles, so another seed may miss. The descriptor
   prefetch's pacing (`PF_PACE` = 24 cycles after each descriptor request in
   `jice_sched_pf.sv`) is a constant chosen by these measurements at zonal-gateway (20 missed
   the target on one seed at weights of 1, 28 slowed the weight-4 cases); it is not a
