@@ -7,8 +7,9 @@
 # every TOP: the flow finishes, every net is routed, the router reports no DRC violation,
 # setup, hold, recovery and removal slack are not negative at the slow (WC) and the fast (BC)
 # corner, the flow's OpenROAD has recovery and removal checks on by default (so that its
-# timing repair saw the reset release), and every port has a delay and every register a
-# clock. Needs $FLOW_HOME.
+# timing repair saw the reset release), every port has a delay, every register a clock and
+# every endpoint a check, and every driver of a net with a load has extracted parasitics.
+# Needs $FLOW_HOME.
 set -euo pipefail
 cfg=${1:?usage: pnr.sh CONFIG OUT_ROOT TOP...}
 root_out=${2:?usage: pnr.sh CONFIG OUT_ROOT TOP...}
@@ -66,6 +67,7 @@ layout() {
   bc_libs=$(echo "$vars" | sed -n 's/^BC_LIB_FILES: //p')
   openroad=$(echo "$vars" | sed -n 's/^OPENROAD_EXE: //p')
   [[ -n $wc_libs && -n $bc_libs ]] || fail "cannot read the corner Liberty lists" || return 1
+  [[ $wc_libs != "$bc_libs" ]] || fail "the two corners have the same Liberty list" || return 1
   [[ -x $openroad ]] || fail "the flow's OpenROAD ($openroad) not found" || return 1
   mkdir -p "$out/signoff"
   status=0
@@ -94,12 +96,21 @@ layout() {
     echo "$tag: ${c^^} recovery $(val recovery_wns_$c) ps ($(val recovery_path_$c));" \
       "removal $(val removal_wns_$c) ps ($(val removal_path_$c))"
   done
+  echo "$tag: drivers without extracted parasitics on a net with a load:" \
+    "$(val unannotated_loaded); partially annotated: $(val partially_unannotated)"
   echo "$tag: reports: $out/signoff/signoff.rpt, $out/reports/asap7/${top%%:*}/base"
   local bad=0 k v
   [[ $(val routed) == 1 ]] || { echo "$tag: FAIL: unrouted nets" >&2; bad=1; }
   [[ $drc == 0 ]] || { echo "$tag: FAIL: $drc router DRC violations" >&2; bad=1; }
-  for k in no_input_delay no_output_delay unclocked loops multiple_clock; do
+  for k in no_input_delay no_output_delay unclocked loops multiple_clock unconstrained \
+    generated_clock; do
     [[ $(val $k) == 0 ]] || { echo "$tag: FAIL: check_setup $k $(val $k)" >&2; bad=1; }
+  done
+  for k in unannotated_loaded partially_unannotated; do
+    [[ $(val $k) == 0 ]] || { echo "$tag: FAIL: parasitics $k $(val $k)" >&2; bad=1; }
+  done
+  for k in cells macros area utilization; do
+    [[ -n $(val $k) ]] || { echo "$tag: FAIL: no $k" >&2; bad=1; }
   done
   [[ $(val recovery_removal_default) == 1 ]] || {
     echo "$tag: FAIL: recovery and removal checks are off by default in the flow's OpenROAD:" \

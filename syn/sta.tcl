@@ -12,14 +12,10 @@
 suppress_msg 1212
 set out $::env(JICE_OUT)
 set npaths 20
+# read_corner_libs, section, capture, check_setup_counts, slack_figure
+source [file join [file dirname [file normalize [info script]]] sta_util.tcl]
 
-define_corners WC BC
-foreach lib $::env(JICE_WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(JICE_BC_LIBS) {
-  read_liberty -corner BC $lib
-}
+read_corner_libs
 read_verilog $::env(JICE_NETLIST)
 link_design $::env(JICE_TOP)
 read_sdc $::env(JICE_SDC)
@@ -27,20 +23,6 @@ set sta_recovery_removal_checks_enabled 0
 
 set rpt [open $out/timing.rpt w]
 set sum [open $out/summary.txt w]
-proc section {name} {
-  global rpt
-  puts $rpt "\n=== $name"
-}
-# Output of a report command as a string.
-proc capture {cmd} {
-  sta::redirect_string_begin
-  set rc [catch {uplevel #0 $cmd} err]
-  set text [sta::redirect_string_end]
-  if {$rc} {
-    error $err
-  }
-  return $text
-}
 # A pin name without the pin, and a register without the cell suffix of the synthesis.
 proc point_name {pin} {
   set name [get_full_name $pin]
@@ -54,18 +36,7 @@ proc point_name {pin} {
 section "check_setup"
 set text [capture {check_setup -verbose}]
 puts $rpt $text
-foreach {key pattern} {
-  no_input_delay {input ports? missing set_input_delay}
-  no_output_delay {output ports? missing set_output_delay}
-  unclocked {register/latch pins? with no clock}
-  unconstrained {unconstrained endpoints?}
-  loops {combinational loops?}
-  multiple_clock {register/latch pins? with multiple clocks}
-} {
-  set n 0
-  if {[regexp -- "There (?:is|are) (\[0-9\]+) $pattern" $text -> count]} {
-    set n $count
-  }
+dict for {key n} [check_setup_counts $text] {
   puts $sum "$key $n"
 }
 
@@ -76,7 +47,7 @@ set tns [total_negative_slack -max -corner WC]
 set viol [llength [find_timing_paths -path_delay max -scenes WC -slack_max -0.0001 \
   -group_path_count 100000 -endpoint_path_count 1]]
 puts $rpt "worst slack $wns ps, total negative slack $tns ps, $viol failing endpoints"
-puts $sum [format "wns %.1f" $wns]
+puts $sum "wns [slack_figure {setup WC} $wns]"
 puts $sum [format "tns %.1f" $tns]
 puts $sum "setup_viol $viol"
 
@@ -196,7 +167,7 @@ section "hold BC (ideal clocks)"
 set hold_wns [worst_slack -min -corner BC]
 puts $rpt "worst hold slack $hold_wns ps"
 puts $rpt [capture {report_checks -path_delay min -scenes BC -group_path_count 5 -format end}]
-puts $sum [format "hold_wns %.1f" $hold_wns]
+puts $sum "hold_wns [slack_figure {hold BC} $hold_wns]"
 
 # Hold at the ports: the worst path from an input port and the worst path to an output port
 # (the minimum delays of the SDC against the paths inside the netlist).

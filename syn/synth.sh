@@ -7,8 +7,9 @@
 # and runs the flow's synth step in OUT_DIR. SDC: syn/jice_top.sdc for jice_top and
 # jice_regs, else syn/unit.sdc, unless given. For jice_top, cells, flops, macros and area per
 # unit (syn/unit_stats.py, OUT_DIR/synth/unit_stats.txt). Fails on a flow error, a missing
-# report, a port without delay, an unclocked register, a per-unit total that differs from
-# Yosys's, a setup violation, or parameters that cannot be derived from jice_top. Needs
+# report, a port without delay, an unclocked register, an unconstrained endpoint, a per-unit
+# total that differs from Yosys's, a setup violation, or parameters that cannot be derived
+# from jice_top. Needs
 # $FLOW_HOME. JICE_DESIGN_ONLY=1 writes OUT_DIR/design.mk and stops (syn/pnr.sh).
 set -euo pipefail
 cfg=${1:?usage: synth.sh CONFIG TOP OUT_DIR}
@@ -125,7 +126,8 @@ grep -q '^=== end' "$out/sta/timing.rpt" || die "timing report incomplete"
 grep -qE '^(Error|ERROR)' "$out/sta/sta.log" && die "error in $out/sta/sta.log"
 
 val() { sed -n "s/^$1 //p" "$sum"; }
-for k in no_input_delay no_output_delay unclocked loops multiple_clock cdc_unintended; do
+for k in no_input_delay no_output_delay unclocked loops multiple_clock unconstrained \
+  generated_clock cdc_unintended; do
   [[ $(val $k) == 0 ]] || die "check_setup: $k $(val $k) (see $out/sta/timing.rpt)"
 done
 cells=$(awk '/^ +[0-9]+ +[0-9.eE+-]+ +cells$/ {print $1; exit}' "$stat")
