@@ -8,8 +8,8 @@
 # jice_regs, else syn/unit.sdc, unless given. For jice_top, cells, flops, macros and area per
 # unit (syn/unit_stats.py, OUT_DIR/synth/unit_stats.txt). Fails on a flow error, a missing
 # report, a port without delay, an unclocked register, an unconstrained endpoint, a per-unit
-# total that differs from Yosys's, a setup violation, or parameters that cannot be derived
-# from jice_top. Needs
+# total that differs from Yosys's, a setup violation, a configuration line that is not a
+# parameter of jice_top, or parameters that cannot be derived from jice_top. Needs
 # $FLOW_HOME. JICE_DESIGN_ONLY=1 writes OUT_DIR/design.mk and stops (syn/pnr.sh).
 set -euo pipefail
 cfg=${1:?usage: synth.sh CONFIG TOP OUT_DIR}
@@ -32,6 +32,9 @@ if [[ $top == *:* ]]; then
 fi
 if [[ $top == jice_top ]]; then
   gflags=$(scripts/cfg_params.sh "cfg/$cfg.cfg" gflag) || die "cannot read cfg/$cfg.cfg"
+  # The flow's slang ignores a -G name that jice_top does not have: check every one first.
+  python3 syn/unit_params.py "$cfg" jice_top > /dev/null ||
+    die "cfg/$cfg.cfg does not match the parameters of jice_top (syn/unit_params.py)"
   params=$(echo "$gflags" | sed 's/-G\([A-Z0-9_]*\)=/\1 /g')
   inst=jice_top
 else

@@ -6,11 +6,13 @@ flow's defines), finds the instance of module UNIT in it and prints one line: th
 path, then every non-local parameter of UNIT as NAME VALUE pairs (decimal), whether jice_top
 sets it or leaves it at its default, for VERILOG_TOP_PARAMS. Then elaborates UNIT alone with
 exactly those values and compares every parameter, local ones included, with the instance in
-jice_top. Fails (exit 1, reason on stderr) when slang fails; when UNIT is not in jice_top; when
+jice_top. Fails (exit 1, reason on stderr) when slang fails; when a line of the configuration
+is not a parameter of jice_top or jice_top does not take its value (slang, like the flow's
+front end, ignores a -G name that the top does not have); when UNIT is not in jice_top; when
 it is there more than once and INSTANCE does not name one of its instances (instance path
 below jice_top, e.g. u_outseq_il); when a parameter is a type or its value is not an integer;
-and when the unit alone differs from the instance in any parameter. Run from the repository
-root.
+and when the unit alone differs from the instance in any parameter. UNIT jice_top makes only
+the configuration check and prints jice_top's parameters. Run from the repository root.
 """
 import json
 import os
@@ -90,6 +92,17 @@ def decimal(name, value):
     return -num if v.group(1) else num
 
 
+def check_config(cfg, gflags, top):
+    """Every -GNAME=VALUE of the configuration names a parameter of jice_top that took VALUE."""
+    got = {n: v for n, local, v in params(top["body"]) if not local}
+    for flag in gflags:
+        name, value = flag[2:].split("=", 1)
+        if name not in got:
+            die(f"cfg/{cfg}.cfg sets {name}, which is not a parameter of jice_top")
+        if decimal(name, got[name]) != decimal(name, value):
+            die(f"cfg/{cfg}.cfg sets {name} = {value}, jice_top elaborates it as {got[name]}")
+
+
 def main():
     if len(sys.argv) not in (3, 4):
         die("usage: unit_params.py CONFIG UNIT [INSTANCE]")
@@ -102,6 +115,11 @@ def main():
     top_g = [g for f in run.stdout.split() for g in ("-G", f[2:])]
     with tempfile.TemporaryDirectory() as tmp:
         top = elaborate("jice_top", top_g, tmp)
+        check_config(cfg, run.stdout.split(), top)
+        if unit == "jice_top":
+            top_p = [(n, decimal(n, v)) for n, local, v in params(top["body"]) if not local]
+            print("jice_top", " ".join(f"{n} {v}" for n, v in top_p))
+            return
         found, bodies = [], {}
         instances(top["body"].get("members", []), [], found, bodies)
         found = [(p, b if isinstance(b, dict) else bodies[b.split()[0]]) for p, b in found]
