@@ -71,8 +71,12 @@ or layout, when slang fails, when the module is not in ``jice_top``, when it is 
 than once and no instance is named, when a parameter is a type or not an integer, and when
 the module alone differs from its instance in any parameter (naming the parameter and both
 values), so a parameter left at its default while ``jice_top`` sets another value stops the
-run. The parameters printed by ``make synth-unit`` (``parameters of u_<unit>:``) for both
-configurations:
+run. Before that it checks the configuration itself: every line must name a parameter of
+``jice_top`` that takes the line's value, since slang, like the flow's front end, ignores an
+override of a name the top does not have (a misspelt ``CHAINS`` line would leave
+``jice_fmt`` at 16 chains without a word). ``make synth`` runs the same check for
+``jice_top`` (``syn/unit_params.py CONFIG jice_top``). The parameters printed by ``make
+synth-unit`` (``parameters of u_<unit>:``) for both configurations:
 
 ==================  ==========================================================================
 Unit (instance)     body-controller / zonal-gateway
@@ -157,8 +161,11 @@ The target fails (non-zero exit) when the parameters of a unit cannot be derived
 ``jice_top`` (above); when the flow fails; when the netlist, the cell report, the
 timing report or any of its sections is missing or incomplete; when OpenSTA exits with an
 error; when ``check_setup`` finds a port without a delay, a register without a clock, a
-register with several clocks or a combinational loop; when a path between the two clocks is
-timed outside the CDC limits of the SDC (an unintended crossing); for ``jice_top``, when
+register with several clocks, an unconstrained endpoint, a generated clock without a source
+or a combinational loop, or prints a finding that ``syn/sta_util.tcl`` does not know; when a
+slack figure has no timed path behind it (OpenSTA's infinite slack); when a path between the
+two clocks is timed outside the CDC limits of the SDC (an unintended crossing); for
+``jice_top``, when the configuration does not match its parameters or
 ``syn/unit_stats.py`` fails; and when any setup path fails at the slow corner (exit status 2,
 after the reports are printed). A missing report is never a pass.
 
@@ -222,7 +229,9 @@ pin-limited units           ``JICE_PIN_LIMITED_UNITS`` (``jice_fmt``, ``jice_rou
                             fast-corner hold of paths into a RAM macro (`Layout`_); with a
                             minimum delay at every port, 50 ps asked for a hold buffer on
                             about 1,200 port paths of ``jice_regs`` (past the repair's
-                            buffer limit), 20 ps on about 110
+                            buffer limit), 20 ps on about 110. 20 ps is less than the
+                            28 ps lost to the extracted parasitics above, so a path of that
+                            kind can be left with negative hold, which the sign-off shows
 ``NUM_CORES``               3: threads of the flow's multi-threaded steps (placement,
                             routing, timing repair), so that a layout leaves cores for other
                             work on the same host; set it to the cores one run may use
@@ -379,8 +388,10 @@ unit runs in ``build/pnr/<config>/<module>/`` (``<module>.<instance>``) with
    the fast (BC) corner, the worst hold path from an input port and to an output port at
    each corner, the recovery and removal checks of the asynchronous resets at each corner
    (OpenSTA's ``asynchronous`` path group, with ``sta_recovery_removal_checks_enabled 1``),
-   clock skew, Liberty limits, cells and area (``signoff/signoff.rpt``,
-   ``signoff/summary.txt``); the target prints each figure with its path.
+   the parasitic annotation (``report_parasitic_annotation``: the drivers without extracted
+   wires, of which those whose net has a load are counted), clock skew, Liberty limits,
+   cells and area (``signoff/signoff.rpt``, ``signoff/summary.txt``); the target prints each
+   figure with its path.
 
 Recovery and removal in the flow's steps: the flow sets no value of
 ``sta_recovery_removal_checks_enabled`` (none of its scripts or documented settings
@@ -392,11 +403,15 @@ variable, and the target fails if it is off. Whether the repair mends a removal 
 it mends a hold violation has not been seen in a run: the sign-off check would show it.
 
 A unit passes when the flow finishes, every net is routed, the detailed router reports no
-DRC violation (``5_2_route.json``), every port has a delay and every register a clock, the
-flow's OpenROAD has recovery and removal checks on, and setup, hold (the ports' included),
-recovery and removal slack are not negative at both corners. The target fails if any unit
-fails, or if a report or a figure is missing (a unit without a recovery or removal path
-fails too: every unit has reset flops).
+DRC violation (``5_2_route.json``), every port has a delay, every register a clock and every
+endpoint a check (``check_setup``), every driver of a net with a load has extracted
+parasitics and none is partly annotated, the flow's OpenROAD has recovery and removal checks
+on, and setup, hold (the ports' included), recovery and removal slack are not negative at
+both corners. The target fails if any unit fails, or if a report or a figure is missing, a
+``check_setup`` finding is not understood or a slack has no timed path behind it (a unit
+without a recovery or removal path fails too: every unit has reset flops). "Every net is
+routed" is OpenROAD's ``design_is_routed``: every net with more than one terminal has wires;
+it does not check that the wires connect every terminal.
 
 Netlist checks: ``make gls``
 ----------------------------
@@ -720,8 +735,15 @@ stopped in ``jice_regs``'s clock-tree step (``RSZ-0060``, the hold repair's buff
 reached after 2,479 buffers on port paths short by up to 108 ps: the whole insertion
 delay), and ``jice_route`` at pin placement (``PPL-0024``); ``33cbd8f`` gives the port
 delays their reference flop, the margin of 20 ps and ``jice_route`` the pin-limited core.
-Both units then passed every check of ``syn/pnr.sh`` (no DRC violation, every net routed,
-every port delayed and every register clocked):
+Both units then passed every check of the ``syn/pnr.sh`` of that commit (no DRC violation,
+every net routed, every port delayed). Its check for registers without a clock looked for a
+wording that OpenSTA does not print ("register/latch pins with no clock"; OpenSTA 3.1.0 and
+the flow's OpenROAD print "unclocked register/latch pins") and could not fail, and it did not
+read the unconstrained endpoints or the parasitic annotation, so these runs do not show
+every register clocked; the same holds for the layouts below. The check of ``make synth``
+and ``make synth-unit`` had the same fault; a run of those targets that counted no
+unconstrained endpoint still rules a register without a clock out, since such a register
+leaves its data input unconstrained.
 
 ==========  ======  ==========  ======  ========  =====  ========  =======
 Unit        Cells   Area (um2)  Corner  Setup     Hold   Recovery  Removal
@@ -756,9 +778,10 @@ Unit             Cells   Macros  Area (um2)  Util.  DRC  Setup WC / BC (ps)  Hol
 ``jice_outseq``  14,633  0       2,135       42%    0    +403.2 / +619.0     +103.9 / +51.5
 ===============  ======  ======  ==========  =====  ===  ==================  =================
 
-Each of the four passed every check of ``syn/pnr.sh``: the flow finished, every net routed,
-no detailed-router DRC violation, no negative setup or hold slack (TNS 0) at the slow and the
-fast corner, every port with a delay and every register clocked. ``HOLD_SLACK_MARGIN = 50``
+Each of the four passed every check of the ``syn/pnr.sh`` of its commit: the flow finished,
+every net routed, no detailed-router DRC violation, no negative setup or hold slack (TNS 0)
+at the slow and the fast corner, every port with a delay (the register-clock check could
+not fail, above). ``HOLD_SLACK_MARGIN = 50``
 removed the fast-corner hold failure of ``jice_aes``'s earlier layout (-2.2 ps into the
 companion FIFO macro; now +38.4 ps).
 
@@ -819,9 +842,35 @@ Known weaknesses of these figures
 * Path logic levels count every cell between the start and end points, buffers and
   inverters included; the buffer count is given beside it.
 * The macros' Liberty views exist at one corner only and are used at both.
-* The flow's fast-corner cell list mixes two releases of the ASAP7 SIMPLE library, and
-  OpenSTA warns that some XOR/XNOR arcs of one are missing in the other; this affects only
-  the information-only hold figure.
+* The flow's fast-corner cell list mixes two releases of the ASAP7 SIMPLE library (the
+  platform's FF file of release 211120 is a link to release 250407; the slow corner's is of
+  211120), and OpenSTA warns (STA-1111) that arcs of the fast-corner ``XOR2``, ``XNOR2`` and
+  ``HAxp5`` cells are missing in the slow-corner cells. OpenSTA times every corner with the
+  arcs of the cells read first, those of the slow corner, so at the fast corner it drops the
+  250407 cells' arcs that have no slow-corner match: the non-unate arc of ``XOR2xp5`` from A
+  (10.6 ps, A falling to Y falling) is not used, and the conditional arc of 16.5 ps stands in
+  for it. Fast-corner hold through these cells is therefore optimistic by up to about 6 ps a
+  cell (a path of one ``XOR2xp5`` and one ``XNOR2xp5`` after a flop: +46.8 ps in the flow's
+  two-corner setup, +42.5 ps with the fast-corner files alone, in OpenSTA 3.1.0 and the
+  flow's OpenROAD alike). This holds for the information-only hold of ``make synth`` and for
+  the fast-corner hold of ``make pnr``, which is a sign-off figure, and for the flow's own
+  hold repair.
+* The 30% port budgets of two neighbouring units are not checked against each other. A unit
+  may use 70% of the cycle behind each input and before each output, and takes the
+  neighbour to use 30%; a path that crosses from one unit into another is thus checked only
+  in two parts that may add up to 140% of the cycle. The whole path is timed only in the
+  synthesis of the whole ``jice_top`` (``make synth``, the synthesis step of ``make gls``),
+  without wires.
+* The reference flop of the port delays (`Constraints`_) is one flop of the unit, the first
+  by name (``u_hpow.cnt_q[0]`` in ``jice_ctx`` at body-controller). After the clock tree its
+  latency stands for that of every neighbour's register, so the hold slack at a port is
+  counted against the latency difference between that flop and the port's own capturing or
+  launching register: with the reference on a branch later by a clock latency L, every
+  input's hold slack is larger and every output's smaller by L than with the reference at
+  the capturing register's latency (seen on a three-flop netlist with four clock buffers,
+  L = 43 ps: an input +24.1 ps becomes +67.3 ps, an output -6.8 ps becomes -50.0 ps). The
+  insertion delays of one unit spread over tens of ps (about 110 to 200 ps in
+  ``jice_regs``), more than the port hold slacks reported.
 * Cells per unit: only the registers and macros of the flattened netlist are named after
   their unit. The other cells are counted with the unit they drive, so logic that the RTL
   puts in one unit but that feeds only another unit's registers (an output decode, a
