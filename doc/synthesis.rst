@@ -218,7 +218,13 @@ pin-limited units           ``JICE_PIN_LIMITED_UNITS`` (``jice_fmt``, ``jice_rou
                             40% the die edge is too short for their pins (the pin placer's
                             PPL-0024: ``jice_fmt`` at body-controller, 4,050 I/O pins, asked
                             for a perimeter of 389 um where 40% gives 295 um; ``jice_route``,
-                            1,750 pins, 168 um where 40% gives 145 um)
+                            1,750 pins, 168 um where 40% gives 145 um). The ``jice_fmt``
+                            figures are of the formatter before its chain unit and before
+                            its parameters came from ``jice_top``; built as ``jice_top``
+                            builds it, it has 5,720 I/O pins (port bits of the elaborated
+                            module) and 9,986 um2 of cells after synthesis (`Scheduler,
+                            context store and formatter with the parameters of jice_top`_),
+                            and 40% has not been tried on it again
 ``MACRO_PLACE_HALO``        ``2 2`` (layout steps only)
 ``GDS_ALLOW_EMPTY``         ``fake(ram7|regfile)_.*`` (final step only): the platform's RAM
                             macros are abstracts without layout; the platform's default

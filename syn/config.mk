@@ -52,11 +52,15 @@ export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 
 # A unit with many ports and few cells has too short a die edge for its pins at 40%:
-# jice_fmt at body-controller has 4,050 I/O pins and 12,997 cells, and the pin placer
-# (PPL-0024) needs a perimeter of 389 um where 40% gives 295 um; jice_route there has 1,750
+# jice_fmt at body-controller had 4,050 I/O pins and 12,997 cells, and the pin placer
+# (PPL-0024) needed a perimeter of 389 um where 40% gave 295 um; jice_route there has 1,750
 # pins and needs 168 um where 40% gives 145 um. Such units get a core for
 # 20% utilization (a perimeter 1.41 times longer); their cells keep the same placement
-# density target, so only the empty area grows.
+# density target, so only the empty area grows. The jice_fmt figures are of the formatter
+# before its chain unit for CMAC and key wrap and before its parameters came from jice_top;
+# built as jice_top builds it, it has 5,720 I/O pins (port bits of the elaborated module) and
+# 9,986 um2 of cells after synthesis (make synth-unit), and whether it still needs 20% has
+# not been tried.
 JICE_PIN_LIMITED_UNITS = jice_fmt jice_route
 ifneq ($(filter $(DESIGN_NAME),$(JICE_PIN_LIMITED_UNITS)),)
   export CORE_UTILIZATION = 20
