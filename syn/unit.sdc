@@ -12,7 +12,9 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # is captured by one, all on clk.
 # -max: the neighbours are taken to use 30% of the cycle on each side of every port (their
 # own logic from or to a register), leaving 70% to the unit. A path that fails only because
-# of this budget is a port path, reported as such.
+# of this budget is a port path, reported as such. No run checks that a unit's own port logic
+# keeps to the 30% its neighbour is given: a path through two units is timed whole only in
+# the synthesis of jice_top, without wires.
 # -min (hold at the ports, checked at both corners after layout): an input changes no earlier
 # than the fastest clock-to-Q of the platform's rising-edge flops at the fast corner (BC),
 # 32 ps (DFFHQNx1_ASAP7_75t_R, QN falling, at the smallest slew and load of its Liberty
@@ -27,7 +29,10 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # flop by name), whose propagated clock latency after the clock tree is built, at each
 # corner, is then the neighbour's too; before the tree is built the clock is ideal and the
 # latency 0. Skew between that register and the unit's others is timed; the skew of
-# jice_top's own tree between units is not (jice_top is not laid out).
+# jice_top's own tree between units is not (jice_top is not laid out). The choice of that
+# register is not neutral: a reference later by L than a port's own register adds L to the
+# hold slack of an input path and takes L from that of an output path (and the same for
+# the removal of rst_ni).
 proc jice_ref_pin {clock} {
   set names {}
   foreach cell [all_registers -clock $clock -cells -edge_triggered] {
