@@ -896,7 +896,10 @@ Known weaknesses of these figures
 * The hold figures of ``make synth`` and ``make synth-unit`` are with ideal clocks: a path
   from a register straight to an output port has the register's clock-to-Q (about 47 ps at
   the port load) against the -50 ps minimum output delay and shows a few ps of negative
-  slack, which the clock tree's insertion delay covers after layout.
+  slack. The clock tree's insertion delay does not cover it after layout: the port delays
+  count from the reference flop's clock pin, so the launching register's latency is set
+  against the reference's and only their difference remains; the layout's hold repair has
+  to mend such a path.
 * ``jice_outseq``'s inline instance ``u_outseq_il`` is synthesized and laid out only when
   named (``UNIT=jice_outseq:u_outseq_il``); ``make pnr`` lays out the look-aside instance.
 * The ``-noabc`` setting rests on the behaviour of Yosys's generic gate mapping described in
