@@ -177,6 +177,7 @@ clean:
 # ------------------------------------------------------------------------------------------
 SYNTH_CFG := $(or $(CONFIG),zonal-gateway)
 UNIT      ?=
+SIGNOFF   ?= 0
 SDC       ?=
 
 .PHONY: synth synth-unit
@@ -194,6 +195,7 @@ synth-unit:
 #   make pnr [CONFIG=body-controller] [UNIT="<module>[:<instance>]..."]  the smallest shipped
 #                  configuration by default; UNIT names the tops to lay out (default
 #                  PNR_TOPS: each unit once, jice_outseq as its look-aside instance)
+#   make pnr ... SIGNOFF=1  no flow: the sign-off checks again on the layouts already there
 # Each top runs in $(BUILD)/pnr/<config>/<top>/ (<module>.<instance> when an instance is
 # named) with syn/config.mk and its SDC.
 # ------------------------------------------------------------------------------------------
@@ -204,7 +206,8 @@ PNR_TOPS := jice_ghash jice_aes jice_ctx jice_fmt jice_sched jice_rdma jice_wdma
 .PHONY: pnr
 
 pnr:
-	@syn/pnr.sh $(PNR_CFG) $(BUILD)/pnr/$(PNR_CFG) $(or $(UNIT),$(PNR_TOPS))
+	@JICE_SIGNOFF_ONLY=$(SIGNOFF) syn/pnr.sh $(PNR_CFG) $(BUILD)/pnr/$(PNR_CFG) \
+	  $(or $(UNIT),$(PNR_TOPS))
 
 # ------------------------------------------------------------------------------------------
 # gls: netlist checks of the release (specification, "Synthesis and timing", "Netlist

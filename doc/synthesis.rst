@@ -419,6 +419,12 @@ without a recovery or removal path fails too: every unit has reset flops). "Ever
 routed" is OpenROAD's ``design_is_routed``: every net with more than one terminal has wires;
 it does not check that the wires connect every terminal.
 
+``make pnr ... SIGNOFF=1`` runs no flow: it takes the layouts that an earlier ``make pnr``
+left in the same build folder (each unit's ``design.mk``, flow log and results) and runs
+the sign-off step and the pass rules above on them again, with the scripts of the checkout
+it is run from. A layout signed off this way is given with two commits: that of its flow
+run and that of the sign-off scripts.
+
 Netlist checks: ``make gls``
 ----------------------------
 

@@ -9,7 +9,8 @@
 # corner, the flow's OpenROAD has recovery and removal checks on by default (so that its
 # timing repair saw the reset release), every port has a delay, every register a clock and
 # every endpoint a check, and every driver of a net with a load has extracted parasitics.
-# Needs $FLOW_HOME.
+# With JICE_SIGNOFF_ONLY=1 (make pnr SIGNOFF=1) the flow is not run: the checks are run again
+# on the layout that an earlier run left in OUT_ROOT/TOP. Needs $FLOW_HOME.
 set -euo pipefail
 cfg=${1:?usage: pnr.sh CONFIG OUT_ROOT TOP...}
 root_out=${2:?usage: pnr.sh CONFIG OUT_ROOT TOP...}
@@ -37,15 +38,22 @@ layout() {
   out=$(cd "$out" && pwd)
   local tag="pnr $top $cfg"
   fail() { echo "$tag: FAIL: $*" >&2; return 1; }
-  JICE_DESIGN_ONLY=1 syn/synth.sh "$cfg" "$top" "$out" || fail "cannot write design.mk" || return 1
-  # Each run starts from nothing, so no result of an earlier run can stand in for this one.
-  rm -rf "$out/logs" "$out/objects" "$out/reports" "$out/results" "$out/signoff"
-  echo "$tag: ORFS layout in $out (log: $out/flow.log)"
   local status=0
-  (cd "$out" && TMPDIR=/tmp flow finish) > "$out/flow.log" 2>&1 || status=$?
-  if [[ $status -ne 0 ]]; then
-    tail -n 30 "$out/flow.log" >&2
-    fail "flow exited with status $status" || return 1
+  if [[ ${JICE_SIGNOFF_ONLY:-0} == 1 ]]; then
+    # Sign-off again of the layout in $out, as the flow left it (its design.mk included).
+    [[ -s $out/design.mk && -s $out/flow.log ]] || fail "no layout in $out" || return 1
+    echo "$tag: sign-off of the layout in $out"
+  else
+    JICE_DESIGN_ONLY=1 syn/synth.sh "$cfg" "$top" "$out" || fail "cannot write design.mk" ||
+      return 1
+    # Each run starts from nothing, so no result of an earlier run can stand in for this one.
+    rm -rf "$out/logs" "$out/objects" "$out/reports" "$out/results" "$out/signoff"
+    echo "$tag: ORFS layout in $out (log: $out/flow.log)"
+    (cd "$out" && TMPDIR=/tmp flow finish) > "$out/flow.log" 2>&1 || status=$?
+    if [[ $status -ne 0 ]]; then
+      tail -n 30 "$out/flow.log" >&2
+      fail "flow exited with status $status" || return 1
+    fi
   fi
 
   local res=$out/results/asap7/${top%%:*}/base
@@ -69,6 +77,7 @@ layout() {
   [[ -n $wc_libs && -n $bc_libs ]] || fail "cannot read the corner Liberty lists" || return 1
   [[ $wc_libs != "$bc_libs" ]] || fail "the two corners have the same Liberty list" || return 1
   [[ -x $openroad ]] || fail "the flow's OpenROAD ($openroad) not found" || return 1
+  rm -rf "$out/signoff"
   mkdir -p "$out/signoff"
   status=0
   JICE_ODB=$res/6_final.odb JICE_SDC=$res/6_final.sdc JICE_SPEF=$res/6_final.spef \
