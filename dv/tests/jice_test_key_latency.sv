@@ -24,23 +24,15 @@ class jice_test_key_latency extends jice_test_base;
     super.new(n, e);
   endfunction
 
-  // A short random job on the pool.
-  function jice_job_spec short_spec();
-    jice_job_spec s;
-    s = env.gen.rand_spec();
-    s.aad = jice_job_gen::rand_bytes($urandom_range(16, 0));
-    if (s.dir == DIR_DEC) env.gen.make_dec(s, jice_job_gen::rand_bytes($urandom_range(16, 0)));
-    else s.pld = jice_job_gen::rand_bytes($urandom_range(16, 0));
-    s.label = "job on another context";
-    return s;
-  endfunction
-
   // Posts n jobs on the pool once the engine has no job, then waits for the first R beat of
   // a descriptor read: the jobs are taken into the free slots as their descriptors arrive,
   // about one per descriptor's beats (at most 2,000 cycles).
   task post_and_wait_desc(int unsigned n);
     while (env.outstanding() > 0) @(posedge env.ctl.clk);
-    for (int unsigned k = 0; k < n; k++) void'(env.build_submit(short_spec()));
+    // Short random jobs.
+    for (int unsigned k = 0; k < n; k++) begin
+      void'(env.build_submit(env.gen.short_spec(-1, 16, 16, "job on another context")));
+    end
     for (int unsigned t = 0; t < 2000; t++) begin
       @(posedge env.ctl.clk);
       #0.1;

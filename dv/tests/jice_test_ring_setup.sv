@@ -135,33 +135,17 @@ class jice_test_ring_setup extends jice_test_base;
   // ---------------------------------------------------------------------------------------
   // Jobs
   // ---------------------------------------------------------------------------------------
-  // A short random job on queue q.
-  function jice_job_spec short_spec(int unsigned q, string label);
-    jice_job_spec s;
-    bytes_t       pt;
-    s = env.gen.rand_spec(q);
-    s.aad = jice_job_gen::rand_bytes($urandom_range(40, 0));
-    pt = jice_job_gen::rand_bytes($urandom_range(200, 0));
-    if (s.dir == DIR_ENC) begin
-      s.pld  = pt;
-      s.etag = {};
-    end else begin
-      env.gen.make_dec(s, pt);
-    end
-    s.label = label;
-    return s;
-  endfunction
-
   // A job posted and fetched that the ring setup drops: its descriptor read, no completion.
   function void model_fetch_only(int unsigned q);
     exp_dr[q].push_back(m_dr_base[q] + 64'(64 * m_dr_idx[q]));
     m_dr_idx[q] = (m_dr_idx[q] + 1) % (1 << m_dr_log2[q]);
   endfunction
 
-  // A job on queue q; fetch_only: one that is fetched and then dropped by the ring setup.
+  // A short random job on queue q; fetch_only: one that is fetched and then dropped by the
+  // ring setup.
   function void post(int unsigned q, string label, bit fetch_only = 1'b0);
     jice_job j;
-    j = env.build_submit(short_spec(q, label));
+    j = env.build_submit(env.gen.short_spec(q, 40, 200, label));
     if (fetch_only) begin
       dropped.push_back(j);
       model_fetch_only(q);
@@ -302,6 +286,31 @@ class jice_test_ring_setup extends jice_test_base;
     end
   endfunction
 
+  // A burst (bytes lo..hi) in no ring window: an error when it touches a buffer of a job that
+  // the ring setup dropped (verb: what the burst does to it), or when it falls outside every
+  // job buffer (span: the bytes, for the message), the first six of those reported; n_out
+  // counts them.
+  function void check_stray(string c, jice_axi_burst b, string verb, string span,
+                            longint unsigned lo, longint unsigned hi, inout int unsigned n_out);
+    jice_job dj;
+    dj = job_at(dropped, lo, hi);
+    if (dj != null) begin
+      jice_tb_log::error($sformatf(
+                         "case %s: %s %s a buffer of %s, dropped by the ring setup",
+                         c,
+                         b.describe(),
+                         verb,
+                         dj.describe()
+                         ));
+    end else if (!in_jobs(lo, hi)) begin
+      n_out++;
+      if (n_out <= 6) begin
+        jice_tb_log::error(
+            $sformatf("case %s: %s%s outside every ring and job buffer", c, b.describe(), span));
+      end
+    end
+  endfunction
+
   // Every logged AR and write burst: descriptor reads and completion records per queue in
   // order against the model; data bursts inside a job's buffers; nothing else.
   function void check_bursts(string c);
@@ -310,7 +319,6 @@ class jice_test_ring_setup extends jice_test_base;
     bit              got_ph[8][$];
     int unsigned     n_out;
     jice_axi_burst   b;
-    jice_job         dj;
     longint unsigned lo;
     longint unsigned hi;
     int              w;
@@ -320,25 +328,14 @@ class jice_test_ring_setup extends jice_test_base;
       lo = b.beat_addr(0);
       hi = b.last_addr();
       w  = find_win(lo, hi, 1'b0);
-      dj = job_at(dropped, lo, hi);
       if (w >= 0) begin
         if ((lo - win_lo[w]) % 64 != 0 || (hi - lo + 1) % 64 != 0) begin
           jice_tb_log::error(
               $sformatf("case %s: descriptor read %s not of whole ring entries", c, b.describe()));
         end
         for (longint unsigned a = lo; a + 63 <= hi; a += 64) got_dr[win_q[w]].push_back(a);
-      end else if (dj != null) begin
-        jice_tb_log::error($sformatf(
-                           "case %s: %s reads a buffer of %s, dropped by the ring setup",
-                           c,
-                           b.describe(),
-                           dj.describe()
-                           ));
-      end else if (!in_jobs(lo, hi)) begin
-        n_out++;
-        if (n_out <= 6)
-          jice_tb_log::error($sformatf(
-                             "case %s: %s outside every ring and job buffer", c, b.describe()));
+      end else begin
+        check_stray(c, b, "reads", "", lo, hi, n_out);
       end
     end
     foreach (env.axi.wr_log[i]) begin
@@ -364,8 +361,7 @@ class jice_test_ring_setup extends jice_test_base;
         end
       end
       if (hi < lo) continue;
-      w  = find_win(lo, hi, 1'b1);
-      dj = job_at(dropped, lo, hi);
+      w = find_win(lo, hi, 1'b1);
       if (w >= 0) begin
         foreach (cnt[s]) begin
           if (cnt[s] != 16) begin
@@ -382,23 +378,8 @@ class jice_test_ring_setup extends jice_test_base;
           got_cr[win_q[w]].push_back(s);
           got_ph[win_q[w]].push_back(rec[s][11][7]);
         end
-      end else if (dj != null) begin
-        jice_tb_log::error($sformatf(
-                           "case %s: %s writes a buffer of %s, dropped by the ring setup",
-                           c,
-                           b.describe(),
-                           dj.describe()
-                           ));
-      end else if (!in_jobs(lo, hi)) begin
-        n_out++;
-        if (n_out <= 6)
-          jice_tb_log::error($sformatf(
-                             "case %s: %s (bytes %h..%h) outside every ring and job buffer",
-                             c,
-                             b.describe(),
-                             lo,
-                             hi
-                             ));
+      end else begin
+        check_stray(c, b, "writes", $sformatf(" (bytes %h..%h)", lo, hi), lo, hi, n_out);
       end
     end
     if (n_out > 6) begin

@@ -39,24 +39,6 @@ class jice_test_stale_prefetch extends jice_test_base;
     end
   endtask
 
-  // A short random job on queue q (the first of a round: an encryption with a payload).
-  function jice_job_spec short_spec(int unsigned q, bit first, string label);
-    jice_job_spec s;
-    bytes_t       pt;
-    s = env.gen.rand_spec(q);
-    s.aad = jice_job_gen::rand_bytes($urandom_range(40, 0));
-    pt = jice_job_gen::rand_bytes(first ? 256 : $urandom_range(200, 0));
-    if (first || s.dir == DIR_ENC) begin
-      s.dir  = DIR_ENC;
-      s.pld  = pt;
-      s.etag = {};
-    end else begin
-      env.gen.make_dec(s, pt);
-    end
-    s.label = label;
-    return s;
-  endfunction
-
   task move_ring(int unsigned qv);
     jice_queue_seq           qs;
     jice_job                 j;
@@ -75,7 +57,8 @@ class jice_test_stale_prefetch extends jice_test_base;
     n_old = cfg.job_slots + 10;
     // Old ring: the first job's payload read is held; the slots fill behind it.
     for (int unsigned k = 0; k < n_old; k++) begin
-      j = env.build_submit(short_spec(qv, k == 0, "old ring"));
+      // Short random jobs; the first an encryption of 256 bytes.
+      j = env.build_submit(env.gen.short_spec(qv, 40, 200, "old ring", (k == 0) ? 256 : 0));
       n_sub++;
       if (k == 0) begin
         first = j;
@@ -154,7 +137,7 @@ class jice_test_stale_prefetch extends jice_test_base;
     qs.enable(1'b1);
     qs.resume();
     for (int unsigned k = 0; k < 8; k++) begin
-      void'(env.build_submit(short_spec(qv, 1'b0, "new ring")));
+      void'(env.build_submit(env.gen.short_spec(qv, 40, 200, "new ring")));
       n_sub++;
     end
   endtask
