@@ -174,16 +174,8 @@ class jice_queue_seq;
     logic        [31:0] v;
     int unsigned        dr_cons;
     int unsigned        cr_prod;
-    if (wr_dr) begin
-      regs.wr(regs.qaddr(qid, Q_DR_BASE_LO), dr_base[31:0]);
-      regs.wr(regs.qaddr(qid, Q_DR_BASE_HI), dr_base[63:32]);
-      regs.wr(regs.qaddr(qid, Q_DR_SIZE), 32'(dr_log2));
-    end
-    if (wr_cr) begin
-      regs.wr(regs.qaddr(qid, Q_CR_BASE_LO), cr_base[31:0]);
-      regs.wr(regs.qaddr(qid, Q_CR_BASE_HI), cr_base[63:32]);
-      regs.wr(regs.qaddr(qid, Q_CR_SIZE), 32'(cr_log2));
-    end
+    if (wr_dr) write_ring(Q_DR_BASE_LO, Q_DR_BASE_HI, Q_DR_SIZE, dr_base, dr_log2);
+    if (wr_cr) write_ring(Q_CR_BASE_LO, Q_CR_BASE_HI, Q_CR_SIZE, cr_base, cr_log2);
     regs.rd(regs.qaddr(qid, Q_DR_CONS), v);
     dr_cons = int'(v[15:0]);
     regs.rd(regs.qaddr(qid, Q_CR_PROD), v);
@@ -203,6 +195,14 @@ class jice_queue_seq;
     // Completion order numbers stay increasing and congruent to the entry index.
     cr_seq_next += (cr_idx - cr_seq_next) & cr_mask();
     cr_seq_done = cr_seq_next;
+  endtask
+
+  // The registers of one ring (offsets of its BASE_LO, BASE_HI and SIZE): base, log2 entries.
+  task write_ring(logic [11:0] base_lo, logic [11:0] base_hi, logic [11:0] size,
+                  longint unsigned base, int unsigned log2);
+    regs.wr(regs.qaddr(qid, base_lo), base[31:0]);
+    regs.wr(regs.qaddr(qid, base_hi), base[63:32]);
+    regs.wr(regs.qaddr(qid, size), 32'(log2));
   endtask
 
   task enable(bit en);
