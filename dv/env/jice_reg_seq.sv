@@ -155,6 +155,22 @@ class jice_reg_seq;
     end
   endtask
 
+  // Waits until Q_CTRL.FLUSH of queue q reads 0 (the flush done); error after max_cycles.
+  task wait_flush_done(int unsigned q, longint unsigned max_cycles);
+    logic [31:0] v;
+    longint unsigned t0;
+    t0 = ctl.cycle;
+    forever begin
+      rd(qaddr(q, Q_CTRL), v);
+      if (!v[QCTRL_FLUSH_BIT]) break;
+      if (ctl.cycle - t0 > max_cycles) begin
+        jice_tb_log::error($sformatf("queue %0d: FLUSH still set after %0d cycles", q, max_cycles));
+        break;
+      end
+      repeat (40) @(posedge ctl.clk);
+    end
+  endtask
+
   // Waits until STATUS.KEY_BUSY is low (reset initialization or a key command done).
   task wait_key_idle(longint unsigned max_cycles);
     logic [31:0] v;

@@ -124,6 +124,108 @@ class jice_test_base;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // Stop and flush of a queue while the memory holds back a read of one of its jobs
+  // ---------------------------------------------------------------------------------------
+  // Once queue qf has rung every pending job and the held read (hold; what: what it reads,
+  // for messages) has been issued, every job of the queue may end ABORTED; STOP, then FLUSH,
+  // at random distances; the held read released; FLUSH waited for to read 0.
+  task stop_flush(int unsigned qf, jice_axi_err_rule hold, string what);
+    jice_queue_seq   qs;
+    longint unsigned t0;
+    qs = env.q[qf];
+    while (qs.pending.size() > 0) @(posedge env.ctl.clk);
+    // The held read has been issued: its job is in flight and cannot finish.
+    t0 = env.ctl.cycle;
+    while (hold.hits == 0) begin
+      if (env.ctl.cycle - t0 > 400_000) begin
+        jice_tb_log::error($sformatf("queue %0d: the held %s read was never issued", qf, what));
+        break;
+      end
+      @(posedge env.ctl.clk);
+    end
+    repeat ($urandom_range(300, 0)) @(posedge env.ctl.clk);
+    qs.hold_submit = 1'b1;
+    while (qs.submit_busy) @(posedge env.ctl.clk);
+    foreach (qs.inflight[k]) begin
+      qs.inflight[k].abort_ok = 1'b1;
+      foreach (qs.inflight[k].refs[r]) qs.inflight[k].refs[r].allow_abort();
+    end
+    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b0));
+    repeat ($urandom_range(100, 10)) @(posedge env.ctl.clk);
+    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b1));
+    // The flush is written: the held read may now be answered (its beats are discarded).
+    repeat ($urandom_range(200, 0)) @(posedge env.ctl.clk);
+    hold.holding = 1'b0;
+    env.regs.wait_flush_done(qf, 500_000);
+  endtask
+
+  // After stop_flush(): the completions written, up to CR_PROD (p), taken by the poller;
+  // then the queue sequence stopped.
+  task flush_records(int unsigned qf, output int unsigned p);
+    jice_queue_seq          qs;
+    logic            [31:0] v;
+    longint unsigned        t0;
+    qs = env.q[qf];
+    env.regs.rd(env.regs.qaddr(qf, Q_CR_PROD), v);
+    p  = int'(v[15:0]);
+    t0 = env.ctl.cycle;
+    while (qs.cr_idx != p && qs.inflight.size() > 0) begin
+      if (env.ctl.cycle - t0 > 100_000) begin
+        jice_tb_log::error(
+            $sformatf("queue %0d: CR_PROD %0d but completion %0d not in memory", qf, p, qs.cr_idx));
+        break;
+      end
+      @(posedge env.ctl.clk);
+    end
+    qs.quiesce();
+  endtask
+
+  // After flush_records(): the jobs left on queue qf were never dispatched: no completion
+  // and an untouched destination (dst: its name, for messages). They are given up; they
+  // reserved no completion entries. Returns how many.
+  function int unsigned flush_drop(int unsigned qf, string dst);
+    jice_queue_seq qs;
+    jice_job       j;
+    int unsigned   dropped;
+    qs      = env.q[qf];
+    dropped = 0;
+    while (qs.inflight.size() > 0) begin
+      j = qs.inflight.pop_front();
+      if ((env.mem.read_byte(qs.cr_addr(qs.cr_idx) + 11) >> 7) == 8'(qs.cr_phase)) begin
+        jice_tb_log::error($sformatf("%s: completion written after CR_PROD", j.describe()));
+      end
+      foreach (j.refs[0].dst[a]) begin
+        if (env.mem.read_byte(a) != j.refs[0].dst[a].old) begin
+          jice_tb_log::error($sformatf(
+                             "%s: never dispatched, but %s byte %h written", j.describe(), dst, a));
+          break;
+        end
+      end
+      env.sb.disallow(j);
+      env.axi.drop_attr(j.id);
+      qs.release_job(j);
+      dropped++;
+    end
+    qs.cr_seq_next -= dropped;
+    foreach (qs.pending[k]) qs.pending[k].cr_seq -= dropped;
+    qs.cons_seen = qs.prod;
+    return dropped;
+  endfunction
+
+  // The job whose read was held over the flush ended ABORTED.
+  function void expect_held_aborted(jice_job held);
+    if (!held.completed || held.cpl.status != ST_ABORTED) begin
+      jice_tb_log::error($sformatf(
+                         "%s: held in flight at the flush, but %s",
+                         held.describe(),
+                         held.completed ? $sformatf(
+                             "completed with %s", status_e'(held.cpl.status)
+                         ) : "no completion"
+                         ));
+    end
+  endfunction
+
   // Submits n random jobs, keeping at most max_out outstanding.
   task run_random(int unsigned n, int unsigned max_out = 64);
     jice_job j;

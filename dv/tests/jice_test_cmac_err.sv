@@ -340,16 +340,14 @@ class jice_test_cmac_err extends jice_test_cmac_base;
 
   // 4. Stop and flush of a queue with CMAC jobs open.
   task flush_one(int unsigned qf, int unsigned c);
-    jice_queue_seq           qs;
-    jice_job_spec            s;
-    jice_job                 j;
-    jice_job                 held;
-    jice_axi_err_rule        hold;
-    logic             [31:0] v;
-    longint unsigned         t0;
-    longint unsigned         a;
-    int unsigned             p;
-    int unsigned             dropped;
+    jice_queue_seq    qs;
+    jice_job_spec     s;
+    jice_job          j;
+    jice_job          held;
+    jice_axi_err_rule hold;
+    longint unsigned  a;
+    int unsigned      p;
+    int unsigned      dropped;
     qs = env.q[qf];
     for (int unsigned k = 0; k < 10; k++) begin
       s = env.gen.cmac_spec(qf, c, dir_e'(k % 2), 4096 + $urandom_range(4096, 0),
@@ -362,81 +360,12 @@ class jice_test_cmac_err extends jice_test_cmac_base;
         hold = env.axi.add_hold($sformatf("job %0d message, held until the flush", j.id), a, a);
       end
     end
-    while (qs.pending.size() > 0) @(posedge env.ctl.clk);
-    t0 = env.ctl.cycle;
-    while (hold.hits == 0) begin
-      if (env.ctl.cycle - t0 > 400_000) begin
-        jice_tb_log::error($sformatf("queue %0d: the held message read was never issued", qf));
-        break;
-      end
-      @(posedge env.ctl.clk);
-    end
-    repeat ($urandom_range(300, 0)) @(posedge env.ctl.clk);
-    qs.hold_submit = 1'b1;
-    while (qs.submit_busy) @(posedge env.ctl.clk);
-    foreach (qs.inflight[k]) begin
-      qs.inflight[k].abort_ok = 1'b1;
-      foreach (qs.inflight[k].refs[r]) qs.inflight[k].refs[r].allow_abort();
-    end
-    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b0));
-    repeat ($urandom_range(100, 10)) @(posedge env.ctl.clk);
-    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b1));
-    repeat ($urandom_range(200, 0)) @(posedge env.ctl.clk);
-    hold.holding = 1'b0;
-    t0 = env.ctl.cycle;
-    forever begin
-      env.regs.rd(env.regs.qaddr(qf, Q_CTRL), v);
-      if (!v[QCTRL_FLUSH_BIT]) break;
-      if (env.ctl.cycle - t0 > 500_000) begin
-        jice_tb_log::error($sformatf("queue %0d: FLUSH still set after 500000 cycles", qf));
-        break;
-      end
-      repeat (40) @(posedge env.ctl.clk);
-    end
-    env.regs.rd(env.regs.qaddr(qf, Q_CR_PROD), v);
-    p  = int'(v[15:0]);
-    t0 = env.ctl.cycle;
-    while (qs.cr_idx != p && qs.inflight.size() > 0) begin
-      if (env.ctl.cycle - t0 > 100_000) begin
-        jice_tb_log::error(
-            $sformatf("queue %0d: CR_PROD %0d but completion %0d not in memory", qf, p, qs.cr_idx));
-        break;
-      end
-      @(posedge env.ctl.clk);
-    end
-    qs.quiesce();
+    stop_flush(qf, hold, "message");
+    flush_records(qf, p);
     env.axi.remove_rule(hold);
     // Jobs never dispatched: no completion, the MAC destination untouched.
-    dropped = 0;
-    while (qs.inflight.size() > 0) begin
-      j = qs.inflight.pop_front();
-      if ((env.mem.read_byte(qs.cr_addr(qs.cr_idx) + 11) >> 7) == 8'(qs.cr_phase)) begin
-        jice_tb_log::error($sformatf("%s: completion written after CR_PROD", j.describe()));
-      end
-      foreach (j.refs[0].dst[b]) begin
-        if (env.mem.read_byte(b) != j.refs[0].dst[b].old) begin
-          jice_tb_log::error($sformatf(
-                             "%s: never dispatched, but MAC byte %h written", j.describe(), b));
-          break;
-        end
-      end
-      env.sb.disallow(j);
-      env.axi.drop_attr(j.id);
-      qs.release_job(j);
-      dropped++;
-    end
-    qs.cr_seq_next -= dropped;
-    foreach (qs.pending[k]) qs.pending[k].cr_seq -= dropped;
-    qs.cons_seen = qs.prod;
-    if (!held.completed || held.cpl.status != ST_ABORTED) begin
-      jice_tb_log::error($sformatf(
-                         "%s: held in flight at the flush, but %s",
-                         held.describe(),
-                         held.completed ? $sformatf(
-                             "completed with %s", status_e'(held.cpl.status)
-                         ) : "no completion"
-                         ));
-    end
+    dropped = flush_drop(qf, "MAC");
+    expect_held_aborted(held);
     jice_tb_log::info($sformatf("queue %0d flushed: %0d CMAC jobs never dispatched", qf, dropped));
     qs.enable(1'b1);
     qs.resume();

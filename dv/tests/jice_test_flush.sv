@@ -74,86 +74,22 @@ class jice_test_flush extends jice_test_base;
         hold = env.axi.add_hold($sformatf("job %0d payload, held until the flush", j.id), a, a);
       end
     end
-    while (qs.pending.size() > 0) @(posedge env.ctl.clk);
-    // The held read has been issued: the first job is in flight and cannot finish.
-    t0 = env.ctl.cycle;
-    while (hold.hits == 0) begin
-      if (env.ctl.cycle - t0 > 400_000) begin
-        jice_tb_log::error($sformatf("queue %0d: the held payload read was never issued", qf));
-        break;
-      end
-      @(posedge env.ctl.clk);
-    end
-    repeat ($urandom_range(300, 0)) @(posedge env.ctl.clk);
-    // Every job submitted to the queue may now end ABORTED.
-    qs.hold_submit = 1'b1;
-    while (qs.submit_busy) @(posedge env.ctl.clk);
-    foreach (qs.inflight[k]) begin
-      qs.inflight[k].abort_ok = 1'b1;
-      foreach (qs.inflight[k].refs[r]) qs.inflight[k].refs[r].allow_abort();
-    end
-    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b0));
-    repeat ($urandom_range(100, 10)) @(posedge env.ctl.clk);
-    env.regs.wr(env.regs.qaddr(qf, Q_CTRL), qs.qctrl(1'b1, 1'b1, 1'b1));
-    // The flush is written: the held read may now be answered (its beats are discarded).
-    repeat ($urandom_range(200, 0)) @(posedge env.ctl.clk);
-    hold.holding = 1'b0;
-    t0 = env.ctl.cycle;
-    forever begin
-      env.regs.rd(env.regs.qaddr(qf, Q_CTRL), v);
-      if (!v[QCTRL_FLUSH_BIT]) break;
-      if (env.ctl.cycle - t0 > 500_000) begin
-        jice_tb_log::error($sformatf("queue %0d: FLUSH still set after 500000 cycles", qf));
-        break;
-      end
-      repeat (40) @(posedge env.ctl.clk);
-    end
+    stop_flush(qf, hold, "payload");
+    // Stopped, flushed: DR_CONS equals DR_PROD.
     env.regs.q_status(qf, v);
     if (v[QSTAT_FLUSHING_BIT])
       jice_tb_log::error($sformatf("queue %0d: FLUSHING after the flush", qf));
     env.regs.rd_check(env.regs.qaddr(qf, Q_DR_CONS), 32'(qs.prod), 32'hFFFF, $sformatf(
                       "queue %0d DR_CONS after the flush", qf));
     // Completions written: up to CR_PROD; the poller takes them.
-    env.regs.rd(env.regs.qaddr(qf, Q_CR_PROD), v);
-    p  = int'(v[15:0]);
-    t0 = env.ctl.cycle;
-    while (qs.cr_idx != p && qs.inflight.size() > 0) begin
-      if (env.ctl.cycle - t0 > 100_000) begin
-        jice_tb_log::error(
-            $sformatf("queue %0d: CR_PROD %0d but completion %0d not in memory", qf, p, qs.cr_idx));
-        break;
-      end
-      @(posedge env.ctl.clk);
-    end
-    qs.quiesce();
+    flush_records(qf, p);
     env.axi.remove_rule(hold);
     if (qs.cr_idx != p) begin
       jice_tb_log::error(
           $sformatf("queue %0d: %0d completions after the flush, CR_PROD %0d", qf, qs.cr_idx, p));
     end
     // Jobs never dispatched: no completion, destination untouched.
-    dropped = 0;
-    while (qs.inflight.size() > 0) begin
-      j = qs.inflight.pop_front();
-      if ((env.mem.read_byte(qs.cr_addr(qs.cr_idx) + 11) >> 7) == 8'(qs.cr_phase)) begin
-        jice_tb_log::error($sformatf("%s: completion written after CR_PROD", j.describe()));
-      end
-      foreach (j.refs[0].dst[a]) begin
-        if (env.mem.read_byte(a) != j.refs[0].dst[a].old) begin
-          jice_tb_log::error(
-              $sformatf("%s: never dispatched, but destination byte %h written", j.describe(), a));
-          break;
-        end
-      end
-      env.sb.disallow(j);
-      env.axi.drop_attr(j.id);
-      qs.release_job(j);
-      dropped++;
-    end
-    // The dropped jobs reserved no completion entries.
-    qs.cr_seq_next -= dropped;
-    foreach (qs.pending[k]) qs.pending[k].cr_seq -= dropped;
-    qs.cons_seen = qs.prod;
+    dropped = flush_drop(qf, "destination");
     repeat (200) @(posedge env.ctl.clk);
     if (env.irq.n_flush == flushes)
       jice_tb_log::error($sformatf("queue %0d: no flush interrupt", qf));
@@ -162,15 +98,7 @@ class jice_test_flush extends jice_test_base;
         ) ? env.sb.n_status[int'(ST_ABORTED)] : 0) == aborted0) begin
       jice_tb_log::error($sformatf("queue %0d: the flush aborted no job (test precondition)", qf));
     end
-    if (!held.completed || held.cpl.status != ST_ABORTED) begin
-      jice_tb_log::error($sformatf(
-                         "%s: held in flight at the flush, but %s",
-                         held.describe(),
-                         held.completed ? $sformatf(
-                             "completed with %s", status_e'(held.cpl.status)
-                         ) : "no completion"
-                         ));
-    end
+    expect_held_aborted(held);
     jice_tb_log::info($sformatf("queue %0d flushed: %0d jobs never dispatched", qf, dropped));
     // The other queues keep completing jobs while this one is stopped and flushed.
     checked0 = env.sb.n_checked;
@@ -192,11 +120,10 @@ class jice_test_flush extends jice_test_base;
     for (int unsigned k = 0; k < 6; k++) void'(env.build_submit(env.gen.rand_spec(qf)));
   endtask
 
-  virtual task body();
-    int unsigned     qf;
-    longint unsigned stray0;
-    stray0 = env.axi.n_attr_unknown;
-    bringup((cfg.num_ctx < 8) ? cfg.num_ctx : 8, 5, 6, 5, 6);
+  // Slower memory; twice, on the first and on the last queue: that queue flushed while random
+  // jobs run on the others.
+  task flush_rounds();
+    int unsigned qf;
     env.axi.rd_lat = cfg.rd_lat + 30;
     for (int unsigned r = 0; r < 2; r++) begin
       qf = (r == 0) ? 0 : cfg.num_queues - 1;
@@ -208,6 +135,13 @@ class jice_test_flush extends jice_test_base;
       gen_stop = 1'b1;
       env.wait_all();
     end
+  endtask
+
+  virtual task body();
+    longint unsigned stray0;
+    stray0 = env.axi.n_attr_unknown;
+    bringup((cfg.num_ctx < 8) ? cfg.num_ctx : 8, 5, 6, 5, 6);
+    flush_rounds();
     if (env.axi.n_attr_unknown != stray0) begin
       jice_tb_log::error($sformatf(
                          "%0d AXI bursts outside every ring and job buffer (+verbose=1 lists them)",

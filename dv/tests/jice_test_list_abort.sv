@@ -24,21 +24,6 @@ class jice_test_list_abort extends jice_test_list_base;
     super.new(n, e);
   endfunction
 
-  task flush_done(int unsigned qa);
-    logic            [31:0] v;
-    longint unsigned        t0;
-    t0 = env.ctl.cycle;
-    forever begin
-      env.regs.rd(env.regs.qaddr(qa, Q_CTRL), v);
-      if (!v[QCTRL_FLUSH_BIT]) break;
-      if (env.ctl.cycle - t0 > 300_000) begin
-        jice_tb_log::error($sformatf("queue %0d: FLUSH still set after 300000 cycles", qa));
-        break;
-      end
-      repeat (40) @(posedge env.ctl.clk);
-    end
-  endtask
-
   task one_group(int unsigned qa, int unsigned qb, int unsigned l);
     jice_queue_seq    qs;
     jice_job          v;
@@ -83,7 +68,7 @@ class jice_test_list_abort extends jice_test_list_base;
       wait_done(v, 200_000, ok);
       if (!ok) jice_tb_log::error($sformatf("%s: no completion after the flush", v.describe()));
       watch_after(v);
-      flush_done(qa);
+      env.regs.wait_flush_done(qa, 300_000);
       env.wait_all();
       qs.enable(1'b1);
       qs.resume();
@@ -100,7 +85,7 @@ class jice_test_list_abort extends jice_test_list_base;
         wait_done(v, 200_000, ok);
       end
       watch_after(v);
-      flush_done(qa);
+      env.regs.wait_flush_done(qa, 300_000);
       // The fillers on queue B complete behind the victim; then the reuse job.
       while (env.q[qb].outstanding() > 0) @(posedge env.ctl.clk);
       qs.enable(1'b1);

@@ -396,7 +396,6 @@ class jice_test_xts_err extends jice_test_flush;
   endtask
 
   virtual task body();
-    int unsigned qf;
     if (!x.need_xts()) return;
     x.xts_bringup(4);
     if (x.xts_ctx.size() < 2) begin
@@ -411,17 +410,7 @@ class jice_test_xts_err extends jice_test_flush;
     env.phase_name = "xts_err: zeroize with jobs queued";
     zeroize_queued();
     env.phase_name = "xts_err: flush";
-    env.axi.rd_lat = cfg.rd_lat + 30;
-    for (int unsigned r = 0; r < 2; r++) begin
-      qf       = (r == 0) ? 0 : cfg.num_queues - 1;
-      gen_stop = 1'b0;
-      fork
-        background(qf);
-      join_none
-      flush_one(qf);
-      gen_stop = 1'b1;
-      env.wait_all();
-    end
+    flush_rounds();
   endtask
 
 endclass : jice_test_xts_err
