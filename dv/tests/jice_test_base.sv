@@ -115,6 +115,107 @@ class jice_test_base;
                       ));
   endfunction
 
+  // Agent cycle of a bench cycle (the memory agent counts from its own start).
+  function longint unsigned agent_cycle(longint unsigned bench_cycle);
+    return bench_cycle - (env.ctl.cycle - env.axi.cyc);
+  endfunction
+
+  // Queue 0 of the performance tests: 64-entry rings, weight 1, AxPROT 0, AxCACHE 4'b0011,
+  // one doorbell for every pending job, held when hold is set; the queues run, the engine
+  // enabled.
+  task perf_queue0(bit hold);
+    env.q[0].setup(6, 6, 1, 3'b000, 4'b0011);
+    env.q[0].batch_all   = 1'b1;
+    env.q[0].hold_submit = hold;
+    if (!env.queues_running) begin
+      foreach (env.q[k]) env.q[k].run();
+      env.queues_running = 1'b1;
+    end
+    env.regs.engine_enable(1'b1);
+  endtask
+
+  // The steady-state output rate of n jobs submitted on queue 0 while it is held, each with
+  // beats_job payload W beats in a payload range of the scoreboard (job k in range k): the
+  // queue released, every job waited for, then the payload W beats from the first payload
+  // beat of job 2 to the last one of job n-3 (leaving out the first descriptor fetch and the
+  // drain) divided by the cycles of that window. Fails below min_rate and unless every job
+  // had every payload beat. tag: the name of the PERF lines.
+  task perf_stream(string tag, int unsigned n, int unsigned beats_job, real min_rate);
+    longint unsigned first_beat[$];
+    longint unsigned last_beat [$];
+    int unsigned     n_beats   [$];
+    longint unsigned t0;
+    longint unsigned t1;
+    longint unsigned in_win;
+    real             rate;
+    for (int unsigned k = 0; k < n; k++) begin
+      first_beat.push_back(0);
+      last_beat.push_back(0);
+      n_beats.push_back(0);
+    end
+    env.sb.count_beats = 1'b1;
+    profile_reads();
+    env.phase_name       = {tag, ": jobs"};
+    env.q[0].hold_submit = 1'b0;
+    env.wait_all(40_000 + 64 * longint'(n) * longint'(beats_job));
+    env.sb.count_beats = 1'b0;
+    prof_on = 1'b0;
+    // Per-job first and last payload beat.
+    foreach (env.sb.pld_cyc[b]) begin
+      int unsigned k;
+      k = env.sb.pld_rng[b];
+      if (n_beats[k] == 0 || env.sb.pld_cyc[b] < first_beat[k]) first_beat[k] = env.sb.pld_cyc[b];
+      if (env.sb.pld_cyc[b] > last_beat[k]) last_beat[k] = env.sb.pld_cyc[b];
+      n_beats[k]++;
+    end
+    foreach (n_beats[k]) begin
+      if (n_beats[k] != beats_job) begin
+        jice_tb_log::error(
+            $sformatf(
+            "%s: job %0d has %0d payload W beats, expected %0d", tag, k, n_beats[k], beats_job));
+        return;
+      end
+    end
+    t0     = first_beat[2];
+    t1     = last_beat[n-3];
+    in_win = 0;
+    foreach (env.sb.pld_cyc[b]) if (env.sb.pld_cyc[b] >= t0 && env.sb.pld_cyc[b] <= t1) in_win++;
+    if (t1 <= t0) begin
+      jice_tb_log::error({tag, ": empty steady-state window"});
+      return;
+    end
+    rate = real'(in_win) / real'(t1 - t0 + 1);
+    jice_tb_log::info($sformatf(
+                      {
+                        "PERF %s: %0d payload W beats in %0d cycles (window: first beat of job ",
+                        "2 at %0d to last beat of job %0d at %0d), %0.3f output beats per cycle, ",
+                        "target >= %0.2f"
+                      },
+                      tag,
+                      in_win,
+                      t1 - t0 + 1,
+                      t0,
+                      n - 3,
+                      t1,
+                      rate,
+                      min_rate
+                      ));
+    jice_tb_log::info($sformatf(
+                      "PERF %s: whole run %0d beats from cycle %0d to %0d (%0.3f per cycle)",
+                      tag,
+                      env.sb.pld_cyc.size(),
+                      first_beat[0],
+                      last_beat[n-1],
+                      real'(env.sb.pld_cyc.size()) / real'(last_beat[n-1] - first_beat[0] + 1)
+                      ));
+    report_reads(tag, t0, t1);
+    if (rate < min_rate) begin
+      jice_tb_log::error(
+          $sformatf(
+          "%s: %0.3f output beats per cycle, below the target of %0.2f", tag, rate, min_rate));
+    end
+  endtask
+
   // Random coalescing settings on every queue (count 1..8, timer 0 or 300..3000 cycles).
   task random_coalescing();
     foreach (env.q[k]) begin

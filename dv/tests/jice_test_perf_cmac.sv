@@ -57,11 +57,6 @@ class jice_test_perf_cmac extends jice_test_base;
     return s;
   endfunction
 
-  // Agent cycle of a bench cycle (the memory agent counts from its own start).
-  function longint unsigned agent_cycle(longint unsigned bench_cycle);
-    return bench_cycle - (env.ctl.cycle - env.axi.cyc);
-  endfunction
-
   function void check_limit(string tag, real got, real limit, string unit);
     jice_tb_log::info($sformatf(
                       "PERF perf_cmac_%s: %0.2f %s, target <= %0.2f", tag, got, unit, limit));

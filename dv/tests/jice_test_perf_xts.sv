@@ -38,11 +38,6 @@ class jice_test_perf_xts extends jice_test_base;
     return 1 + AES_ROUND_STAGES * 14;
   endfunction
 
-  // Agent cycle of a bench cycle (the memory agent counts from its own start).
-  function longint unsigned agent_cycle(longint unsigned bench_cycle);
-    return bench_cycle - (env.ctl.cycle - env.axi.cyc);
-  endfunction
-
   task setup_perf(bit hold);
     logic  [255:0] k1;
     logic  [255:0] k2;
@@ -52,14 +47,7 @@ class jice_test_perf_xts extends jice_test_base;
     jice_test_xts::rand_pair(KS_256, k1, k2);
     env.install_xts(0, KS_256, k1, k2, st);
     if (st != KRSP_DONE) jice_tb_log::error($sformatf("perf_xts: XTS install: %s", st.name()));
-    env.q[0].setup(6, 6, 1, 3'b000, 4'b0011);
-    env.q[0].batch_all   = 1'b1;
-    env.q[0].hold_submit = hold;
-    if (!env.queues_running) begin
-      foreach (env.q[k]) env.q[k].run();
-      env.queues_running = 1'b1;
-    end
-    env.regs.engine_enable(1'b1);
+    perf_queue0(hold);
   endtask
 
   function jice_job_spec xts(dir_e dir, int unsigned n, du_size_e du, string label);
@@ -73,93 +61,23 @@ class jice_test_perf_xts extends jice_test_base;
   endfunction
 
   task stream(dir_e dir);
-    int unsigned     n;
-    int unsigned     beats_job;
-    jice_job_spec    s;
-    jice_job         j;
-    longint unsigned first_beat[$];
-    longint unsigned last_beat [$];
-    int unsigned     n_beats   [$];
-    longint unsigned t0;
-    longint unsigned t1;
-    longint unsigned in_win;
-    real             rate;
+    int unsigned  n;
+    jice_job_spec s;
+    jice_job      j;
     n = cfg.jobs_given ? cfg.jobs : 24;
     if (n < 6) begin
       jice_tb_log::error($sformatf("perf_xts: %0d jobs leave no steady-state window", n));
       return;
     end
     setup_perf(1'b1);
-    beats_job = PLD_BYTES / cfg.axi_bytes;
     for (int unsigned k = 0; k < n; k++) begin
       s     = xts(dir, PLD_BYTES, DU_512, $sformatf("perf XTS 4 KiB job %0d", k));
       s.irq = (k == n - 1);
       j     = env.gen.build(s);
       env.sb.add_pld_range(j.dst_segs[0].addr, j.dst_segs[0].addr + 64'(PLD_BYTES) - 1);
       env.submit(j);
-      first_beat.push_back(0);
-      last_beat.push_back(0);
-      n_beats.push_back(0);
     end
-    env.sb.count_beats = 1'b1;
-    profile_reads();
-    env.phase_name       = {"perf_xts_", which, ": jobs"};
-    env.q[0].hold_submit = 1'b0;
-    env.wait_all(40_000 + 64 * longint'(n) * longint'(beats_job));
-    env.sb.count_beats = 1'b0;
-    prof_on = 1'b0;
-    foreach (env.sb.pld_cyc[b]) begin
-      int unsigned k;
-      k = env.sb.pld_rng[b];
-      if (n_beats[k] == 0 || env.sb.pld_cyc[b] < first_beat[k]) first_beat[k] = env.sb.pld_cyc[b];
-      if (env.sb.pld_cyc[b] > last_beat[k]) last_beat[k] = env.sb.pld_cyc[b];
-      n_beats[k]++;
-    end
-    foreach (n_beats[k]) begin
-      if (n_beats[k] != beats_job) begin
-        jice_tb_log::error($sformatf(
-                           "perf_xts_%s: job %0d has %0d payload W beats, expected %0d",
-                           which,
-                           k,
-                           n_beats[k],
-                           beats_job
-                           ));
-        return;
-      end
-    end
-    t0     = first_beat[2];
-    t1     = last_beat[n-3];
-    in_win = 0;
-    foreach (env.sb.pld_cyc[b]) if (env.sb.pld_cyc[b] >= t0 && env.sb.pld_cyc[b] <= t1) in_win++;
-    if (t1 <= t0) begin
-      jice_tb_log::error({"perf_xts_", which, ": empty steady-state window"});
-      return;
-    end
-    rate = real'(in_win) / real'(t1 - t0 + 1);
-    jice_tb_log::info($sformatf(
-                      {
-                        "PERF perf_xts_%s: %0d payload W beats in %0d cycles (window: first beat ",
-                        "of job 2 at %0d to last beat of job %0d at %0d), %0.3f output beats per ",
-                        "cycle, target >= %0.2f"
-                      },
-                      which,
-                      in_win,
-                      t1 - t0 + 1,
-                      t0,
-                      n - 3,
-                      t1,
-                      rate,
-                      MIN_RATE
-                      ));
-    report_reads({"perf_xts_", which}, t0, t1);
-    if (rate < MIN_RATE) begin
-      jice_tb_log::error($sformatf(
-                         "perf_xts_%s: %0.3f output beats per cycle, below the target of %0.2f",
-                         which,
-                         rate,
-                         MIN_RATE
-                         ));
-    end
+    perf_stream({"perf_xts_", which}, n, PLD_BYTES / cfg.axi_bytes, MIN_RATE);
   endtask
 
   // One job of n bytes in one 4 KiB unit alone: doorbell to completion write, in cycles.
