@@ -7,7 +7,9 @@
 //           context's key and SCI, or key, SSCI and salt for an XPN context, would send (the
 //           reference model's transmit output, used as the ingress of a receive frame);
 //           forge() flips one bit in the header, the secure data or the ICV; rand_sec_len()
-//           draws a secure-data length with weight on block and beat boundaries.
+//           draws a secure-data length with weight on block and beat boundaries;
+//           zeroed_egress() is the egress of a frame failing a check made before encryption,
+//           written from the specification's rule (a test's expectation beside the model's).
 // Usage:    jice_il_seq.frame() calls these; a test may build frames itself and pass them to
 //           jice_il_seq.build().
 class jice_il_gen;
@@ -144,6 +146,22 @@ class jice_il_gen;
     else if (p < 90) n = $urandom_range(600, 41);
     else n = $urandom_range(1500, 600);
     return (n > max) ? max : n;
+  endfunction
+
+  // Egress of a frame failing a check made before encryption ("Inline stream unit", the check
+  // list; the model page's "Inline frame semantics"): the first min(AAD_LEN, N) bytes
+  // unchanged, every later byte up to N zero (N: the frame length on transmit, the length
+  // less the 16-byte ICV on receive), then on transmit a zero ICV of 16 bytes.
+  static function bytes_t zeroed_egress(bytes_t ing, il_sideband_t s);
+    bytes_t      r;
+    int unsigned n;
+    int unsigned hdr;
+    n = ing.size();
+    if (s.dir == DIR_DEC) n = (ing.size() > 16) ? ing.size() - 16 : 0;
+    hdr = (int'(s.aad_len) < n) ? int'(s.aad_len) : n;
+    for (int unsigned k = 0; k < n; k++) r.push_back((k < hdr) ? ing[k] : 8'h00);
+    if (s.dir == DIR_ENC) for (int k = 0; k < 16; k++) r.push_back(8'h00);
+    return r;
   endfunction
 
 endclass : jice_il_gen

@@ -45,6 +45,9 @@ class jice_il_seq;
   bit                    driving;
   bit                    hold;
   longint unsigned       n_sent;
+  // traffic(): stops when bg_stop is set; n_bg counts its frames.
+  bit                    bg_stop;
+  int unsigned           n_bg;
 
   localparam logic [5:0] WMASK_ALL = 6'b11_1111;
   // CTX_STATUS[6]: the context's XPN flag after a READ command (registers, "Context
@@ -72,6 +75,8 @@ class jice_il_seq;
     driving  = 1'b0;
     hold     = 1'b0;
     n_sent   = 0;
+    bg_stop  = 1'b0;
+    n_bg     = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -409,6 +414,70 @@ class jice_il_seq;
   function logic [PN_W-1:0] next_tx_pn(int unsigned c);
     return attr(c).tx_pn + PN_W'(1);
   endfunction
+
+  // A frame of context c with the PN the context takes next (transmit: the next transmit PN;
+  // receive: the receive next PN), a random protection mode other than bypass, an offset of
+  // 0..max_ofs bytes, the 28-byte header with SecTAG and SCI and 1..max_sec bytes of secure
+  // data.
+  function jice_il_frame next_frame(int unsigned c, dir_e dir, int unsigned max_ofs,
+                                    int unsigned max_sec, string name);
+    logic [PN_W-1:0] pn;
+    pn = (dir == DIR_ENC) ? next_tx_pn(c) : attr(c).rx_next_pn;
+    return frame(
+        c,
+        dir,
+        ms_mode_e'($urandom_range(
+            3, 1
+        )),
+        $urandom_range(
+            max_ofs, 0
+        ),
+        28,
+        $urandom_range(
+            max_sec, 1
+        ),
+        pn,
+        jice_il_gen::FORGE_NONE,
+        name
+    );
+  endfunction
+
+  // n frames of next_frame() on XPN context c (offsets up to 30 bytes, secure data up to 200
+  // bytes), transmit and receive in turn, after new random attributes (SCI; last transmitted
+  // and receive next PN with the upper word in 1..2^16-1; window 16, replay check on): each
+  // must pass in the model with a 12-byte IV (test construction). Submitted; returned in fs.
+  task xpn_frames(int unsigned c, int unsigned n, string name, output jice_il_frame fs[$]);
+    jice_il_frame f;
+    // SCI, last transmitted PN, PN threshold, receive next PN, window, replay check.
+    set_attrs(c, {$urandom, $urandom}, {32'($urandom_range(32'hFFFF, 1)), $urandom}, '1, {
+              32'($urandom_range(32'hFFFF, 1)), $urandom}, 32'd16, 1'b1);
+    fs = {};
+    for (int unsigned k = 0; k < n; k++) begin
+      f = next_frame(c, (k % 2 == 0) ? DIR_ENC : DIR_DEC, 30, 200, name);
+      if (f.pred[0].status != ST_OK || f.pred[0].iv_used.size() != 12) begin
+        jice_tb_log::error({"test construction: the model does not pass ", f.describe()});
+      end
+      submit(f);
+      fs.push_back(f);
+    end
+  endtask
+
+  // Inline traffic beside a test: frames of next_frame() on context c (offsets up to 20
+  // bytes, secure data up to 300 bytes), transmit and receive in turn, at most three
+  // outstanding, until bg_stop is set; n_bg counts them.
+  task traffic(int unsigned c, string name);
+    int unsigned k;
+    k = 0;
+    while (!bg_stop) begin
+      if (outstanding() < 3) begin
+        submit(next_frame(c, (k % 2 == 0) ? DIR_ENC : DIR_DEC, 20, 300, name));
+        n_bg++;
+        k++;
+      end else begin
+        repeat (16) @(posedge ctl.clk);
+      end
+    end
+  endtask
 
   function void submit(jice_il_frame f);
     used = 1'b1;

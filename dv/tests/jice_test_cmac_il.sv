@@ -41,22 +41,6 @@ class jice_test_cmac_il extends jice_test_cmac_base;
     turn      = 0;
   endfunction
 
-  // Egress of a frame failing a check made before encryption ("Inline stream unit", the check
-  // list): the first min(AAD_LEN, N) bytes unchanged, every later byte up to N zero (N: the
-  // frame length on transmit, the length less the 16-byte ICV on receive), then on transmit a
-  // zero ICV of 16 bytes.
-  static function bytes_t zeroed_egress(bytes_t ing, il_sideband_t s);
-    bytes_t      r;
-    int unsigned n;
-    int unsigned hdr;
-    n = ing.size();
-    if (s.dir == DIR_DEC) n = (ing.size() > 16) ? ing.size() - 16 : 0;
-    hdr = (int'(s.aad_len) < n) ? int'(s.aad_len) : n;
-    for (int unsigned k = 0; k < n; k++) r.push_back((k < hdr) ? ing[k] : 8'h00);
-    if (s.dir == DIR_ENC) for (int k = 0; k < 16; k++) r.push_back(8'h00);
-    return r;
-  endfunction
-
   function void intend_frame(jice_il_frame f, status_e st);
     if (f.pred[0].status != st) begin
       jice_tb_log::error($sformatf(
@@ -71,26 +55,8 @@ class jice_test_cmac_il extends jice_test_cmac_base;
 
   // A frame on GCM context c that the model passes.
   function jice_il_frame good_frame(int unsigned c, dir_e d, string name);
-    jice_il_frame            f;
-    logic         [PN_W-1:0] pn;
-    pn = (d == DIR_ENC) ? env.il_seq.next_tx_pn(c) : env.il_seq.attr(c).rx_next_pn;
-    f = env.il_seq.frame(
-        c,
-        d,
-        ms_mode_e'($urandom_range(
-            3, 1
-        )),
-        $urandom_range(
-            30, 0
-        ),
-        28,
-        $urandom_range(
-            300, 1
-        ),
-        pn,
-        jice_il_gen::FORGE_NONE,
-        name
-    );
+    jice_il_frame f;
+    f = env.il_seq.next_frame(c, d, 30, 300, name);
     intend_frame(f, ST_OK);
     return f;
   endfunction
@@ -162,7 +128,7 @@ class jice_test_cmac_il extends jice_test_cmac_base;
 
   // A frame on CMAC context c that the usage refuses: the model gives POLICY_DENIED, the
   // model with the usage set to GCM gives OK, and the scoreboard also compares the egress with
-  // zeroed_egress().
+  // jice_il_gen::zeroed_egress().
   function jice_il_frame deny(int unsigned c, dir_e d, ms_mode_e mode, string name);
     jice_il_frame              f;
     jice_ctx_info_t            cx;
@@ -187,7 +153,7 @@ class jice_test_cmac_il extends jice_test_cmac_base;
     );
     intend_frame(f, ST_POLICY_DENIED);
     f.has_exp      = 1'b1;
-    f.exp_out      = zeroed_egress(f.ingress, f.sb);
+    f.exp_out      = jice_il_gen::zeroed_egress(f.ingress, f.sb);
     f.exp_status   = ST_POLICY_DENIED;
     cx.state.usage = USE_GCM;
     m              = new();

@@ -20,49 +20,10 @@ class jice_test_cmac_mix extends jice_test_key_base;
 
   int unsigned cmac_ctx[$];
   int unsigned il_ctx;
-  bit          il_stop;
-  int unsigned n_il;
 
   function new(string n, jice_env e);
     super.new(n, e);
-    n_il = 0;
   endfunction
-
-  task il_traffic();
-    jice_il_frame            f;
-    dir_e                    d;
-    logic         [PN_W-1:0] pn;
-    int unsigned             k;
-    k = 0;
-    while (!il_stop) begin
-      if (env.il_seq.outstanding() < 3) begin
-        d = (k % 2 == 0) ? DIR_ENC : DIR_DEC;
-        pn = (d == DIR_ENC) ? env.il_seq.next_tx_pn(il_ctx) : env.il_seq.attr(il_ctx).rx_next_pn;
-        f = env.il_seq.frame(
-            il_ctx,
-            d,
-            ms_mode_e'($urandom_range(
-                3, 1
-            )),
-            $urandom_range(
-                20, 0
-            ),
-            28,
-            $urandom_range(
-                300, 1
-            ),
-            pn,
-            jice_il_gen::FORGE_NONE,
-            "inline frame among CMAC jobs"
-        );
-        env.il_seq.submit(f);
-        n_il++;
-        k++;
-      end else begin
-        repeat (16) @(posedge env.ctl.clk);
-      end
-    end
-  endtask
 
   // An install of a new CMAC key on context c racing with the traffic.
   task cmac_rotate(int unsigned c, key_size_e ks, logic [255:0] k);
@@ -121,9 +82,9 @@ class jice_test_cmac_mix extends jice_test_key_base;
     env.gen.big_pct  = 2;
     env.il_seq.enable(1'b1);
     env.il_seq.set_attrs(il_ctx, {$urandom, $urandom}, 64'd1, '1, 64'd1, 32'd64, 1'b1);
-    il_stop = 1'b0;
+    env.il_seq.bg_stop = 1'b0;
     fork
-      il_traffic();
+      env.il_seq.traffic(il_ctx, "inline frame among CMAC jobs");
     join_none
     // 1. Mix.
     env.phase_name = "cmac mix: CMAC, GCM and inline";
@@ -153,7 +114,7 @@ class jice_test_cmac_mix extends jice_test_key_base;
     repeat (500) @(posedge env.ctl.clk);
     gen_stop = 1'b1;
     env.wait_all();
-    il_stop = 1'b1;
+    env.il_seq.bg_stop = 1'b1;
     env.il_seq.wait_done();
     check_tracked();
     n_cmac_tracked = 0;
@@ -169,12 +130,12 @@ class jice_test_cmac_mix extends jice_test_key_base;
     if (env.sb.n_checked - env.sb.n_cmac < 60) begin
       jice_tb_log::error("fewer than 60 GCM jobs checked among the CMAC jobs");
     end
-    env.il_expect_checked(n_il);
+    env.il_expect_checked(env.il_seq.n_bg);
     jice_tb_log::info($sformatf(
                       "%0d installs of CMAC keys under traffic, %0d racing CMAC jobs, %0d frames",
                       n_rot,
                       n_cmac_tracked,
-                      n_il
+                      env.il_seq.n_bg
                       ));
   endtask
 

@@ -63,22 +63,6 @@ class jice_test_il_usage extends jice_test_il_base;
   // ---------------------------------------------------------------------------------------
   // Expectations written from the specification
   // ---------------------------------------------------------------------------------------
-  // Egress of a frame failing a check made before encryption ("Inline stream unit", the
-  // check list; the model page's "Inline frame semantics"): the first min(AAD_LEN, N) bytes
-  // unchanged, every later byte up to N zero (N: the frame length on transmit, the length
-  // less the 16-byte ICV on receive), then on transmit a zero ICV of 16 bytes.
-  static function bytes_t zeroed_egress(bytes_t ing, il_sideband_t s);
-    bytes_t      r;
-    int unsigned n;
-    int unsigned hdr;
-    n = ing.size();
-    if (s.dir == DIR_DEC) n = (ing.size() > 16) ? ing.size() - 16 : 0;
-    hdr = (int'(s.aad_len) < n) ? int'(s.aad_len) : n;
-    for (int unsigned k = 0; k < n; k++) r.push_back((k < hdr) ? ing[k] : 8'h00);
-    if (s.dir == DIR_ENC) for (int k = 0; k < 16; k++) r.push_back(8'h00);
-    return r;
-  endfunction
-
   // CTX_STATUS of context c as the context table gives it: a valid context VALID, key size,
   // XPN, RX_EXH, USAGE and policy; an invalid one (never installed or zeroized) VALID 0 and
   // USAGE 0 (its other fields are not checked here). PENDING is 0 (no command in progress),
@@ -142,7 +126,7 @@ class jice_test_il_usage extends jice_test_il_base;
   // A frame on context c that the usage refuses: the model must give POLICY_DENIED, the
   // model with the usage set to GCM must give under_gcm (OK: only the usage refuses the
   // frame; a PN status: the usage check ranks above that PN check), and the scoreboard also
-  // compares it with zeroed_egress().
+  // compares it with jice_il_gen::zeroed_egress().
   function jice_il_frame deny(int unsigned c, dir_e dir, ms_mode_e mode, logic [PN_W-1:0] pn,
                               string name, status_e under_gcm = ST_OK, int unsigned sec = 0);
     jice_il_frame   f;
@@ -154,7 +138,7 @@ class jice_test_il_usage extends jice_test_il_base;
                          jice_il_gen::FORGE_NONE, name);
     intend(f, ST_POLICY_DENIED);
     f.has_exp    = 1'b1;
-    f.exp_out    = zeroed_egress(f.ingress, f.sb);
+    f.exp_out    = jice_il_gen::zeroed_egress(f.ingress, f.sb);
     f.exp_status = ST_POLICY_DENIED;
     cx.state.usage = USE_GCM;
     s = new();

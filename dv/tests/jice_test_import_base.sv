@@ -164,39 +164,10 @@ class jice_test_import_base extends jice_test_base;
   // Inline frames on an XPN context c (both directions, every protection mode), predicted
   // by the model with the context's key, SSCI and salt as the table holds them.
   task xpn_frames(int unsigned c, int unsigned n);
-    jice_il_frame            f;
-    dir_e                    d;
-    logic         [PN_W-1:0] pn;
+    jice_il_frame fs[$];
     if (!env.il_seq.used) env.il_seq.enable(1'b1);
-    env.il_seq.set_attrs(c, {$urandom, $urandom}, {32'($urandom_range(32'hFFFF, 1)), $urandom}, '1,
-                         {32'($urandom_range(32'hFFFF, 1)), $urandom}, 32'd16, 1'b1);
-    for (int unsigned k = 0; k < n; k++) begin
-      d = (k % 2 == 0) ? DIR_ENC : DIR_DEC;
-      pn = (d == DIR_ENC) ? env.il_seq.next_tx_pn(c) : env.il_seq.attr(c).rx_next_pn;
-      f = env.il_seq.frame(
-          c,
-          d,
-          ms_mode_e'($urandom_range(
-              3, 1
-          )),
-          $urandom_range(
-              30, 0
-          ),
-          28,
-          $urandom_range(
-              200, 1
-          ),
-          pn,
-          jice_il_gen::FORGE_NONE,
-          $sformatf(
-              "XPN frame on imported context %0d", c)
-      );
-      if (f.pred[0].status != ST_OK || f.pred[0].iv_used.size() != 12) begin
-        jice_tb_log::error({"test construction: the model does not pass ", f.describe()});
-      end
-      env.il_seq.submit(f);
-      n_frames++;
-    end
+    env.il_seq.xpn_frames(c, n, $sformatf("XPN frame on imported context %0d", c), fs);
+    n_frames += fs.size();
   endtask
 
   // The key-wrap vector file (+keywrap_vectors=<path>).

@@ -31,13 +31,11 @@ class jice_test_import_traffic extends jice_test_import_base;
   int unsigned pool      [$];
   int unsigned il_ctx;
   int unsigned n_traffic;
-  int unsigned n_il;
   jice_job     either    [$];  // jobs of T with both keys as candidates, this round
 
   function new(string n, jice_env e);
     super.new(n, e);
     n_traffic = 0;
-    n_il      = 0;
   endfunction
 
   // Random GCM jobs on the pool until stop.
@@ -50,43 +48,6 @@ class jice_test_import_traffic extends jice_test_import_base;
         n_traffic++;
       end else begin
         repeat (8) @(posedge env.ctl.clk);
-      end
-    end
-  endtask
-
-  // Inline frames on il_ctx until stop.
-  task il_traffic();
-    jice_il_frame            f;
-    dir_e                    d;
-    logic         [PN_W-1:0] pn;
-    int unsigned             k;
-    k = 0;
-    while (!stop) begin
-      if (env.il_seq.outstanding() < 3) begin
-        d = (k % 2 == 0) ? DIR_ENC : DIR_DEC;
-        pn = (d == DIR_ENC) ? env.il_seq.next_tx_pn(il_ctx) : env.il_seq.attr(il_ctx).rx_next_pn;
-        f = env.il_seq.frame(
-            il_ctx,
-            d,
-            ms_mode_e'($urandom_range(
-                3, 1
-            )),
-            $urandom_range(
-                20, 0
-            ),
-            28,
-            $urandom_range(
-                300, 1
-            ),
-            pn,
-            jice_il_gen::FORGE_NONE,
-            "inline frame during an import"
-        );
-        env.il_seq.submit(f);
-        n_il++;
-        k++;
-      end else begin
-        repeat (16) @(posedge env.ctl.clk);
       end
     end
   endtask
@@ -256,10 +217,11 @@ class jice_test_import_traffic extends jice_test_import_base;
       pre_jobs.push_back(job_with(t, q, old, "job of T before the import"));
     for (int k = 0; k < 3; k++)
       post_jobs.push_back(job_with(t, q, nw, "job of T after the import"));
-    stop = 1'b0;
+    stop               = 1'b0;
+    env.il_seq.bg_stop = 1'b0;
     fork
       traffic();
-      il_traffic();
+      env.il_seq.traffic(il_ctx, "inline frame during an import");
     join_none
     repeat ($urandom_range(200, 0)) @(posedge env.ctl.clk);
     foreach (pre_jobs[k]) env.submit(pre_jobs[k]);
@@ -284,7 +246,8 @@ class jice_test_import_traffic extends jice_test_import_base;
       repeat ($urandom_range(300, 50)) @(posedge env.ctl.clk);
     end
     while (!imp.completed) @(posedge env.ctl.clk);
-    stop = 1'b1;
+    stop               = 1'b1;
+    env.il_seq.bg_stop = 1'b1;
     env.wait_all();
     env.il_seq.wait_done();
     check_order(r);
@@ -337,13 +300,13 @@ class jice_test_import_traffic extends jice_test_import_base;
       round(r, kek, t, (r % 2 == 0), (r == 2 || r == 3));
     end
     expect_checked(n_imports + n_gcm + n_traffic);
-    env.il_expect_checked(n_il);
+    env.il_expect_checked(env.il_seq.n_bg);
     jice_tb_log::info($sformatf(
                       "%0d imports, %0d jobs of the target, %0d traffic jobs, %0d inline frames",
                       n_imports,
                       n_gcm,
                       n_traffic,
-                      n_il
+                      env.il_seq.n_bg
                       ));
   endtask
 

@@ -84,38 +84,9 @@ class jice_test_zeroize_remanence extends jice_test_base;
   // Inline frames on XPN context c (installed with XPN before): transmit and receive, every
   // mode, sent through the sequence and checked against the model.
   task xpn_frames(int unsigned c, int unsigned n);
-    jice_il_frame            f;
-    dir_e                    d;
-    logic         [PN_W-1:0] pn;
-    env.il_seq.set_attrs(c, {$urandom, $urandom}, {32'($urandom_range(32'hFFFF, 1)), $urandom}, '1,
-                         {32'($urandom_range(32'hFFFF, 1)), $urandom}, 32'd16, 1'b1);
-    for (int unsigned k = 0; k < n; k++) begin
-      d = (k % 2 == 0) ? DIR_ENC : DIR_DEC;
-      pn = (d == DIR_ENC) ? env.il_seq.next_tx_pn(c) : env.il_seq.attr(c).rx_next_pn;
-      f = env.il_seq.frame(
-          c,
-          d,
-          ms_mode_e'($urandom_range(
-              3, 1
-          )),
-          $urandom_range(
-              30, 0
-          ),
-          28,
-          $urandom_range(
-              200, 1
-          ),
-          pn,
-          jice_il_gen::FORGE_NONE,
-          $sformatf(
-              "XPN frame on context %0d", c)
-      );
-      if (f.pred[0].status != ST_OK || f.pred[0].iv_used.size() != 12) begin
-        jice_tb_log::error({"test construction: the model does not pass ", f.describe()});
-      end
-      frames.push_back(f);
-      env.il_seq.submit(f);
-    end
+    jice_il_frame fs[$];
+    env.il_seq.xpn_frames(c, n, $sformatf("XPN frame on context %0d", c), fs);
+    foreach (fs[k]) frames.push_back(fs[k]);
   endtask
 
   // The salt words and frame IVs of the XPN contexts, for the scan after zeroize-all.
