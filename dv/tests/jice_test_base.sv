@@ -4,7 +4,11 @@
 //           every queue idle with no job in flight and its ring indices as software counted
 //           them, interrupt counts) and ends with TEST PASSED, or TEST FAILED with the error
 //           count and the first error (then $fatal). bringup() is the usual start: random keys
-//           on some contexts, every queue set up with random rings, interrupts on.
+//           on some contexts, every queue set up with random rings, interrupts on. Shared
+//           steps: the test-construction checks expect_pred() (a job) and intend() (a frame);
+//           the stop and flush of a queue under a held read (stop_flush(), flush_records(),
+//           flush_drop()); the performance tests' memory, queue 0, read profile and 4 KiB
+//           stream rate (perf_stream()).
 class jice_test_base;
 
   string      name;
@@ -337,6 +341,34 @@ class jice_test_base;
       if ((k + 1) % 500 == 0) jice_tb_log::info($sformatf("%0d of %0d jobs submitted", k + 1, n));
     end
   endtask
+
+  // Test construction: the model's status for job j (its first candidate) must be the one
+  // the test is written for.
+  function void expect_pred(jice_job j, status_e intended);
+    if (j.refs[0].status != intended) begin
+      jice_tb_log::error($sformatf(
+                         "test construction: %s predicted %s (%s), intended %s",
+                         j.describe(),
+                         j.refs[0].status.name(),
+                         j.refs[0].reason,
+                         intended.name()
+                         ));
+    end
+  endfunction
+
+  // Test construction: the model's status for inline frame f must be the one the test is
+  // written for.
+  function void intend(jice_il_frame f, status_e st);
+    if (f.pred[0].status != st) begin
+      jice_tb_log::error($sformatf(
+                         "test construction: the model gives %s for %s, the test intends %s (%s)",
+                         f.pred[0].status.name(),
+                         f.describe(),
+                         st.name(),
+                         f.pred[0].reason
+                         ));
+    end
+  endfunction
 
   // Fails unless at least n jobs were checked by the scoreboard (a random test that ran no
   // job would otherwise pass with nothing compared).

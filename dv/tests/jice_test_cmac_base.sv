@@ -60,18 +60,6 @@ class jice_test_cmac_base extends jice_test_import_base;
     return j;
   endfunction
 
-  function void expect_pred(jice_job j, status_e intended);
-    if (j.refs[0].status != intended) begin
-      jice_tb_log::error($sformatf(
-                         "test construction: %s predicted %s (%s), intended %s",
-                         j.describe(),
-                         j.refs[0].status.name(),
-                         j.refs[0].reason,
-                         intended.name()
-                         ));
-    end
-  endfunction
-
   // n random CMAC jobs on context c (both directions, up to max_len bytes, random MAC
   // lengths and queues), each predicted OK.
   function void cmac_on(int unsigned c, int unsigned n, string label, int unsigned max_len = 200);

@@ -41,23 +41,11 @@ class jice_test_cmac_il extends jice_test_cmac_base;
     turn      = 0;
   endfunction
 
-  function void intend_frame(jice_il_frame f, status_e st);
-    if (f.pred[0].status != st) begin
-      jice_tb_log::error($sformatf(
-                         "test construction: the model gives %s for %s, the test intends %s (%s)",
-                         f.pred[0].status.name(),
-                         f.describe(),
-                         st.name(),
-                         f.pred[0].reason
-                         ));
-    end
-  endfunction
-
   // A frame on GCM context c that the model passes.
   function jice_il_frame good_frame(int unsigned c, dir_e d, string name);
     jice_il_frame f;
     f = env.il_seq.next_frame(c, d, 30, 300, name);
-    intend_frame(f, ST_OK);
+    intend(f, ST_OK);
     return f;
   endfunction
 
@@ -151,7 +139,7 @@ class jice_test_cmac_il extends jice_test_cmac_base;
         jice_il_gen::FORGE_NONE,
         name
     );
-    intend_frame(f, ST_POLICY_DENIED);
+    intend(f, ST_POLICY_DENIED);
     f.has_exp      = 1'b1;
     f.exp_out      = jice_il_gen::zeroed_egress(f.ingress, f.sb);
     f.exp_status   = ST_POLICY_DENIED;
@@ -214,7 +202,7 @@ class jice_test_cmac_il extends jice_test_cmac_base;
               jice_il_gen::FORGE_NONE,
               "bypass frame on a CMAC context"
           );
-          intend_frame(f, ST_OK);
+          intend(f, ST_OK);
           n_bypass++;
         end else begin
           f = deny(cd, dir_e'(k % 2), ms_mode_e'(1 + (k % 3)), "inline frame on a CMAC context");

@@ -2,8 +2,9 @@
 //                    top_il_reset, on the inline environment (env.il_seq builds and predicts
 //                    frames with jice_macsec_ref in arrival order, env.il_sb checks them).
 // Function: il_start() enables the port; tx() and rx() build a frame of a context with the
-//           sequence's prediction, intend() checks that the model gives the status the test
-//           is written for (so that a phase meant to show a verdict cannot pass without it);
+//           sequence's prediction, intend() (of jice_test_base) checks that the model gives
+//           the status the test is written for (so that a phase meant to show a verdict
+//           cannot pass without it);
 //           submit_all() sends frames through the sequence's driver (random gaps), burst()
 //           sends them at one beat per cycle (TVALID held high from the first beat of the
 //           first frame to the last beat of the last, but for the idle cycles a frame's gap
@@ -180,19 +181,6 @@ class jice_test_il_base extends jice_test_key_base;
                          ));
     end
     return f;
-  endfunction
-
-  // The model's status for the frame must be the one the test is written for.
-  function void intend(jice_il_frame f, status_e st);
-    if (f.pred[0].status != st) begin
-      jice_tb_log::error($sformatf(
-                         "test construction: the model gives %s for %s, the test intends %s (%s)",
-                         f.pred[0].status.name(),
-                         f.describe(),
-                         st.name(),
-                         f.pred[0].reason
-                         ));
-    end
   endfunction
 
   function void submit_all(jice_il_frame fs[$]);

@@ -91,15 +91,7 @@ class jice_test_import_base extends jice_test_base;
     jice_job j;
     s.label = label;
     j = env.gen.build(s);
-    if (j.refs[0].status != intended) begin
-      jice_tb_log::error($sformatf(
-                         "test construction: %s predicted %s (%s), intended %s",
-                         j.describe(),
-                         j.refs[0].status.name(),
-                         j.refs[0].reason,
-                         intended.name()
-                         ));
-    end
+    expect_pred(j, intended);
     env.submit(j);
     n_imports++;
     return j;
@@ -135,14 +127,7 @@ class jice_test_import_base extends jice_test_base;
     jice_job j;
     for (int unsigned k = 0; k < n; k++) begin
       j = env.gen.build(gcm_spec(c, (k % 2 == 0) ? DIR_ENC : DIR_DEC, label));
-      if (j.refs[0].status != ST_OK) begin
-        jice_tb_log::error($sformatf(
-                           "test construction: %s predicted %s (%s)",
-                           j.describe(),
-                           j.refs[0].status.name(),
-                           j.refs[0].reason
-                           ));
-      end
+      expect_pred(j, ST_OK);
       env.submit(j);
       n_gcm++;
     end

@@ -59,15 +59,7 @@ class jice_test_import_fail extends jice_test_import_base;
     jice_job j;
     s.label = label;
     j = env.gen.build(s);
-    if (j.refs[0].status != intended) begin
-      jice_tb_log::error($sformatf(
-                         "test construction: %s predicted %s (%s), intended %s",
-                         j.describe(),
-                         j.refs[0].status.name(),
-                         j.refs[0].reason,
-                         intended.name()
-                         ));
-    end
+    expect_pred(j, intended);
     env.watch(j, rules);
     env.submit(j);
     n_imports++;

@@ -53,15 +53,7 @@ class jice_test_xts_key extends jice_test_key_base;
     jice_job j;
     for (int unsigned k = 0; k < n; k++) begin
       j = env.gen.build(xspec(c, label));
-      if (j.refs[0].status != st) begin
-        jice_tb_log::error($sformatf(
-                           "test construction: %s predicted %s (%s), intended %s",
-                           j.describe(),
-                           j.refs[0].status.name(),
-                           j.refs[0].reason,
-                           st.name()
-                           ));
-      end
+      expect_pred(j, st);
       env.submit(j);
     end
   endfunction
@@ -124,15 +116,7 @@ class jice_test_xts_key extends jice_test_key_base;
     s = env.gen.import_spec($urandom_range(cfg.num_queues - 1, 0), kek, alg, a, k1, '0, k2);
     s.label = label;
     j = env.gen.build(s);
-    if (j.refs[0].status != st) begin
-      jice_tb_log::error($sformatf(
-                         "test construction: %s predicted %s (%s), intended %s",
-                         j.describe(),
-                         j.refs[0].status.name(),
-                         j.refs[0].reason,
-                         st.name()
-                         ));
-    end
+    expect_pred(j, st);
     env.submit(j);
     return j;
   endfunction
