@@ -80,7 +80,9 @@ Environment and sequences (``dv/env``)
     handler: IRQ_STATUS read and cleared, counted per source), ``jice_ctx_table`` (the
     contexts as software knows them), ``jice_addr_alloc`` (buffers in low memory, around
     4 GiB and near the top of the address space), ``jice_gcm_vectors`` (reader of the vector
-    files), ``jice_coverage`` (covergroups of the test plan's cover points).
+    files; the readers of the other vector files alike, each taking the data lines of its
+    file from ``jice_vec_lines``), ``jice_coverage`` (covergroups of the test plan's cover
+    points).
   * ``jice_key_scan`` (secrets and their search, below), ``jice_probe`` (records of
     internal interfaces, below) and ``jice_rdma_obs`` (counters of the read DMA checker,
     below).

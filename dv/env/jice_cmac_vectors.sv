@@ -34,7 +34,8 @@ class jice_cmac_vectors;
 
   // sp: the SP 800-38B format (with K1 and K2, every line a pass case).
   function bit read(string path, bit sp);
-    int          fd;
+    string       lines   [$];
+    int unsigned nums    [$];
     int          n;
     int          line_no;
     int unsigned n0;
@@ -47,22 +48,12 @@ class jice_cmac_vectors;
     bytes_t      x;
     bit          ok;
     bit          lok;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      jice_tb_log::error({"cannot open CMAC vector file ", path});
-      return 1'b0;
-    end
-    line_no = 0;
-    n0      = name.size();
-    ok      = 1'b1;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n    = $fgets(line, fd);
-      if (n == 0) break;
-      line_no++;
-      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+    if (!jice_vec_lines::read(path, "CMAC vector file", lines, nums)) return 1'b0;
+    n0 = name.size();
+    ok = 1'b1;
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = nums[i];
       if (sp) begin
         n = $sscanf(line, "%s %d %s %s %s %s %s", f[0], bits, f[2], f[3], f[4], f[5], f[6]);
         lok = (n == 7) && jice_bytes::from_hex(f[2], kb) && jice_bytes::from_hex(f[3], x) &&
@@ -88,7 +79,6 @@ class jice_cmac_vectors;
       mac.push_back(tb);
       pass.push_back(f[5] == "pass");
     end
-    $fclose(fd);
     if (name.size() == n0) begin
       jice_tb_log::error({"CMAC vector file without a case: ", path});
       ok = 1'b0;

@@ -23,7 +23,8 @@ class jice_gcm_vectors;
 
   // Returns 1 when the file was read whole with at least one vector.
   function bit read(string path);
-    int          fd;
+    string       lines   [$];
+    int unsigned nums    [$];
     int          n;
     int          line_no;
     string       line;
@@ -31,21 +32,11 @@ class jice_gcm_vectors;
     int unsigned bits;
     bytes_t      b       [6];
     bit          ok;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      jice_tb_log::error({"cannot open vector file ", path});
-      return 1'b0;
-    end
-    line_no = 0;
-    ok      = 1'b1;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n    = $fgets(line, fd);
-      if (n == 0) break;
-      line_no++;
-      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+    if (!jice_vec_lines::read(path, "vector file", lines, nums)) return 1'b0;
+    ok = 1'b1;
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = nums[i];
       n = $sscanf(line, "%d %s %s %s %s %s %s", bits, f[1], f[2], f[3], f[4], f[5], f[6]);
       if (n != 7 || !(bits inside {128, 192, 256})) begin
         jice_tb_log::error($sformatf("%s:%0d: not a vector line", path, line_no));
@@ -72,7 +63,6 @@ class jice_gcm_vectors;
       ct.push_back(b[4]);
       tag.push_back(b[5]);
     end
-    $fclose(fd);
     if (ks_bits.size() == 0) begin
       jice_tb_log::error({"no vector in ", path});
       ok = 1'b0;

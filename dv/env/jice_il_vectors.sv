@@ -162,27 +162,18 @@ class jice_il_vectors;
 
   // Reads the file at path; xpn_file: the file holds XPN lines (24 fields).
   function bit read(string path, bit xpn_file = 1'b0);
-    int fd;
-    int code;
+    string lines[$];
+    int unsigned nums[$];
     string line;
     string f[$];
     int unsigned line_no;
     jice_il_vector v;
     bit ok;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      jice_tb_log::error({"cannot open MACsec vector file ", path});
-      return 1'b0;
-    end
-    ok      = 1'b1;
-    line_no = 0;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      code = $fgets(line, fd);
-      if (code == 0) break;
-      line_no++;
+    if (!jice_vec_lines::read(path, "MACsec vector file", lines, nums)) return 1'b0;
+    ok = 1'b1;
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = nums[i];
       split(line, f);
       if (f.size() == 0 || f[0][0] == "#") continue;
       if (!parse(f, line_no, xpn_file, v)) begin
@@ -192,7 +183,6 @@ class jice_il_vectors;
       end
       vec.push_back(v);
     end
-    $fclose(fd);
     if (vec.size() == 0) begin
       jice_tb_log::error({"no frame in ", path});
       ok = 1'b0;

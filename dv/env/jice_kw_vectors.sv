@@ -26,7 +26,8 @@ class jice_kw_vectors;
 
   // Returns 1 when the file was read whole with at least one case.
   function bit read(string path);
-    int          fd;
+    string       lines   [$];
+    int unsigned nums    [$];
     int          n;
     int          line_no;
     string       line;
@@ -36,21 +37,11 @@ class jice_kw_vectors;
     bytes_t      bb;
     bytes_t      pb;
     bit          ok;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      jice_tb_log::error({"cannot open key-wrap vector file ", path});
-      return 1'b0;
-    end
-    line_no = 0;
-    ok      = 1'b1;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n    = $fgets(line, fd);
-      if (n == 0) break;
-      line_no++;
-      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+    if (!jice_vec_lines::read(path, "key-wrap vector file", lines, nums)) return 1'b0;
+    ok = 1'b1;
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = nums[i];
       n = $sscanf(line, "%s %s %d %s %s %s %s", f[0], f[1], bits, f[3], f[4], f[5], f[6]);
       if (n != 7 || !(bits inside {128, 192, 256}) || !(f[1] inside {"KW", "KWP"}) ||
           !(f[5] inside {"pass", "fail"}) || !jice_bytes::from_hex(
@@ -72,7 +63,6 @@ class jice_kw_vectors;
       pass.push_back(f[5] == "pass");
       pt.push_back(pb);
     end
-    $fclose(fd);
     if (name.size() == 0) begin
       jice_tb_log::error({"key-wrap vector file without a case: ", path});
       ok = 1'b0;

@@ -22,6 +22,7 @@ package jice_tb_pkg;
   // environment
   `include "jice_addr_alloc.sv"
   `include "jice_ctx_table.sv"
+  `include "jice_vec_lines.sv"
   `include "jice_gcm_vectors.sv"
   `include "jice_kw_vectors.sv"
   `include "jice_xts_vectors.sv"

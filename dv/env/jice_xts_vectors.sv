@@ -23,7 +23,8 @@ class jice_xts_vectors;
   // Returns 1 when the file was read whole with at least one vector. annex: the annex
   // format (no du_size field; one data unit).
   function bit read(string path, bit annex);
-    int                  fd;
+    string               lines   [$];
+    int unsigned         nums    [$];
     int                  n;
     int                  line_no;
     string               line;
@@ -36,22 +37,12 @@ class jice_xts_vectors;
     bit                  good;
     du_size_e            du;
     logic        [127:0] tw;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      jice_tb_log::error({"cannot open vector file ", path});
-      return 1'b0;
-    end
-    line_no = 0;
-    ok      = 1'b1;
-    nf      = annex ? 7 : 8;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      n    = $fgets(line, fd);
-      if (n == 0) break;
-      line_no++;
-      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+    if (!jice_vec_lines::read(path, "vector file", lines, nums)) return 1'b0;
+    ok = 1'b1;
+    nf = annex ? 7 : 8;
+    foreach (lines[i]) begin
+      line    = lines[i];
+      line_no = nums[i];
       if (annex) n = $sscanf(line, "%s %d %s %s %s %s %s", nm, bits, f[2], f[3], f[4], f[6], f[7]);
       else
         n = $sscanf(line, "%s %d %s %s %s %s %s %s", nm, bits, f[2], f[3], f[4], f[5], f[6], f[7]);
@@ -88,7 +79,6 @@ class jice_xts_vectors;
       pt.push_back(b[3]);
       ct.push_back(b[4]);
     end
-    $fclose(fd);
     if (name.size() == 0) begin
       jice_tb_log::error({"no vector in ", path});
       ok = 1'b0;
