@@ -458,6 +458,30 @@ class jice_env;
     end
   endfunction
 
+  // The rules of watch() once their jobs have ended: an error for each one that saw an
+  // access; every one removed.
+  function void check_watched(jice_axi_err_rule w[$]);
+    foreach (w[k]) begin
+      if (w[k].hits != 0) begin
+        jice_tb_log::error(
+            $sformatf(
+            "rule %s: %0d accesses to a job that must make none", w[k].describe(), w[k].hits));
+      end
+      axi.remove_rule(w[k]);
+    end
+  endfunction
+
+  // An error when a burst fell outside every ring and job buffer the bench has registered
+  // since the agent's count of such bursts read stray0.
+  function void check_no_stray(longint unsigned stray0);
+    if (axi.n_attr_unknown != stray0) begin
+      jice_tb_log::error($sformatf(
+                         "%0d AXI bursts outside every ring and job buffer (+verbose=1 lists them)",
+                         axi.n_attr_unknown - stray0
+                         ));
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------------------

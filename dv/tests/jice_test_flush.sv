@@ -142,12 +142,7 @@ class jice_test_flush extends jice_test_base;
     stray0 = env.axi.n_attr_unknown;
     bringup((cfg.num_ctx < 8) ? cfg.num_ctx : 8, 5, 6, 5, 6);
     flush_rounds();
-    if (env.axi.n_attr_unknown != stray0) begin
-      jice_tb_log::error($sformatf(
-                         "%0d AXI bursts outside every ring and job buffer (+verbose=1 lists them)",
-                         env.axi.n_attr_unknown - stray0
-                         ));
-    end
+    env.check_no_stray(stray0);
   endtask
 
 endclass : jice_test_flush

@@ -480,20 +480,8 @@ class jice_test_import_fail extends jice_test_import_base;
     env.phase_name = "import fail: key-load usage";
     bad_usage();
     env.wait_all();
-    foreach (rules[k]) begin
-      if (rules[k].hits != 0) begin
-        jice_tb_log::error(
-            $sformatf(
-            "rule %s: %0d accesses to a job that must make none", rules[k].describe(), rules[k].hits
-            ));
-      end
-      env.axi.remove_rule(rules[k]);
-    end
-    if (env.axi.n_attr_unknown != stray0) begin
-      jice_tb_log::error(
-          $sformatf(
-          "%0d AXI bursts outside every ring and job buffer", env.axi.n_attr_unknown - stray0));
-    end
+    env.check_watched(rules);
+    env.check_no_stray(stray0);
     if (env.sb.n_imported != 1) begin
       jice_tb_log::error($sformatf("%0d imports installed a target, 1 expected", env.sb.n_imported
                          ));

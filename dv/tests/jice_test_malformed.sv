@@ -332,21 +332,8 @@ class jice_test_malformed extends jice_test_base;
     env.wait_all();
     import_ok();
     env.wait_all();
-    foreach (rules[k]) begin
-      if (rules[k].hits != 0) begin
-        jice_tb_log::error(
-            $sformatf(
-            "rule %s: %0d accesses to a job that must make none", rules[k].describe(), rules[k].hits
-            ));
-      end
-      env.axi.remove_rule(rules[k]);
-    end
-    if (env.axi.n_attr_unknown != stray0) begin
-      jice_tb_log::error($sformatf(
-                         "%0d AXI bursts outside every ring and job buffer (+verbose=1 lists them)",
-                         env.axi.n_attr_unknown - stray0
-                         ));
-    end
+    env.check_watched(rules);
+    env.check_no_stray(stray0);
   endtask
 
 endclass : jice_test_malformed

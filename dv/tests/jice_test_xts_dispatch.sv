@@ -181,25 +181,13 @@ class jice_test_xts_dispatch extends jice_test_base;
       checks_not_built();
     end
     env.wait_all();
-    foreach (rules[k]) begin
-      if (rules[k].hits != 0) begin
-        jice_tb_log::error(
-            $sformatf(
-            "rule %s: %0d accesses to a job that must make none", rules[k].describe(), rules[k].hits
-            ));
-      end
-      env.axi.remove_rule(rules[k]);
-    end
+    env.check_watched(rules);
     foreach (watched[k]) begin
       if (!watched[k].completed || watched[k].cpl.status != ST_DESC_MALFORMED) begin
         jice_tb_log::error({watched[k].describe(), ": not completed with DESC_MALFORMED"});
       end
     end
-    if (env.axi.n_attr_unknown != stray0) begin
-      jice_tb_log::error(
-          $sformatf(
-          "%0d AXI bursts outside every ring and job buffer", env.axi.n_attr_unknown - stray0));
-    end
+    env.check_no_stray(stray0);
     if (n_bad == 0) jice_tb_log::error("no XTS descriptor check ran");
     jice_tb_log::info($sformatf(
                       "%0d XTS descriptors ended DESC_MALFORMED (XTS_EN %0d)", n_bad, cfg.xts_en));
