@@ -742,15 +742,16 @@ class jice_job_gen;
     return s;
   endfunction
 
-  // A short random job on queue qid (a random queue when qid < 0): rand_spec() with its AAD
-  // drawn again (0..max_aad bytes) and a plaintext of 0..max_pld bytes in the direction that
-  // rand_spec() drew (a decryption made by make_dec()); enc_len > 0: an encryption of enc_len
-  // bytes instead.
+  // A short random job on queue qid (a random queue when qid < 0): rand_spec() on context
+  // ctx (when ctx >= 0) with its AAD drawn again (0..max_aad bytes) and a plaintext of
+  // 0..max_pld bytes in the direction that rand_spec() drew (a decryption made by
+  // make_dec()); enc_len > 0: an encryption of enc_len bytes instead.
   function jice_job_spec short_spec(int qid, int unsigned max_aad, int unsigned max_pld,
-                                    string label, int unsigned enc_len = 0);
+                                    string label, int unsigned enc_len = 0, int ctx = -1);
     jice_job_spec s;
     bytes_t       pt;
     s = rand_spec(qid);
+    if (ctx >= 0) s.ctx = ctx;
     s.aad = rand_bytes($urandom_range(max_aad, 0));
     pt = rand_bytes((enc_len > 0) ? enc_len : $urandom_range(max_pld, 0));
     if (enc_len > 0 || s.dir == DIR_ENC) begin

@@ -55,22 +55,16 @@ class jice_test_key_base extends jice_test_base;
   // A random job on context c with up to aad_max AAD bytes and up to pld_max payload bytes.
   function jice_job_spec spec_on(int unsigned c, string label, int unsigned aad_max,
                                  int unsigned pld_max);
-    jice_job_spec s;
-    s     = env.gen.rand_spec();
-    s.ctx = c;
-    s.aad = jice_job_gen::rand_bytes($urandom_range(aad_max, 0));
-    if (s.dir == DIR_DEC) env.gen.make_dec(s, jice_job_gen::rand_bytes($urandom_range(pld_max, 0)));
-    else s.pld = jice_job_gen::rand_bytes($urandom_range(pld_max, 0));
-    s.label = label;
-    return s;
+    return env.gen.short_spec(-1, aad_max, pld_max, label, 0, c);
   endfunction
 
-  // Random jobs on the generator's context pool until gen_stop.
-  task traffic();
+  // Random jobs on the generator's context pool (xts: XTS jobs on its XTS pool) until
+  // gen_stop.
+  task traffic(bit xts = 1'b0);
     jice_job j;
     while (!gen_stop) begin
       if (env.outstanding() < max_traffic) begin
-        j = env.gen.build(env.gen.rand_spec());
+        j = env.gen.build(xts ? env.gen.rand_xts_spec() : env.gen.rand_spec());
         if (j.cands.size() > 1) tracked.push_back(j);
         env.submit(j);
       end else begin

@@ -238,20 +238,6 @@ class jice_test_xts_key extends jice_test_key_base;
     env.gen.extra_tag.delete();
   endtask
 
-  // Random XTS jobs on the generator's XTS pool until gen_stop.
-  task xts_traffic();
-    jice_job j;
-    while (!gen_stop) begin
-      if (env.outstanding() < max_traffic) begin
-        j = env.gen.build(env.gen.rand_xts_spec());
-        if (j.cands.size() > 1) tracked.push_back(j);
-        env.submit(j);
-      end else begin
-        repeat (8) @(posedge env.ctl.clk);
-      end
-    end
-  endtask
-
   task part_rotation();
     key_size_e sz[$];
     int unsigned n_ev;
@@ -262,7 +248,7 @@ class jice_test_xts_key extends jice_test_key_base;
     n_ev = 8;
     gen_stop = 1'b0;
     fork
-      xts_traffic();
+      traffic(1'b1);
     join_none
     for (int unsigned r = 0; r < n_ev; r++) begin
       repeat ($urandom_range(1500, 300)) @(posedge env.ctl.clk);
