@@ -303,6 +303,16 @@ class jice_test_il_base extends jice_test_key_base;
     return env.il_sb.n_status.exists(int'(st)) ? env.il_sb.n_status[int'(st)] : 0;
   endfunction
 
+  // Fails unless every verdict of sts occurred among the checked frames.
+  function void expect_verdicts(status_e sts[$]);
+    foreach (sts[k]) begin
+      if (n_st(sts[k]) == 0) begin
+        jice_tb_log::error({"a verdict never occurred: ", env.il_sb.summary()});
+        return;
+      end
+    end
+  endfunction
+
   function void il_expect(int unsigned n_min);
     env.il_expect_checked(n_min);
     if (env.il_sb.n_mismatch != 0) begin

@@ -514,17 +514,7 @@ class jice_test_il_state extends jice_test_il_base;
     phase_short(many);
     phase_random('{many[0], many[1], c0}, 60);
     il_expect(180);
-    if (n_st(
-            ST_OK
-        ) == 0 || n_st(
-            ST_PN_INVALID
-        ) == 0 || n_st(
-            ST_REPLAY
-        ) == 0 || n_st(
-            ST_AUTH_FAIL
-        ) == 0) begin
-      jice_tb_log::error({"a verdict never occurred: ", env.il_sb.summary()});
-    end
+    expect_verdicts('{ST_OK, ST_PN_INVALID, ST_REPLAY, ST_AUTH_FAIL});
   endtask
 
 endclass : jice_test_il_state

@@ -516,9 +516,7 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
                          n_b_first
                          ));
     end
-    if (n_st(ST_OK) == 0 || n_st(ST_REPLAY) == 0 || n_st(ST_AUTH_FAIL) == 0) begin
-      jice_tb_log::error({"a verdict never occurred: ", env.il_sb.summary()});
-    end
+    expect_verdicts('{ST_OK, ST_REPLAY, ST_AUTH_FAIL});
   endtask
 
 endclass : jice_test_il_xpn_inflight

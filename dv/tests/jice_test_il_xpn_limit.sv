@@ -347,17 +347,7 @@ class jice_test_il_xpn_limit extends jice_test_il_base;
           $sformatf(
           "the receive PN was exhausted in %0d phases, %0d intended", n_exh_set, 4 * ws.size()));
     end
-    if (n_st(
-            ST_OK
-        ) == 0 || n_st(
-            ST_REPLAY
-        ) == 0 || n_st(
-            ST_AUTH_FAIL
-        ) == 0 || n_st(
-            ST_PN_INVALID
-        ) == 0) begin
-      jice_tb_log::error({"a verdict never occurred: ", env.il_sb.summary()});
-    end
+    expect_verdicts('{ST_OK, ST_REPLAY, ST_AUTH_FAIL, ST_PN_INVALID});
   endtask
 
 endclass : jice_test_il_xpn_limit

@@ -619,17 +619,7 @@ class jice_test_il_xpn_state extends jice_test_il_base;
     phase_sideband_hi();
     phase_reinstall();
     il_expect(390);
-    if (n_st(
-            ST_OK
-        ) == 0 || n_st(
-            ST_PN_INVALID
-        ) == 0 || n_st(
-            ST_REPLAY
-        ) == 0 || n_st(
-            ST_AUTH_FAIL
-        ) == 0) begin
-      jice_tb_log::error({"a verdict never occurred: ", env.il_sb.summary()});
-    end
+    expect_verdicts('{ST_OK, ST_PN_INVALID, ST_REPLAY, ST_AUTH_FAIL});
     if (env.il_sb.n_xpn < 300) begin
       jice_tb_log::error($sformatf("only %0d frames of XPN contexts checked", env.il_sb.n_xpn));
     end
