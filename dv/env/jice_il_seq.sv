@@ -124,56 +124,39 @@ class jice_il_seq;
   // Writes the attributes of wmask (CTX_WMASK bit order: SCI, TX_PN, PN_THR, RX_PN, WINDOW,
   // REPLAY) from st into context c through the window, and into attrs[c].
   task write_attrs(int unsigned c, ctx_state_t st, logic [5:0] wmask = WMASK_ALL);
-    ctx_state_t a;
-    win_lock.get(1);
-    regs.wr(REG_CTX_SEL, 32'(c));
-    regs.wr(REG_CTX_SCI_LO, st.sci[31:0]);
-    regs.wr(REG_CTX_SCI_HI, st.sci[63:32]);
-    regs.wr(REG_CTX_TX_PN, st.tx_pn[31:0]);
-    regs.wr(REG_CTX_TX_PN_HI, st.tx_pn[63:32]);
-    regs.wr(REG_CTX_PN_THR, st.pn_thresh[31:0]);
-    regs.wr(REG_CTX_PN_THR_HI, st.pn_thresh[63:32]);
-    regs.wr(REG_CTX_RX_PN, st.rx_next_pn[31:0]);
-    regs.wr(REG_CTX_RX_PN_HI, st.rx_next_pn[63:32]);
-    regs.wr(REG_CTX_WINDOW, st.replay_win);
-    regs.wr(REG_CTX_REPLAY, 32'(st.replay_en));
-    regs.wr(REG_CTX_WMASK, 32'(wmask));
-    regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_WRITE_BIT);
-    win_lock.put(1);
-    a = attr(c);
-    if (wmask[CTXW_SCI_BIT]) a.sci = st.sci;
-    if (wmask[CTXW_TX_PN_BIT]) a.tx_pn = st.tx_pn;
-    if (wmask[CTXW_PN_THR_BIT]) a.pn_thresh = st.pn_thresh;
-    if (wmask[CTXW_RX_PN_BIT]) a.rx_next_pn = st.rx_next_pn;
-    if (wmask[CTXW_WINDOW_BIT]) a.replay_win = st.replay_win;
-    if (wmask[CTXW_REPLAY_BIT]) a.replay_en = st.replay_en;
-    attrs[c] = a;
+    write_window(c, st, wmask, WMASK_ALL);
   endtask
 
   // As write_attrs(), but writing only the registers of the fields in wmask before the
   // command (the others keep what an earlier access left in them, which the mask ignores).
   task write_sel(int unsigned c, ctx_state_t st, logic [5:0] wmask);
+    write_window(c, st, wmask, wmask);
+  endtask
+
+  // The window's registers of the fields in reg_mask written from st, then CTX_WMASK with
+  // wmask and the WRITE command; attrs[c] takes the fields of wmask.
+  task write_window(int unsigned c, ctx_state_t st, logic [5:0] wmask, logic [5:0] reg_mask);
     ctx_state_t a;
     win_lock.get(1);
     regs.wr(REG_CTX_SEL, 32'(c));
-    if (wmask[CTXW_SCI_BIT]) begin
+    if (reg_mask[CTXW_SCI_BIT]) begin
       regs.wr(REG_CTX_SCI_LO, st.sci[31:0]);
       regs.wr(REG_CTX_SCI_HI, st.sci[63:32]);
     end
-    if (wmask[CTXW_TX_PN_BIT]) begin
+    if (reg_mask[CTXW_TX_PN_BIT]) begin
       regs.wr(REG_CTX_TX_PN, st.tx_pn[31:0]);
       regs.wr(REG_CTX_TX_PN_HI, st.tx_pn[63:32]);
     end
-    if (wmask[CTXW_PN_THR_BIT]) begin
+    if (reg_mask[CTXW_PN_THR_BIT]) begin
       regs.wr(REG_CTX_PN_THR, st.pn_thresh[31:0]);
       regs.wr(REG_CTX_PN_THR_HI, st.pn_thresh[63:32]);
     end
-    if (wmask[CTXW_RX_PN_BIT]) begin
+    if (reg_mask[CTXW_RX_PN_BIT]) begin
       regs.wr(REG_CTX_RX_PN, st.rx_next_pn[31:0]);
       regs.wr(REG_CTX_RX_PN_HI, st.rx_next_pn[63:32]);
     end
-    if (wmask[CTXW_WINDOW_BIT]) regs.wr(REG_CTX_WINDOW, st.replay_win);
-    if (wmask[CTXW_REPLAY_BIT]) regs.wr(REG_CTX_REPLAY, 32'(st.replay_en));
+    if (reg_mask[CTXW_WINDOW_BIT]) regs.wr(REG_CTX_WINDOW, st.replay_win);
+    if (reg_mask[CTXW_REPLAY_BIT]) regs.wr(REG_CTX_REPLAY, 32'(st.replay_en));
     regs.wr(REG_CTX_WMASK, 32'(wmask));
     regs.wr(REG_CTX_CMD, 32'h1 << CTXCMD_WRITE_BIT);
     win_lock.put(1);
