@@ -4,7 +4,8 @@
 // Function: il_start() enables the port; tx() and rx() build a frame of a context with the
 //           sequence's prediction, intend() (of jice_test_base) checks that the model gives
 //           the status the test is written for (so that a phase meant to show a verdict
-//           cannot pass without it);
+//           cannot pass without it), expect_verdicts() that verdicts occurred; raise_place()
+//           finds the places of a next-PN raise that explain a round of frames;
 //           submit_all() sends frames through the sequence's driver (random gaps), burst()
 //           sends them at one beat per cycle (TVALID held high from the first beat of the
 //           first frame to the last beat of the last, but for the idle cycles a frame's gap
@@ -73,6 +74,7 @@ class jice_test_il_base extends jice_test_key_base;
   // attribute window"): the receive fields, or the transmit PN and its threshold.
   localparam logic [5:0] M_TX = 6'h06;  // TX_PN, PN_THR
   localparam logic [5:0] M_RX = 6'h38;  // RX_PN, WINDOW, REPLAY
+  localparam logic [PN_W-1:0] P31 = 64'h8000_0000;  // 2^31
 
   task set_rx(int unsigned c, logic [PN_W-1:0] next_pn, logic [WINDOW_W-1:0] win, bit en);
     ctx_state_t st;
@@ -297,6 +299,77 @@ class jice_test_il_base extends jice_test_key_base;
     end
     if (n == 0) jice_tb_log::error("reset watch: no cycle of core reset seen");
   endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Rounds of receive frames around a next-PN raise
+  // ---------------------------------------------------------------------------------------
+  // Sets the receive next PN of context c for a round (window w, replay check on) and
+  // returns it: 32-bit PNs well inside 1 .. 2^32-1; XPN with LPN in the middle of a 2^31
+  // block, so that neither the frames nor the raise move it out.
+  task raise_round_rx(int unsigned c, logic [WINDOW_W-1:0] w, output logic [PN_W-1:0] n0);
+    if (env.ctxs.is_xpn(c))
+      n0 = {32'($urandom), 32'h0} + P31 * 64'($urandom_range(1, 0)) + 64'h2000_0000 + PN_W'(w);
+    else n0 = 64'($urandom_range(32'h4000_0000, 32'h0010_0000)) + PN_W'(w);
+    set_rx(c, n0, w, 1'b1);
+  endtask
+
+  // The places of a raise that explain a round of n frames fs: place k (the raise before
+  // frame k; n: after them all) does when the CTX_RX_PN read after the raise (got) and the
+  // final RX_PN (rx_fin) are that place's (at_k[k], fin[k]), every frame matched its
+  // prediction for that place (index k + 1, 0 for after all) and the port bounds allow it (a
+  // frame whose last egress beat came before the CTX_CMD write at t_cmd was before the
+  // raise; one whose first ingress beat came after the write's end at t_done, after it).
+  // Returns the first such place (-1: none); n_ok counts them.
+  function int raise_place(jice_il_frame fs[$], int unsigned n, logic [PN_W-1:0] got,
+                           logic [PN_W-1:0] rx_fin, logic [PN_W-1:0] at_k[$],
+                           logic [PN_W-1:0] fin[$], longint unsigned t_cmd, longint unsigned t_done,
+                           output int unsigned n_ok);
+    int k_first;
+    k_first = -1;
+    n_ok    = 0;
+    for (int unsigned k = 0; k <= n; k++) begin
+      int pi;
+      bit ok;
+      ok = (got === at_k[k]) && (rx_fin === fin[k]);
+      pi = (k == n) ? 0 : int'(k) + 1;
+      foreach (fs[i]) begin
+        bit hit;
+        hit = 1'b0;
+        foreach (fs[i].match_all[j]) if (fs[i].match_all[j] == pi) hit = 1'b1;
+        if (!hit) ok = 1'b0;
+        if (fs[i].egress != null && fs[i].egress.beat_hs.size() > 0 &&
+            fs[i].egress.beat_hs[fs[i].egress.beat_hs.size()-1] < t_cmd && i >= k) begin
+          ok = 1'b0;
+        end
+        if (fs[i].t_in_first > t_done && i < k) ok = 1'b0;
+      end
+      if (ok) begin
+        n_ok++;
+        if (k_first < 0) k_first = k;
+      end
+    end
+    return k_first;
+  endfunction
+
+  // The prediction indices each frame of fs matched, for messages.
+  static function string raise_matches(jice_il_frame fs[$]);
+    string s;
+    s = "";
+    foreach (fs[i]) begin
+      s = {s, $sformatf(" [frame %0d matches", i)};
+      foreach (fs[i].match_all[j]) s = {s, $sformatf(" %0d", fs[i].match_all[j])};
+      s = {s, "]"};
+    end
+    return s;
+  endfunction
+
+  // After a round: the software copy of context c's receive next PN set to v.
+  function void set_rx_copy(int unsigned c, logic [PN_W-1:0] v);
+    ctx_state_t a;
+    a                   = env.il_seq.attr(c);
+    a.rx_next_pn        = v;
+    env.il_seq.attrs[c] = a;
+  endfunction
 
   // Counts of the checked frames by status (the scoreboard's).
   function longint unsigned n_st(status_e st);

@@ -26,7 +26,6 @@
 //           attributes of the context are read back and compared.
 class jice_test_il_pn_raise extends jice_test_il_base;
 
-  localparam logic [PN_W-1:0] P31 = 64'h8000_0000;
   localparam int unsigned N_ROUNDS = 120;
   localparam int unsigned HOLD_SEC = 96;  // a frame whose verdict waits for TREADY
   localparam int unsigned HOLD_AAD = 28;
@@ -216,7 +215,6 @@ class jice_test_il_pn_raise extends jice_test_il_base;
     logic            [PN_W-1:0] got;
     logic            [PN_W-1:0] fin     [$];  // final next PN for each place k
     logic            [PN_W-1:0] at_k    [$];  // next PN after the raise for each place k
-    bit                         ok_k    [$];
     ctx_state_t                 st_rd;
     logic            [    31:0] ctx_st;
     longint unsigned            t_cmd;
@@ -228,12 +226,7 @@ class jice_test_il_pn_raise extends jice_test_il_base;
     bit                         xp;
     string                      what;
     xp = env.ctxs.is_xpn(c);
-    // Next PN: 32-bit PNs well inside 1 .. 2^32-1; XPN with LPN in the middle of a 2^31
-    // block, so that neither the frames nor the raise move it out.
-    if (xp)
-      n0 = {32'($urandom), 32'h0} + P31 * 64'($urandom_range(1, 0)) + 64'h2000_0000 + PN_W'(w);
-    else n0 = 64'($urandom_range(32'h4000_0000, 32'h0010_0000)) + PN_W'(w);
-    set_rx(c, n0, w, 1'b1);
+    raise_round_rx(c, w, n0);
     a0 = env.il_seq.attr(c);
     // Frames, predicted without the raise (pred[0]).
     for (int unsigned i = 0; i < n; i++) begin
@@ -360,44 +353,8 @@ class jice_test_il_pn_raise extends jice_test_il_base;
       span = int'(fs[n-1].egress.beat_hs[fs[n-1].egress.beat_hs.size()-1] - t_start);
     end
     // The places that explain everything.
-    k_first = -1;
-    n_ok    = 0;
-    for (int unsigned k = 0; k <= n; k++) begin
-      int pi;
-      bit ok;
-      ok = (got === at_k[k]) && (st_rd.rx_next_pn === fin[k]);
-      pi = (k == n) ? 0 : int'(k) + 1;
-      foreach (fs[i]) begin
-        bit hit;
-        hit = 1'b0;
-        for (int j = 0; j < fs[i].match_all.size(); j++) begin
-          if (fs[i].match_all[j] == pi) hit = 1'b1;
-        end
-        if (!hit) ok = 1'b0;
-        // Port bounds: last egress beat before the CTX_CMD write: before the raise; first
-        // ingress beat after its completion: after it.
-        if (fs[i].egress != null && fs[i].egress.beat_hs.size() > 0 &&
-            fs[i].egress.beat_hs[fs[i].egress.beat_hs.size()-1] < t_cmd && i >= k) begin
-          ok = 1'b0;
-        end
-        if (fs[i].t_in_first > t_done && i < k) ok = 1'b0;
-      end
-      ok_k.push_back(ok);
-      if (ok) begin
-        n_ok++;
-        if (k_first < 0) k_first = k;
-      end
-    end
+    k_first = raise_place(fs, n, got, st_rd.rx_next_pn, at_k, fin, t_cmd, t_done, n_ok);
     if (k_first < 0) begin
-      string s;
-      s = "";
-      foreach (fs[i]) begin
-        s = {s, $sformatf(" [frame %0d matches", i)};
-        for (int j = 0; j < fs[i].match_all.size(); j++) begin
-          s = {s, $sformatf(" %0d", fs[i].match_all[j])};
-        end
-        s = {s, "]"};
-      end
       jice_tb_log::error($sformatf(
                          {
                            "%s: no place of the raise explains the frames (prediction index ",
@@ -405,7 +362,9 @@ class jice_test_il_pn_raise extends jice_test_il_base;
                            "RX_PN %h; CTX_CMD write %0d..%0d"
                          },
                          what,
-                         s,
+                         raise_matches(
+                             fs
+                         ),
                          got,
                          st_rd.rx_next_pn,
                          t_cmd,
@@ -413,10 +372,7 @@ class jice_test_il_pn_raise extends jice_test_il_base;
                          ));
       env.il_seq.raise_attr(c, wr);
     end else begin
-      ctx_state_t a;
-      a                   = env.il_seq.attr(c);
-      a.rx_next_pn        = fin[k_first];
-      env.il_seq.attrs[c] = a;
+      set_rx_copy(c, fin[k_first]);
       if (k_first > 0 && k_first < int'(n)) n_among++;
       if (n_ok > 1) n_multi++;
       jice_tb_log::debug(

@@ -24,7 +24,6 @@
 //           the context's attributes are compared.
 class jice_test_il_pn_raise_snoop extends jice_test_il_base;
 
-  localparam logic [PN_W-1:0] P31 = 64'h8000_0000;
   localparam int unsigned N_FRAMES = 5;
   localparam int unsigned N_LENS = 4;  // frame lengths in beats: the shortest and 3 more
   localparam int unsigned AAD = 20;  // header bytes of every frame
@@ -140,10 +139,7 @@ class jice_test_il_pn_raise_snoop extends jice_test_il_base;
     bit                         xp;
     string                      what;
     xp = env.ctxs.is_xpn(c);
-    if (xp)
-      n0 = {32'($urandom), 32'h0} + P31 * 64'($urandom_range(1, 0)) + 64'h2000_0000 + PN_W'(w);
-    else n0 = 64'($urandom_range(32'h4000_0000, 32'h0010_0000)) + PN_W'(w);
-    set_rx(c, n0, w, 1'b1);
+    raise_round_rx(c, w, n0);
     a0 = env.il_seq.attr(c);
     // Frames from next PN on, their PNs 2 apart: every one good without the raise.
     for (int unsigned i = 0; i < N_FRAMES; i++) begin
@@ -224,37 +220,8 @@ class jice_test_il_pn_raise_snoop extends jice_test_il_base;
     env.il_seq.read_attrs(c, st_rd, ctx_st);
     // The places that explain every frame, the CTX_RX_PN read after the raise and the final
     // RX_PN.
-    k_first = -1;
-    n_ok    = 0;
-    for (int unsigned k = 0; k <= N_FRAMES; k++) begin
-      int pi;
-      bit ok;
-      ok = (got === at_k[k]) && (st_rd.rx_next_pn === fin[k]);
-      pi = (k == N_FRAMES) ? 0 : int'(k) + 1;
-      foreach (fs[i]) begin
-        bit hit;
-        hit = 1'b0;
-        foreach (fs[i].match_all[j]) if (fs[i].match_all[j] == pi) hit = 1'b1;
-        if (!hit) ok = 1'b0;
-        if (fs[i].egress != null && fs[i].egress.beat_hs.size() > 0 &&
-            fs[i].egress.beat_hs[fs[i].egress.beat_hs.size()-1] < t_cmd && i >= k) begin
-          ok = 1'b0;
-        end
-        if (fs[i].t_in_first > t_done && i < k) ok = 1'b0;
-      end
-      if (ok) begin
-        n_ok++;
-        if (k_first < 0) k_first = k;
-      end
-    end
+    k_first = raise_place(fs, N_FRAMES, got, st_rd.rx_next_pn, at_k, fin, t_cmd, t_done, n_ok);
     if (k_first < 0) begin
-      string s;
-      s = "";
-      foreach (fs[i]) begin
-        s = {s, $sformatf(" [frame %0d matches", i)};
-        foreach (fs[i].match_all[j]) s = {s, $sformatf(" %0d", fs[i].match_all[j])};
-        s = {s, "]"};
-      end
       jice_tb_log::error($sformatf(
                          {
                            "%s: no place of the raise to %h explains the frames (prediction ",
@@ -263,16 +230,15 @@ class jice_test_il_pn_raise_snoop extends jice_test_il_base;
                          },
                          what,
                          wr,
-                         s,
+                         raise_matches(
+                             fs
+                         ),
                          got,
                          st_rd.rx_next_pn
                          ));
       env.il_seq.raise_attr(c, wr);
     end else begin
-      ctx_state_t a;
-      a                   = env.il_seq.attr(c);
-      a.rx_next_pn        = fin[k_first];
-      env.il_seq.attrs[c] = a;
+      set_rx_copy(c, fin[k_first]);
     end
     // Where the raise met a frame of its context (probe timing only).
     r   = raise_push(c, wr);

@@ -26,7 +26,6 @@
 //           AUTH_FAIL all occurred.
 class jice_test_il_xpn_inflight extends jice_test_il_base;
 
-  localparam logic [PN_W-1:0] P31 = 64'h8000_0000;
   localparam logic [PN_W-1:0] P32 = 64'h1_0000_0000;
   localparam int unsigned LONG = 1500;
   localparam int unsigned N_TIMINGS = 13;

@@ -33,7 +33,6 @@ class jice_test_il_xpn_state extends jice_test_il_base;
 
   localparam logic [5:0] M_SCI = 6'h01;
   localparam logic [PN_W-1:0] P32 = 64'h1_0000_0000;
-  localparam logic [PN_W-1:0] P31 = 64'h8000_0000;
   localparam logic [PN_W-1:0] PN_MAX = '1;
 
   int unsigned cx;  // XPN context
