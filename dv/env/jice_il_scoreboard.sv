@@ -206,10 +206,8 @@ class jice_il_scoreboard;
     else evt_exp.push_back(c);
   endfunction
 
-  // The seven statistics counters against the increments of the checked frames, then each
-  // cleared by a write (RC).
-  task check_stats(string what);
-    logic [31:0] v;
+  // The name of statistics counter k, in register order from IL_TX_FRAMES on.
+  static function string stat_name(int unsigned k);
     string names[N_STATS] = '{
         "IL_TX_FRAMES",
         "IL_RX_FRAMES",
@@ -219,14 +217,22 @@ class jice_il_scoreboard;
         "IL_DROP",
         "IL_PN_EXHAUST"
     };
+    return names[k];
+  endfunction
+
+  // The seven statistics counters against the increments of the checked frames, then each
+  // cleared by a write (RC).
+  task check_stats(string what);
+    logic [31:0] v;
     for (int unsigned k = 0; k < N_STATS; k++) begin
       regs.rd(REG_IL_TX_FRAMES + 12'(4 * k), v);
       if (v !== 32'(stat_exp[k])) begin
         jice_tb_log::error(
             $sformatf(
-            "inline statistics %s: %s reads %0d, expected %0d", what, names[k], v, stat_exp[k]));
+            "inline statistics %s: %s reads %0d, expected %0d", what, stat_name(k), v, stat_exp[k]
+            ));
       end else begin
-        jice_tb_log::debug(1, $sformatf("inline statistics %s: %s = %0d", what, names[k], v));
+        jice_tb_log::debug(1, $sformatf("inline statistics %s: %s = %0d", what, stat_name(k), v));
       end
       // RC: a write clears the counter (the read does not).
       regs.wr(REG_IL_TX_FRAMES + 12'(4 * k), 32'h0);

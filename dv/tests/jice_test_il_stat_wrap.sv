@@ -20,18 +20,11 @@ class jice_test_il_stat_wrap extends jice_test_il_base;
 
   int unsigned c0;
   int unsigned c_none;
-  string names[N_STATS] = '{
-      "IL_TX_FRAMES",
-      "IL_RX_FRAMES",
-      "IL_AUTH_FAIL",
-      "IL_REPLAY",
-      "IL_BYPASS",
-      "IL_DROP",
-      "IL_PN_EXHAUST"
-  };
+  string names[N_STATS];
 
   function new(string n, jice_env e);
     super.new(n, e);
+    foreach (names[k]) names[k] = jice_il_scoreboard::stat_name(k);
   endfunction
 
   // Frames of one round, every counter stepped n_each or more times, the kinds in a random
