@@ -54,8 +54,13 @@ class jice_ctx_table;
   endfunction
 
   function jice_ctx_info_t get(int unsigned c);
-    jice_ctx_info_t x;
     if (info.exists(c)) return info[c];
+    return none();
+  endfunction
+
+  // The entry of a context never installed or zeroized: invalid, every field zero.
+  static function jice_ctx_info_t none();
+    jice_ctx_info_t x;
     x.valid = 1'b0;
     x.key   = '0;
     x.state = '0;

@@ -127,23 +127,13 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
   // ---------------------------------------------------------------------------------------
   static function jice_ctx_info_t cmac_info(key_size_e ks, logic [255:0] k);
     jice_ctx_info_t x;
-    x                = gone_info();
+    x                = jice_ctx_table::none();
     x.valid          = 1'b1;
     x.key            = jice_ctx_table::mask_key(k, ks);
     x.state.key_size = ks;
     x.state.policy   = jice_ctx_table::allow_all();
     x.state.has_key  = 1'b1;
     x.state.usage    = USE_CMAC;
-    return x;
-  endfunction
-
-  static function jice_ctx_info_t gone_info();
-    jice_ctx_info_t x;
-    x.valid = 1'b0;
-    x.key   = '0;
-    x.state = '0;
-    x.salt  = '0;
-    x.key2  = '0;
     return x;
   endfunction
 
@@ -563,7 +553,7 @@ class jice_test_cmac_rekey extends jice_test_cmac_base;
     string           what;
     what = $sformatf("zeroize round %0d", r);
     old  = env.ctxs.get(z);
-    gone = gone_info();
+    gone = jice_ctx_table::none();
     for (int unsigned k = 0; k < 3 * cfg.num_queues && k < 16; k++) begin
       jl.push_back(cm_job(
                    z,
