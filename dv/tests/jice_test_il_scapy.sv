@@ -26,6 +26,17 @@ class jice_test_il_scapy extends jice_test_base;
     super.new(n, e);
   endfunction
 
+  // Interrupts on, the inline port enabled, frames with 0..6 idle cycles between them,
+  // ingress TVALID at 85 percent, egress TREADY at 80 percent.
+  task vector_port();
+    env.irq_on();
+    env.il_seq.enable(1'b1);
+    env.il_seq.gap_min    = 0;
+    env.il_seq.gap_max    = 6;
+    env.axis_m.valid_rate = 85;
+    env.axis_s.ready_rate = 80;
+  endtask
+
   virtual task body();
     jice_il_vectors v;
     string          path;
@@ -38,17 +49,12 @@ class jice_test_il_scapy extends jice_test_base;
     v = new();
     if (!$value$plusargs("macsec_vectors=%s", path)) path = "dv/tests/cases/macsec_vectors.txt";
     if (!v.read(path)) return;
-    env.irq_on();
-    env.il_seq.enable(1'b1);
-    env.il_seq.gap_min    = 0;
-    env.il_seq.gap_max    = 6;
-    env.axis_m.valid_rate = 85;
-    env.axis_s.ready_rate = 80;
-    batch                 = (cfg.num_ctx < MAX_BATCH) ? cfg.num_ctx : MAX_BATCH;
-    n_frames              = 0;
-    n_back                = 0;
-    n_unsup               = 0;
-    first                 = 0;
+    vector_port();
+    batch    = (cfg.num_ctx < MAX_BATCH) ? cfg.num_ctx : MAX_BATCH;
+    n_frames = 0;
+    n_back   = 0;
+    n_unsup  = 0;
+    first    = 0;
     foreach (v.vec[k]) begin
       int st;
       st = int'(v.vec[k].status);

@@ -59,14 +59,9 @@ class jice_test_il_xpn extends jice_test_il_scapy;
       jice_tb_log::error({"il_xpn: no vector of a key size the configuration has in ", path});
       return;
     end
-    env.irq_on();
-    env.il_seq.enable(1'b1);
-    env.il_seq.gap_min    = 0;
-    env.il_seq.gap_max    = 6;
-    env.axis_m.valid_rate = 85;
-    env.axis_s.ready_rate = 80;
-    batch                 = (cfg.num_ctx < MAX_BATCH) ? cfg.num_ctx : MAX_BATCH;
-    first                 = 0;
+    vector_port();
+    batch = (cfg.num_ctx < MAX_BATCH) ? cfg.num_ctx : MAX_BATCH;
+    first = 0;
     while (first < run.size()) begin
       int unsigned last;
       last = (first + batch < run.size()) ? first + batch : run.size();
