@@ -431,9 +431,10 @@ class jice_env;
     return 1'b1;
   endfunction
 
-  // Watch rules (no error) over every buffer of a job, reads and writes; for "no data
-  // access" checks.
-  function void watch(jice_job j, ref jice_axi_err_rule w[$]);
+  // Watch rules (no error) over every buffer of a job, reads and (when writes is set)
+  // writes; for "no data access" checks (the first_hit_cycle of a read rule gives the first
+  // read of its buffer).
+  function void watch(jice_job j, ref jice_axi_err_rule w[$], input bit writes = 1'b1);
     foreach (j.alloc_lo[k]) begin
       w.push_back(axi.add_rule(
                   $sformatf(
@@ -445,16 +446,18 @@ class jice_env;
                   AXI_OKAY,
                   0
                   ));
-      w.push_back(axi.add_rule(
-                  $sformatf(
-                      "job %0d buffer %0d write", j.id, k
-                  ),
-                  1'b1,
-                  j.alloc_lo[k],
-                  j.alloc_hi[k],
-                  AXI_OKAY,
-                  0
-                  ));
+      if (writes) begin
+        w.push_back(axi.add_rule(
+                    $sformatf(
+                        "job %0d buffer %0d write", j.id, k
+                    ),
+                    1'b1,
+                    j.alloc_lo[k],
+                    j.alloc_hi[k],
+                    AXI_OKAY,
+                    0
+                    ));
+      end
     end
   endfunction
 

@@ -42,9 +42,7 @@ class jice_il_gen;
   endfunction
 
   static function bytes_t rand_bytes(int unsigned n);
-    bytes_t b;
-    for (int unsigned k = 0; k < n; k++) b.push_back(8'($urandom));
-    return b;
+    return jice_job_gen::rand_bytes(n);
   endfunction
 
   // The unprotected frame: header of aad_len bytes, then sec_len bytes of secure data.

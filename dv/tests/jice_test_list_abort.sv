@@ -91,7 +91,7 @@ class jice_test_list_abort extends jice_test_list_base;
       qs.enable(1'b1);
       qs.resume();
       r = env.gen.build(reuse_spec(qa));
-      watch_reads(r, rw);
+      env.watch(r, rw, 1'b0);  // reads only
       env.submit(r);
       n_sub++;
       release_after_reuse(hold, r, 20_000, waited);

@@ -154,22 +154,6 @@ class jice_test_list_base extends jice_test_base;
     return s;
   endfunction
 
-  // Read watches over every buffer of job j (first_hit_cycle gives its first read).
-  function void watch_reads(jice_job j, ref jice_axi_err_rule w[$]);
-    foreach (j.alloc_lo[k]) begin
-      w.push_back(env.axi.add_rule(
-                  $sformatf(
-                      "job %0d buffer %0d read", j.id, k
-                  ),
-                  1'b0,
-                  j.alloc_lo[k],
-                  j.alloc_hi[k],
-                  AXI_OKAY,
-                  0
-                  ));
-    end
-  endfunction
-
   // Agent cycle of the first read of the watched buffers; 0 when none was read.
   static function longint unsigned first_read(jice_axi_err_rule w[$]);
     longint unsigned c;

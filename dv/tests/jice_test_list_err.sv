@@ -71,7 +71,7 @@ class jice_test_list_err extends jice_test_list_base;
     for (int unsigned k = 0; k + 1 < cfg.job_slots; k++) void'(sub(filler_spec(q)));
     rs = reuse_spec(q);
     r  = env.gen.build(rs);
-    watch_reads(r, rw);
+    env.watch(r, rw, 1'b0);  // reads only
     env.submit(r);
     n_sub++;
     // The victim completes while the held burst is outstanding (its work on the lists and
