@@ -291,6 +291,11 @@ class jice_env;
       q[k].setup($urandom_range(dr_max, dr_min), $urandom_range(cr_max, cr_min), $urandom_range(
                  15, 0), 3'($urandom), 4'($urandom));
     end
+    start_queues();
+  endtask
+
+  // Starts the queue sequences (once) and enables the engine.
+  task start_queues();
     if (!queues_running) begin
       foreach (q[k]) q[k].run();
       queues_running = 1'b1;

@@ -131,11 +131,7 @@ class jice_test_base;
     env.q[0].setup(6, 6, 1, 3'b000, 4'b0011);
     env.q[0].batch_all   = 1'b1;
     env.q[0].hold_submit = hold;
-    if (!env.queues_running) begin
-      foreach (env.q[k]) env.q[k].run();
-      env.queues_running = 1'b1;
-    end
-    env.regs.engine_enable(1'b1);
+    env.start_queues();
   endtask
 
   // The steady-state output rate of n jobs submitted on queue 0 while it is held, each with

@@ -41,11 +41,7 @@ class jice_test_perf_cmac extends jice_test_base;
       env.q[k].batch_all   = 1'b1;
       env.q[k].hold_submit = hold;
     end
-    if (!env.queues_running) begin
-      foreach (env.q[k]) env.q[k].run();
-      env.queues_running = 1'b1;
-    end
-    env.regs.engine_enable(1'b1);
+    env.start_queues();
   endtask
 
   function jice_job_spec cmac(int unsigned q, int unsigned c, int unsigned n, string label);

@@ -222,11 +222,7 @@ class jice_test_perf_la_64b extends jice_test_base;
             "perf_la_64b: queue %0d Q_CTRL %h, WEIGHT not %0d", k, v, (weight == 1) ? 0 : weight));
       end
     end
-    if (!env.queues_running) begin
-      foreach (env.q[k]) env.q[k].run();
-      env.queues_running = 1'b1;
-    end
-    env.regs.engine_enable(1'b1);
+    env.start_queues();
     profile_reads();
     worst = 0.0;
     sum   = 0.0;

@@ -408,11 +408,7 @@ class jice_test_ring_setup extends jice_test_base;
       env.q[k].setup($urandom_range(6, 3), $urandom_range(6, 2), $urandom_range(15, 0),
                      3'($urandom), 4'($urandom));
     end
-    if (!env.queues_running) begin
-      foreach (env.q[k]) env.q[k].run();
-      env.queues_running = 1'b1;
-    end
-    env.regs.engine_enable(1'b1);
+    env.start_queues();
     win_lo = {};
     win_hi = {};
     win_q = {};
