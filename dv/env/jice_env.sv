@@ -291,6 +291,11 @@ class jice_env;
       q[k].setup($urandom_range(dr_max, dr_min), $urandom_range(cr_max, cr_min), $urandom_range(
                  15, 0), 3'($urandom), 4'($urandom));
     end
+    start_queues();
+  endtask
+
+  // Starts the queue sequences (once) and enables the engine.
+  task start_queues();
     if (!queues_running) begin
       foreach (q[k]) q[k].run();
       queues_running = 1'b1;
@@ -431,9 +436,10 @@ class jice_env;
     return 1'b1;
   endfunction
 
-  // Watch rules (no error) over every buffer of a job, reads and writes; for "no data
-  // access" checks.
-  function void watch(jice_job j, ref jice_axi_err_rule w[$]);
+  // Watch rules (no error) over every buffer of a job, reads and (when writes is set)
+  // writes; for "no data access" checks (the first_hit_cycle of a read rule gives the first
+  // read of its buffer).
+  function void watch(jice_job j, ref jice_axi_err_rule w[$], input bit writes = 1'b1);
     foreach (j.alloc_lo[k]) begin
       w.push_back(axi.add_rule(
                   $sformatf(
@@ -445,16 +451,42 @@ class jice_env;
                   AXI_OKAY,
                   0
                   ));
-      w.push_back(axi.add_rule(
-                  $sformatf(
-                      "job %0d buffer %0d write", j.id, k
-                  ),
-                  1'b1,
-                  j.alloc_lo[k],
-                  j.alloc_hi[k],
-                  AXI_OKAY,
-                  0
-                  ));
+      if (writes) begin
+        w.push_back(axi.add_rule(
+                    $sformatf(
+                        "job %0d buffer %0d write", j.id, k
+                    ),
+                    1'b1,
+                    j.alloc_lo[k],
+                    j.alloc_hi[k],
+                    AXI_OKAY,
+                    0
+                    ));
+      end
+    end
+  endfunction
+
+  // The rules of watch() once their jobs have ended: an error for each one that saw an
+  // access; every one removed.
+  function void check_watched(jice_axi_err_rule w[$]);
+    foreach (w[k]) begin
+      if (w[k].hits != 0) begin
+        jice_tb_log::error(
+            $sformatf(
+            "rule %s: %0d accesses to a job that must make none", w[k].describe(), w[k].hits));
+      end
+      axi.remove_rule(w[k]);
+    end
+  endfunction
+
+  // An error when a burst fell outside every ring and job buffer the bench has registered
+  // since the agent's count of such bursts read stray0.
+  function void check_no_stray(longint unsigned stray0);
+    if (axi.n_attr_unknown != stray0) begin
+      jice_tb_log::error($sformatf(
+                         "%0d AXI bursts outside every ring and job buffer (+verbose=1 lists them)",
+                         axi.n_attr_unknown - stray0
+                         ));
     end
   endfunction
 

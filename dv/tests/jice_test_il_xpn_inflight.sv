@@ -26,7 +26,6 @@
 //           AUTH_FAIL all occurred.
 class jice_test_il_xpn_inflight extends jice_test_il_base;
 
-  localparam logic [PN_W-1:0] P31 = 64'h8000_0000;
   localparam logic [PN_W-1:0] P32 = 64'h1_0000_0000;
   localparam int unsigned LONG = 1500;
   localparam int unsigned N_TIMINGS = 13;
@@ -516,9 +515,7 @@ class jice_test_il_xpn_inflight extends jice_test_il_base;
                          n_b_first
                          ));
     end
-    if (n_st(ST_OK) == 0 || n_st(ST_REPLAY) == 0 || n_st(ST_AUTH_FAIL) == 0) begin
-      jice_tb_log::error({"a verdict never occurred: ", env.il_sb.summary()});
-    end
+    expect_verdicts('{ST_OK, ST_REPLAY, ST_AUTH_FAIL});
   endtask
 
 endclass : jice_test_il_xpn_inflight

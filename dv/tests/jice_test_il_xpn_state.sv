@@ -33,7 +33,6 @@ class jice_test_il_xpn_state extends jice_test_il_base;
 
   localparam logic [5:0] M_SCI = 6'h01;
   localparam logic [PN_W-1:0] P32 = 64'h1_0000_0000;
-  localparam logic [PN_W-1:0] P31 = 64'h8000_0000;
   localparam logic [PN_W-1:0] PN_MAX = '1;
 
   int unsigned cx;  // XPN context
@@ -619,17 +618,7 @@ class jice_test_il_xpn_state extends jice_test_il_base;
     phase_sideband_hi();
     phase_reinstall();
     il_expect(390);
-    if (n_st(
-            ST_OK
-        ) == 0 || n_st(
-            ST_PN_INVALID
-        ) == 0 || n_st(
-            ST_REPLAY
-        ) == 0 || n_st(
-            ST_AUTH_FAIL
-        ) == 0) begin
-      jice_tb_log::error({"a verdict never occurred: ", env.il_sb.summary()});
-    end
+    expect_verdicts('{ST_OK, ST_PN_INVALID, ST_REPLAY, ST_AUTH_FAIL});
     if (env.il_sb.n_xpn < 300) begin
       jice_tb_log::error($sformatf("only %0d frames of XPN contexts checked", env.il_sb.n_xpn));
     end

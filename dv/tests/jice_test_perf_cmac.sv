@@ -41,11 +41,7 @@ class jice_test_perf_cmac extends jice_test_base;
       env.q[k].batch_all   = 1'b1;
       env.q[k].hold_submit = hold;
     end
-    if (!env.queues_running) begin
-      foreach (env.q[k]) env.q[k].run();
-      env.queues_running = 1'b1;
-    end
-    env.regs.engine_enable(1'b1);
+    env.start_queues();
   endtask
 
   function jice_job_spec cmac(int unsigned q, int unsigned c, int unsigned n, string label);
@@ -55,11 +51,6 @@ class jice_test_perf_cmac extends jice_test_base;
     s.align = 64;
     s.label = label;
     return s;
-  endfunction
-
-  // Agent cycle of a bench cycle (the memory agent counts from its own start).
-  function longint unsigned agent_cycle(longint unsigned bench_cycle);
-    return bench_cycle - (env.ctl.cycle - env.axi.cyc);
   endfunction
 
   function void check_limit(string tag, real got, real limit, string unit);
