@@ -51,9 +51,9 @@ class jice_test_cmac_pair extends jice_test_cmac_base;
     // 1. Pairs.
     env.phase_name = "cmac pair: one-block generates rung together";
     r = 0;
-    foreach (env.q[q]) begin
+    foreach (env.q[qi]) begin
       foreach (ctx[i]) begin
-        pair_round(q, ctx[i], r);
+        pair_round(qi, ctx[i], r);
         r++;
       end
     end

@@ -148,6 +148,9 @@ class jice_test_il_stat_wrap extends jice_test_il_base;
     end
   endfunction
 
+  // check_attrs logs each mismatch as an error itself; its result flag is not needed here.
+  bit ok_dummy;
+
   // One round: preset, frames, then every counter read twice, cleared and read again.
   task round(string what, logic [31:0] preset[N_STATS], int unsigned n_each);
     jice_il_frame           fs      [      $];
@@ -226,8 +229,6 @@ class jice_test_il_stat_wrap extends jice_test_il_base;
     env.il_sb.check_pn_events(what);
     env.il_seq.check_attrs(c0, what, ok_dummy);
   endtask
-
-  bit ok_dummy;
 
   virtual task body();
     logic [31:0] pre[N_STATS];
