@@ -772,6 +772,24 @@ reset into a register of the receive next-PN raise. ``jice_route``: 25% utilizat
 pin-limited core. The RTL of both units on ``33cbd8f`` is that of the landing commit apart
 from one comment in ``jice_reg_queue.sv``.
 
+``make pnr CONFIG=body-controller UNIT="jice_ctx jice_fmt jice_rdma jice_ghash jice_sched
+jice_stream jice_wdma jice_tag jice_aes jice_outseq:u_outseq_la"`` on a copy of commit
+``8ef77df`` (the ten units without a layout under these constraints, largest first; the
+``syn/pnr.sh`` of that commit, ``NUM_CORES`` 3): ``jice_ctx`` (94,362 cells after synthesis,
+15 RAM macros, 40% core) went through synthesis, floorplan, placement, clock tree and
+global routing in 57 minutes. After global routing and its timing repair (46 hold buffers,
+mostly on ``rd_rsp_o``) the flow's own estimate (global-route parasitics) was setup
++7.7 ps at the slow corner (``il_rd_valid_i`` into the read register of the inverse-cipher
+key array's flops: a port path through the 30% budget), hold +20.0 ps at the fast corner
+(a register to ``attr_rsp_o``), recovery +865.1 ps (slow) and removal +37.7 ps (fast) from
+``rst_ni``, clock skew 68 / 70 ps (setup / hold). Detailed routing needed 23.6 GB at its peak
+(more than the host's 23 GB; swap was added for the run); its first iteration took 51
+minutes and left 27,114 violations, and the run was stopped 73 minutes into detailed
+routing, in the second iteration, to free the host for the CI run. The layout has no
+routed result and no sign-off figure; the nine other units did not start. At that rate a
+layout of ``jice_ctx`` needs several hours of detailed routing alone, and the ten units
+together more than one working session's machine time.
+
 ``make pnr CONFIG=body-controller UNIT="jice_aes jice_tag jice_route jice_outseq"`` was run
 on a copy of the repository at commit ``8f5bfeb`` (with ``GDS_ALLOW_EMPTY`` and
 ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), one unit after the other. The RTL of

@@ -324,7 +324,14 @@ reason: lint (specification, "Build, lint and test flow", "Waivers"), coverage e
   ps, recovery +903.1 / +1,141.9 ps, removal +46.5 / +37.7 ps; `jice_route` 4,572 cells,
   setup +633.2 / +1,042.9 ps, hold +31.9 / +16.7 ps, recovery +1,359.1 / +1,383.5 ps, removal
   +31.9 / +30.5 ps. Their RTL on that commit is the landing commit's apart from one comment
-  in `jice_reg_queue.sv`. The ten other units have no layout under these constraints: the
+  in `jice_reg_queue.sv`. Second attempt at the ten others, `make pnr CONFIG=body-controller
+  UNIT="jice_ctx jice_fmt jice_rdma jice_ghash jice_sched jice_stream jice_wdma jice_tag
+  jice_aes jice_outseq:u_outseq_la"` on a copy of 8ef77df, largest first: `jice_ctx` reached
+  detailed routing (best figures, the flow's estimate after global routing: setup +7.7 ps
+  slow corner, hold +20.0 ps fast corner, removal +37.7 ps), which took 23.6 GB at its peak,
+  left 27,114 violations after its first iteration (51 minutes) and was stopped in the
+  second, so it has no routed result; the nine others did not start. The ten units have no
+  layout under these constraints: the
   layouts of `jice_aes`, `jice_tag`, `jice_outseq` and `jice_wdma` on earlier commits were
   made with the maximum port delay as the minimum (no real hold check at the ports) and
   `rst_ni` false-pathed, and `jice_sched`, `jice_rdma`, `jice_fmt`, `jice_ctx`, `jice_ghash`
@@ -426,9 +433,26 @@ reason: lint (specification, "Build, lint and test flow", "Waivers"), coverage e
   `jice_algs_get`, `jice_xts_post`, `jice_xts_tweak_add`; compiled by `make lint`, not run
   by any test) but none for CMAC jobs (`jice_desc_post` with its ALG field posts them; the
   specification's "Integration guide" lists the fields).
-- **CI time:** the last recorded `.ci/run` (commit 7c60eba, before AES-CMAC and AES-XTS,
-  beside a layout run) took about 58 minutes against the requirement's aim of half an hour;
-  the suite has grown since, and no later run is recorded.
+- **Sign-off constraints, weaknesses** (specification, "Synthesis and timing"): every port
+  delay of a unit counts from the clock pin of one flop, the first by name, so its hold
+  checks are off by that flop's skew against the port's own flops (68 to 129 ps in
+  `jice_ctx`'s clock tree): inputs optimistic and outputs pessimistic by up to that much; a
+  virtual neighbour clock with a skew budget would be neutral. The fast corner's
+  `SIMPLE` Liberty is another release than the slow corner's, and OpenSTA times XOR2,
+  XNOR2 and HAxp5 cells at both corners with the slow corner's arcs (its warning STA-1111),
+  so fast-corner hold through them is optimistic by a few ps a cell. Each unit takes 70% of
+  the cycle behind its inputs and before its outputs against a neighbour's 30%, which no
+  check enforces on the neighbour: a path across two units is timed whole only in the
+  synthesis of `jice_top`, without wires, and the glue of `jice_top` and `u_rst_sync` are in
+  no layout. The reason given for `HOLD_SLACK_MARGIN` 20 (`syn/config.mk`) rests on a figure
+  of the earlier port-delay scheme; `jice_fmt`'s 20% core rests on a pin count from before
+  the chain unit (5,720 port bits now, estimated to fit at 40%; not tried). The sign-off has
+  no clock uncertainty or on-chip-variation derate.
+- **Bench force on an array element:** `dv/tb/jice_tb_deposit.sv` forces single elements of
+  the register file's unpacked counter array, which IEEE Std 1800 does not allow (slang
+  rejects it; Verilator, which runs the bench, accepts it).
+- **CI time:** `.ci/run` on a clean clone of commit 8ef77df passed in 2,376 s (about 40
+  minutes) against the requirement's aim of half an hour.
 - **Safety mechanisms not built (next release), except the code cells:** specified in full
   (specification, "Safety mechanisms: ECC, error handling, scrubbing and diagnostics":
   array classes, widths and macro mapping, read latency, error handling per class, FAULT
