@@ -710,7 +710,8 @@ checked at the model against the examples of NIST SP 800-38B, appendix D, and th
 cryptography package (:doc:`model`, "CMAC and XTS semantics"), and at the top level by the
 ``top_cmac*`` and ``top_perf_cmac_*`` tests against the model, in the suite's block "CMAC"
 (``top_cmac``, ``top_cmac_s161``, ``top_cmac_err``, ``top_cmac_mix``, ``top_cmac_pair``,
-``top_cmac_il`` and ``top_cmac_rekey`` in both configurations, the performance tests at zonal-gateway), and in the acceptance run
+``top_cmac_res2``, ``top_cmac_il`` and ``top_cmac_rekey`` in both configurations, the
+performance tests at zonal-gateway), and in the acceptance run
 (``top_accept_full``, 2,500 CMAC jobs beside the 10,000 GCM jobs; ``top_accept`` in the
 suite with 15). A CMAC test fails, never skips, in a configuration
 with CMAC_EN = 0. ``top_random`` adds CMAC jobs where CMAC_EN is 1 and fails when none was
@@ -761,13 +762,26 @@ checked.
      - the CMAC cover points below
      - tested
    * - Directed CMAC cases that random traffic reaches only by chance: four one-block
-       generates of one context rung with one doorbell, on every queue and key size (chain
-       results in consecutive cycles); MAC destinations 1, 6 or 11 bytes before a 4 KB
+       generates of one context rung with one doorbell, on every queue and key size (their
+       chains open, read and end close together; their results come from the tag unit, not
+       from the chain unit's result port); MAC destinations 1, 6 or 11 bytes before a 4 KB
        boundary for every MAC length longer than that (the MAC write split at the page);
        the performance tests' memory
      - ``top_cmac_pair``; ``top_cmac_s161`` (``top_cmac`` on a second seed)
      - ``jice_wdma_macw.mac_page_c``, ``jice_fmt_chain_cmac.c_gen_wait``
-       (``jice_fmt_chain.c_cm_res_two`` is not reached: README, known issues)
+     - tested
+   * - Two CMAC chain results handed on by the chain unit in consecutive cycles (its result
+       port carries the early ends of CMAC jobs; a job that issues its MAC token ends through
+       the tag unit): per round on one queue with one doorbell, a lead job (generate or
+       verify, 65 .. 200 bytes at an odd address) and a one-beat tail generate, on a memory
+       of 200 cycles' read latency with the exact timing of the performance tests, so that
+       the tail's read queues behind the lead's first read and the two reads end in
+       consecutive cycles; a zeroize of their context taken while both wait for their data:
+       both end ``CTX_INVALID``, phase ``NONE``, BYTES 0, nothing written to their buffers;
+       the context installed again and the same pair, random jobs and a failing verify run
+       to their ends (model); two rounds per key size, on a queue each
+     - ``top_cmac_res2``
+     - ``jice_fmt_chain.c_cm_res_two``
      - tested
    * - CMAC jobs on every queue beside inline frames of GCM contexts (every length class,
        MAC lengths 4, 8, 16 and others, SG sources, failing verifies; jobs and frames
@@ -835,7 +849,10 @@ the bench, so ``make coverage`` requires them):
   ``top_cmac_err``);
 * read errors on the message, on an SG entry and on the expected MAC; an abort in ``LOAD``
   and in ``RUN``; a kill with a token in flight; an early end after ``exp_in``
-  (``top_cmac_err``).
+  (``top_cmac_err``);
+* two results of the chain unit's result port in consecutive cycles
+  (``jice_fmt_chain.c_cm_res_two``: two CMAC chains killed by one zeroize and drained by
+  reads that end in consecutive cycles, ``top_cmac_res2``).
 
 Next release: safety mechanisms
 -------------------------------

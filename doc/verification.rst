@@ -1238,11 +1238,37 @@ model, and every test ends with the final checks above.
 ``top_cmac_pair``
   Directed CMAC cases on the performance tests' memory: per round, four one-block (16-byte)
   generates of one context rung on one queue with one doorbell, for every queue and key size
-  (their chains open, read and finish close together: chain results in consecutive cycles);
+  (their chains open, read and finish close together; each ends at its MAC token, so its
+  result comes from the tag unit, not from the chain unit's result port);
   then generates whose MAC destination starts 1, 6 or 11 bytes before a 4 KB boundary, for
   every MAC length 4 .. 16 longer than that (the MAC write split at the page). Every job
   checked by the scoreboard against the model; fails unless every CMAC job was checked.
   ``top_cmac_s161`` is ``top_cmac`` on another seed.
+``top_cmac_res2``
+  Two results of the chain unit's result port in consecutive cycles (the cover point
+  ``jice_fmt_chain.c_cm_res_two``). That port carries only the results of CMAC chains that
+  end early (read error, SG mismatch, abort, zeroize kill) and of imports, one at a time; a
+  CMAC job that issues its MAC token ends through the tag unit (:doc:`units/chain`,
+  "Results of chain jobs"), so two early ends must drain within a cycle of each other. The
+  memory has the performance tests' exact timing (R beats in AR order at one per cycle, no
+  backpressure) with a read latency of 200 cycles. Per round, on one queue with one
+  doorbell and one CMAC context: a lead job (generate or verify, 65 .. 200 bytes at an odd
+  address, so that its first 64-byte read spans one bus beat more than a descriptor: 5
+  beats at zonal-gateway, 9 at body-controller) and a tail generate of 1 byte to one bus
+  word at a 16-byte aligned address (one beat). The tail's descriptor follows the lead's in
+  one burst, so its chain opens and its read is issued a descriptor's beats after the
+  lead's, and its one beat queues behind the lead's beats: the two reads end in
+  consecutive cycles. Once the memory has both reads, the context is zeroized; both chains
+  are killed while they wait for their data (the test fails if the zeroize was taken later
+  than 32 cycles before the lead's first beat was due), each waits in ``ENDW`` for its
+  read's last item, and the two results follow each other on the result port. Both jobs
+  must end ``CTX_INVALID``, phase ``NONE``, BYTES 0, with no write to any of their
+  buffers (watches of the memory agent), and the scoreboard checks them against the model
+  (a kill in flight). Then the context is installed again with a new key and the same
+  pair, four random CMAC jobs and a verify with a wrong MAC (``AUTH_FAIL``) run to their
+  ends, each checked against the model. Two rounds per key size of the configuration, each
+  on the next queue. The test logs, per round, the cycles at the memory of the two reads'
+  ARs and last R beats, and fails unless some round ended them in consecutive cycles.
 ``top_cmac_rekey``
   GCM and CMAC background jobs on every queue throughout. Three rounds of a key-load INSTALL
   of a new CMAC key on a CMAC context with its CMAC jobs queued before it, rung during its

@@ -575,7 +575,10 @@ writer ``jice_wdma_macw``, the route stage's ``mac_c`` and the scheduler's ``c_c
 which no test reaches at body-controller and which is not listed): ``jice_fmt_chain``:
 ``c_cm_gen``, ``c_cm_ver``, ``c_cm_two_ready``, ``c_cm_err_pld``, ``c_cm_err_sg``, ``c_cm_err_tag``,
 ``c_cm_abort_load``, ``c_cm_abort_run``, ``c_cm_kill_tok``, ``c_cm_sgm``, ``c_cm_endw_tok``,
-``c_cm_res_two``; ``jice_fmt_chain_cmac``: ``c_byp`` (bypass fold), ``c_fold_late`` (a fold
+``c_cm_res_two`` (two results taken from the chain unit's result port in consecutive
+cycles: that port carries early ends only, so two CMAC chains ended early must drain
+within a cycle of each other; a MAC token's result comes from the tag unit);
+``jice_fmt_chain_cmac``: ``c_byp`` (bypass fold), ``c_fold_late`` (a fold
 after its return), ``c_fold_two`` (two chains folding in consecutive cycles), ``c_sg_zero``,
 ``c_sg_split``, ``c_sgm``, ``c_clr`` (an early end after ``exp_in``), ``c_gen_wait``. The
 key size, ``TAG_LEN`` and ``PLDLEN`` points belong to the top-level bench: the covergroup

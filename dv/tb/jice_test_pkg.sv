@@ -78,6 +78,7 @@ package jice_test_pkg;
   `include "jice_test_cmac_err.sv"
   `include "jice_test_cmac_mix.sv"
   `include "jice_test_cmac_pair.sv"
+  `include "jice_test_cmac_res2.sv"
   `include "jice_test_perf_cmac.sv"
   `include "jice_test_cmac_il.sv"
   `include "jice_test_cmac_rekey.sv"
@@ -102,6 +103,11 @@ package jice_test_pkg;
       end
       "cmac_pair": begin
         jice_test_cmac_pair t;
+        t = new(name, env);
+        return t;
+      end
+      "cmac_res2": begin
+        jice_test_cmac_res2 t;
         t = new(name, env);
         return t;
       end

@@ -5,8 +5,8 @@
 //           key size of the configuration. 1. Pairs: per round, one queue gets four
 //           one-block (16-byte) generate jobs of one context with one doorbell, so that
 //           their descriptors come in one burst and their chains open, read and finish
-//           close together (two chain results in consecutive cycles); every queue, every
-//           key size in turn. 2. MACs across a 4 KB page: generate jobs whose MAC
+//           close together (each ends at its MAC token: its result comes from the tag
+//           unit); every queue, every key size in turn. 2. MACs across a 4 KB page: generate jobs whose MAC
 //           destination starts 1, 6 or 11 bytes before a 4 KB boundary, for every MAC
 //           length 4 .. 16 longer than that, so the MAC write is split at the page. Each is
 //           checked against the model by the scoreboard (completion record and the MAC

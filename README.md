@@ -450,13 +450,6 @@ a reason each.
   lower value entered as a new entry; a fault that makes a snoop of the check stage miss a
   raise (planted in a copy) lowered the final next PN with no RTL assertion firing, and was
   caught only by `top_il_pn_raise_snoop`'s comparison with the model.
-- **CMAC cover point not reached:** `jice_fmt_chain.c_cm_res_two` (two CMAC chain results in
-  consecutive cycles) is hit by no test since the descriptor prefetch is paced (descriptor
-  bursts at least 26 cycles apart spread the chains' starts), not even by `top_cmac_pair`,
-  which rings four one-block generates of one context together on every queue; the coverage
-  plan no longer requires it. `jice_fmt_chain_cmac.c_gen_wait` at body-controller and
-  `jice_wdma_macw.mac_page_c` are reached by `top_cmac_s161` (`top_cmac` on a second seed)
-  and by `top_cmac_pair`'s MACs placed across a 4 KB page.
 - **Ring setup, gaps:** `top_ring_setup` runs the bench's copy of the driver's ring setup,
   not `sw/jice_drv.c` (compiled by `make lint`, not run); the driver reads Q_STATUS.IDLE once
   after clearing ENABLE and returns `JICE_EBUSY` instead of waiting for it; a descriptor ring
