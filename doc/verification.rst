@@ -1343,6 +1343,27 @@ What was run
 Figures are from the runs named here; a test or target not named was not run for this
 section.
 
+Chain results in consecutive cycles (``top_cmac_res2``, ``jice_fmt_chain.c_cm_res_two``)
+  ``make test TESTS='^top_cmac_res2$' CONFIG=body-controller BUILD=<folder> JOBS=2``: 1 passed, 0
+  failed (2.5 s wall-clock for 36 us of simulated time; 36 jobs checked: 24 ``OK``, 4 ``AUTH_FAIL``,
+  8 ``CTX_INVALID``); in each of the 4 rounds the tail's read was issued 8 cycles after the lead's
+  (a descriptor's beats), the lead's first read had 9 beats and the tail's one beat came in the
+  cycle after the lead's last. The same at zonal-gateway: 1 passed, 0 failed (4.1 s for 43 us; 54
+  jobs: 36 ``OK``, 6 ``AUTH_FAIL``, 12 ``CTX_INVALID``), reads 4 cycles apart, the lead's first read
+  5 beats, all 6 rounds back to back. ``make coverage CONFIG=body-controller TESTS='^top_cmac_res2$'
+  COV_UNITS=fmt BUILD=<folder> JOBS=2`` and the same with ``CONFIG=zonal-gateway``, partial runs:
+  the test passed in the coverage build (2.1 s and 6.0 s) and ``jice_fmt_chain.c_cm_res_two`` has 4
+  hits at body-controller and 6 at zonal-gateway (the test's data file and the report: one pair of
+  results per round); each run fails as a partial run must (unit ``fmt`` 204 of 315 lines, 64.8 %,
+  at body-controller and 262 of 413, 63.4 %, at zonal-gateway from this test alone, and the cover
+  points it does not reach). Against a planted fault on a copy of the tree (never in the product; a
+  zeroize no longer ends a chain in ``LOAD``: the kill term of ``jice_fmt_chain`` gated by the
+  state), ``make test TESTS='^top_cmac_res2$' CONFIG=body-controller`` in the copy: 0 passed, 1
+  failed, every killed job of the four rounds completed ``OK`` (generates with their MAC written)
+  where ``CTX_INVALID``, phase ``NONE``, nothing written was required. Not run for this change: the
+  rest of the suite (``top_cmac_pair``'s source changed in its header comment only) and ``make
+  coverage`` over the whole suite.
+
 CMAC verification (``cg_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, CMAC in ``top_accept``)
   ``make test CONFIG=body-controller
   TESTS='^(top_cmac|top_cmac_il|top_cmac_mix|top_cmac_err|top_accept|top_random)$' JOBS=2``
