@@ -1246,11 +1246,37 @@ model, and every test ends with the final checks above.
 ``top_cmac_pair``
   Directed CMAC cases on the performance tests' memory: per round, four one-block (16-byte)
   generates of one context rung on one queue with one doorbell, for every queue and key size
-  (their chains open, read and finish close together: chain results in consecutive cycles);
+  (their chains open, read and finish close together; each ends at its MAC token, so its
+  result comes from the tag unit, not from the chain unit's result port);
   then generates whose MAC destination starts 1, 6 or 11 bytes before a 4 KB boundary, for
   every MAC length 4 .. 16 longer than that (the MAC write split at the page). Every job
   checked by the scoreboard against the model; fails unless every CMAC job was checked.
   ``top_cmac_s161`` is ``top_cmac`` on another seed.
+``top_cmac_res2``
+  Two results of the chain unit's result port in consecutive cycles (the cover point
+  ``jice_fmt_chain.c_cm_res_two``). That port carries only the results of CMAC chains that
+  end early (read error, SG mismatch, abort, zeroize kill) and of imports, one at a time; a
+  CMAC job that issues its MAC token ends through the tag unit (:doc:`units/chain`,
+  "Results of chain jobs"), so two early ends must drain within a cycle of each other. The
+  memory has the performance tests' exact timing (R beats in AR order at one per cycle, no
+  backpressure) with a read latency of 200 cycles. Per round, on one queue with one
+  doorbell and one CMAC context: a lead job (generate or verify, 65 .. 200 bytes at an odd
+  address, so that its first 64-byte read spans one bus beat more than a descriptor: 5
+  beats at zonal-gateway, 9 at body-controller) and a tail generate of 1 byte to one bus
+  word at a 16-byte aligned address (one beat). The tail's descriptor follows the lead's in
+  one burst, so its chain opens and its read is issued a descriptor's beats after the
+  lead's, and its one beat queues behind the lead's beats: the two reads end in
+  consecutive cycles. Once the memory has both reads, the context is zeroized; both chains
+  are killed while they wait for their data (the test fails if the zeroize was taken later
+  than 32 cycles before the lead's first beat was due), each waits in ``ENDW`` for its
+  read's last item, and the two results follow each other on the result port. Both jobs
+  must end ``CTX_INVALID``, phase ``NONE``, BYTES 0, with no write to any of their
+  buffers (watches of the memory agent), and the scoreboard checks them against the model
+  (a kill in flight). Then the context is installed again with a new key and the same
+  pair, four random CMAC jobs and a verify with a wrong MAC (``AUTH_FAIL``) run to their
+  ends, each checked against the model. Two rounds per key size of the configuration, each
+  on the next queue. The test logs, per round, the cycles at the memory of the two reads'
+  ARs and last R beats, and fails unless some round ended them in consecutive cycles.
 ``top_cmac_rekey``
   GCM and CMAC background jobs on every queue throughout. Three rounds of a key-load INSTALL
   of a new CMAC key on a CMAC context with its CMAC jobs queued before it, rung during its
@@ -1324,6 +1350,27 @@ What was run
 
 Figures are from the runs named here; a test or target not named was not run for this
 section.
+
+Chain results in consecutive cycles (``top_cmac_res2``, ``jice_fmt_chain.c_cm_res_two``)
+  ``make test TESTS='^top_cmac_res2$' CONFIG=body-controller BUILD=<folder> JOBS=2``: 1 passed, 0
+  failed (2.5 s wall-clock for 36 us of simulated time; 36 jobs checked: 24 ``OK``, 4 ``AUTH_FAIL``,
+  8 ``CTX_INVALID``); in each of the 4 rounds the tail's read was issued 8 cycles after the lead's
+  (a descriptor's beats), the lead's first read had 9 beats and the tail's one beat came in the
+  cycle after the lead's last. The same at zonal-gateway: 1 passed, 0 failed (4.1 s for 43 us; 54
+  jobs: 36 ``OK``, 6 ``AUTH_FAIL``, 12 ``CTX_INVALID``), reads 4 cycles apart, the lead's first read
+  5 beats, all 6 rounds back to back. ``make coverage CONFIG=body-controller TESTS='^top_cmac_res2$'
+  COV_UNITS=fmt BUILD=<folder> JOBS=2`` and the same with ``CONFIG=zonal-gateway``, partial runs:
+  the test passed in the coverage build (2.1 s and 6.0 s) and ``jice_fmt_chain.c_cm_res_two`` has 4
+  hits at body-controller and 6 at zonal-gateway (the test's data file and the report: one pair of
+  results per round); each run fails as a partial run must (unit ``fmt`` 204 of 315 lines, 64.8 %,
+  at body-controller and 262 of 413, 63.4 %, at zonal-gateway from this test alone, and the cover
+  points it does not reach). Against a planted fault on a copy of the tree (never in the product; a
+  zeroize no longer ends a chain in ``LOAD``: the kill term of ``jice_fmt_chain`` gated by the
+  state), ``make test TESTS='^top_cmac_res2$' CONFIG=body-controller`` in the copy: 0 passed, 1
+  failed, every killed job of the four rounds completed ``OK`` (generates with their MAC written)
+  where ``CTX_INVALID``, phase ``NONE``, nothing written was required. Not run for this change: the
+  rest of the suite (``top_cmac_pair``'s source changed in its header comment only) and ``make
+  coverage`` over the whole suite.
 
 CMAC verification (``cg_cmac``, ``top_cmac_il``, ``top_cmac_rekey``, CMAC in ``top_accept``)
   ``make test CONFIG=body-controller
