@@ -33,6 +33,7 @@ package jice_tb_pkg;
   `include "jice_scoreboard.sv"
   `include "jice_reg_seq.sv"
   `include "jice_queue_seq.sv"
+  `include "jice_drv_host.sv"
   `include "jice_irq_seq.sv"
   // inline path
   `include "jice_il_frame.sv"

@@ -55,6 +55,7 @@ package jice_test_pkg;
   `include "jice_test_zeroize_remanence.sv"
   `include "jice_test_stale_prefetch.sv"
   `include "jice_test_ring_setup.sv"
+  `include "jice_test_drv_ring.sv"
   `include "jice_test_domain_reset.sv"
   `include "jice_test_read_reorder.sv"
   `include "jice_test_list_base.sv"
@@ -337,6 +338,11 @@ package jice_test_pkg;
       end
       "ring_setup": begin
         jice_test_ring_setup t;
+        t = new(name, env);
+        return t;
+      end
+      "drv_ring": begin
+        jice_test_drv_ring t;
         t = new(name, env);
         return t;
       end

@@ -1,7 +1,8 @@
 // File list of the top-level bench (bench "top", top module tb_top; paths relative to the
 // repository root): the design with its packages, the reference model, the bench interfaces,
 // agent and environment classes, tests, protocol assertions and their bind statements, the
-// read DMA checker and its bind statement.
+// read DMA checker and its bind statement, and the C harness that runs the shipped driver
+// (compiled with sw/jice_drv.c).
 -f rtl/jice.f
 -f dv/model/model.f
 +incdir+dv/agents
@@ -26,3 +27,4 @@ dv/tb/jice_tb_key_scan_imp.sv
 dv/tb/jice_tb_probe.sv
 dv/tb/jice_tb_deposit.sv
 dv/tb/tb_top.sv
+dv/tb/jice_tb_drv.cpp

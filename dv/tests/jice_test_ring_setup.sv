@@ -52,9 +52,14 @@ class jice_test_ring_setup extends jice_test_base;
   int unsigned     bg_q;
   bit              gen_stop;
   bit              bg_busy;
+  // Queue 0's ring setup: cycles after it before the next job, jobs in flight at it.
+  int unsigned     settle;
+  int unsigned     n_flying;
 
   function new(string n, jice_env e);
     super.new(n, e);
+    settle   = 200;
+    n_flying = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -71,12 +76,14 @@ class jice_test_ring_setup extends jice_test_base;
 
   // The rings of a queue as set up at the start of a case: indices 0, first lap. hi: end of
   // each ring's window.
-  function void model_start(int unsigned q, longint unsigned dr_hi, longint unsigned cr_hi);
-    m_dr_base[q]  = env.q[q].dr_base;
-    m_dr_log2[q]  = env.q[q].dr_log2;
+  function void model_start(int unsigned q, longint unsigned dr_base, int unsigned dr_log2,
+                            longint unsigned dr_hi, longint unsigned cr_base, int unsigned cr_log2,
+                            longint unsigned cr_hi);
+    m_dr_base[q]  = dr_base;
+    m_dr_log2[q]  = dr_log2;
     m_dr_idx[q]   = 0;
-    m_cr_base[q]  = env.q[q].cr_base;
-    m_cr_log2[q]  = env.q[q].cr_log2;
+    m_cr_base[q]  = cr_base;
+    m_cr_log2[q]  = cr_log2;
     m_cr_idx[q]   = 0;
     m_cr_phase[q] = 1'b1;
     exp_dr[q]     = {};
@@ -159,7 +166,7 @@ class jice_test_ring_setup extends jice_test_base;
   endfunction
 
   // A job on queue q; fetch_only: one that is fetched and then dropped by the ring setup.
-  function void post(int unsigned q, string label, bit fetch_only = 1'b0);
+  virtual task post(int unsigned q, string label, bit fetch_only = 1'b0);
     jice_job j;
     j = env.build_submit(short_spec(q, label));
     if (fetch_only) begin
@@ -169,7 +176,7 @@ class jice_test_ring_setup extends jice_test_base;
       jobs.push_back(j);
       model_post(q);
     end
-  endfunction
+  endtask
 
   // Random jobs on the last queue until gen_stop, at most six outstanding.
   task background();
@@ -183,7 +190,7 @@ class jice_test_ring_setup extends jice_test_base;
 
   // Waits until queue q has no job outstanding; error when no completion of it is seen for
   // 20,000 cycles.
-  task wait_queue(int unsigned q, string what, output bit ok);
+  virtual task wait_queue(int unsigned q, string what, output bit ok);
     longint unsigned t_last;
     longint unsigned n_last;
     t_last = env.ctl.cycle;
@@ -413,16 +420,95 @@ class jice_test_ring_setup extends jice_test_base;
   endfunction
 
   // ---------------------------------------------------------------------------------------
+  // Queue 0's software: the bench's queue sequence here (jice_test_drv_ring runs the shipped
+  // driver instead)
+  // ---------------------------------------------------------------------------------------
+  // At the start of a case, before anything else touches the engine.
+  virtual task case_start();
+  endtask
+
+  // Queue 0's first rings at dr_base and cr_base (dr_bytes and cr_bytes of memory placed
+  // there), the queue enabled.
+  virtual task q0_first_rings(int unsigned dr_log2, int unsigned cr_log2, longint unsigned dr_base,
+                              int unsigned dr_bytes, longint unsigned cr_base,
+                              int unsigned cr_bytes);
+    env.q[0].setup(dr_log2, cr_log2, $urandom_range(15, 0), 3'($urandom), 4'($urandom), 1'b1,
+                   dr_base, cr_base);
+  endtask
+
+  virtual task engine_on();
+    env.regs.engine_enable(1'b1);
+  endtask
+
+  // What q0_hold does with its jobs, for the log.
+  virtual function string held_text();
+    return "fetched and held";
+  endfunction
+
+  // Before the ring setup of case c: n jobs held (case G: fetched, not dispatched).
+  virtual task q0_hold(string c, int unsigned n, output bit ok);
+    prefetch_held(c, n, ok);
+  endtask
+
+  // The ring setup of queue 0 (the ring registers of new_dr, new_cr written).
+  virtual task q0_ring_setup(bit new_dr, longint unsigned dr_base, int unsigned dr_log2, bit new_cr,
+                             longint unsigned cr_base, int unsigned cr_log2, output bit ok);
+    env.q[0].ring_setup(new_dr, dr_base, dr_log2, new_cr, cr_base, cr_log2, ok);
+  endtask
+
+  // Software's next descriptor entry, next completion entry and the PHASE it expects there.
+  virtual task q0_sw_state(output int unsigned prod, output int unsigned cr_idx, output bit phase);
+    prod   = env.q[0].prod;
+    cr_idx = env.q[0].cr_idx;
+    phase  = env.q[0].cr_phase;
+  endtask
+
+  virtual function int unsigned q0_outstanding();
+    return env.q[0].outstanding();
+  endfunction
+
+  // 1: every ring setup writes the registers of both rings (a ring kept is written with the
+  // base and size it holds).
+  virtual function bit both_rings();
+    return 1'b0;
+  endfunction
+
+  // Software's ring positions against the model.
+  task check_sw_state(string c, string when);
+    int unsigned prod;
+    int unsigned cr_idx;
+    bit          phase;
+    q0_sw_state(prod, cr_idx, phase);
+    if (prod != m_dr_idx[0] || cr_idx != m_cr_idx[0] || phase != m_cr_phase[0]) begin
+      jice_tb_log::error($sformatf(
+                         {
+                           "case %s: software %s at descriptor entry %0d, completion entry %0d ",
+                           "PHASE %0d; the model at %0d, %0d, %0d"
+                         },
+                         c,
+                         when,
+                         prod,
+                         cr_idx,
+                         phase,
+                         m_dr_idx[0],
+                         m_cr_idx[0],
+                         m_cr_phase[0]
+                         ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------------------
   // Keys, queue 0 with its first rings at the given places, the other queues with random
   // rings, interrupts; the model and the burst log start here.
   task bring_up_case(int unsigned dr_log2, int unsigned cr_log2, longint unsigned dr_base,
-                     longint unsigned dr_hi, longint unsigned cr_base, longint unsigned cr_hi);
+                     int unsigned dr_bytes, longint unsigned dr_hi, longint unsigned cr_base,
+                     int unsigned cr_bytes, longint unsigned cr_hi);
+    case_start();
     env.irq_on();
     env.install_random((cfg.num_ctx < 8) ? cfg.num_ctx : 8);
-    env.q[0].setup(dr_log2, cr_log2, $urandom_range(15, 0), 3'($urandom), 4'($urandom), 1'b1,
-                   dr_base, cr_base);
+    q0_first_rings(dr_log2, cr_log2, dr_base, dr_bytes, cr_base, cr_bytes);
     for (int unsigned k = 1; k < cfg.num_queues; k++) begin
       env.q[k].setup($urandom_range(6, 3), $urandom_range(6, 2), $urandom_range(15, 0),
                      3'($urandom), 4'($urandom));
@@ -431,7 +517,7 @@ class jice_test_ring_setup extends jice_test_base;
       foreach (env.q[k]) env.q[k].run();
       env.queues_running = 1'b1;
     end
-    env.regs.engine_enable(1'b1);
+    engine_on();
     win_lo = {};
     win_hi = {};
     win_q = {};
@@ -439,10 +525,11 @@ class jice_test_ring_setup extends jice_test_base;
     win_log2 = {};
     jobs = {};
     dropped = {};
-    model_start(0, dr_hi, cr_hi);
+    model_start(0, dr_base, dr_log2, dr_hi, cr_base, cr_log2, cr_hi);
     for (int unsigned k = 1; k < cfg.num_queues; k++) begin
-      model_start(k, env.q[k].dr_base + 64'(64 << env.q[k].dr_log2) - 1,
-                  env.q[k].cr_base + 64'(16 << env.q[k].cr_log2) - 1);
+      model_start(k, env.q[k].dr_base, env.q[k].dr_log2,
+                  env.q[k].dr_base + 64'(64 << env.q[k].dr_log2) - 1, env.q[k].cr_base,
+                  env.q[k].cr_log2, env.q[k].cr_base + 64'(16 << env.q[k].cr_log2) - 1);
     end
     for (int unsigned k = 0; k < cfg.num_queues; k++) begin
       env.regs.wr(env.regs.qaddr(k, Q_JOBS), 32'h0);
@@ -549,16 +636,14 @@ class jice_test_ring_setup extends jice_test_base;
     int unsigned            dr_cons1;
     int unsigned            cr_prod1;
     string                  what;
-    jice_queue_seq          qs;
     int unsigned            batches  [$];
-    qs = env.q[0];
     batches.push_back(b1);
     if (b2 > 0) batches.push_back(b2);
     nreg = env.alloc.lo.size();
     env.phase_name = $sformatf("ring setup case %s", c);
     // String operands of ?: are padded to one width in Verilator: build the text by parts.
     what = "";
-    if (n_drop > 0) what = {what, $sformatf(", %0d more fetched and held", n_drop)};
+    if (n_drop > 0) what = {what, $sformatf(", %0d more %s", n_drop, held_text())};
     if (new_dr) what = {what, $sformatf(", descriptor ring to %0d entries", 1 << dr1)};
     if (new_cr) what = {what, $sformatf(", completion ring to %0d entries", 1 << cr1)};
     if (in_place) what = {what, ", in place"};
@@ -573,9 +658,10 @@ class jice_test_ring_setup extends jice_test_base;
                       ));
     dr_base = place_ring(64 << dr_room, 64, DR_GUARD, ci % nreg, dr_hi);
     cr_base = place_ring(16 << cr_room, 16, CR_GUARD, (ci + 1) % nreg, cr_hi);
-    bring_up_case(dr0, cr0, dr_base, dr_hi, cr_base, cr_hi);
+    bring_up_case(dr0, cr0, dr_base, 64 << dr_room, dr_hi, cr_base, 16 << cr_room, cr_hi);
     checked0 = env.sb.n_checked;
     gen_stop = 1'b0;
+    n_flying = 0;
     fork
       background();
     join_none
@@ -584,7 +670,7 @@ class jice_test_ring_setup extends jice_test_base;
     wait_queue(0, $sformatf("case %s, first rings", c), ok);
     if (ok) begin
       check_jobs_reg(0, $sformatf("case %s, before the ring setup", c));
-      if (n_drop > 0) prefetch_held(c, n_drop, ok);
+      if (n_drop > 0) q0_hold(c, n_drop, ok);
     end
     if (ok) begin
       env.regs.rd(env.regs.qaddr(0, Q_DR_CONS), v);
@@ -595,13 +681,21 @@ class jice_test_ring_setup extends jice_test_base;
             "case %s, before the ring setup: Q_DR_CONS %0d, the model %0d", c, dr_cons0, m_dr_idx[0]
             ));
       end
+      // Jobs in flight complete before the ring registers are written (the procedure waits
+      // for IDLE); the model has counted them.
       env.regs.rd(env.regs.qaddr(0, Q_CR_PROD), v);
-      cr_prod0 = int'(v[15:0]);
+      cr_prod0 = (int'(v[15:0]) + n_flying) % (1 << m_cr_log2[0]);
       if (cr_prod0 != m_cr_idx[0]) begin
-        jice_tb_log::error(
-            $sformatf(
-            "case %s, before the ring setup: Q_CR_PROD %0d, the model %0d", c, cr_prod0, m_cr_idx[0]
-            ));
+        jice_tb_log::error($sformatf(
+                           {
+                             "case %s, before the ring setup: Q_CR_PROD %0d (+%0d in flight), ",
+                             "the model %0d"
+                           },
+                           c,
+                           v[15:0],
+                           n_flying,
+                           m_cr_idx[0]
+                           ));
       end
       // The ring setup, on the model and on the queue.
       if (in_place) begin
@@ -613,8 +707,21 @@ class jice_test_ring_setup extends jice_test_base;
         ndr_base = place_ring(64 << dr1, 64, DR_GUARD, (ci + 2) % nreg, ndr_hi);
         ncr_base = place_ring(16 << cr1, 16, CR_GUARD, (ci + 3) % nreg, ncr_hi);
       end
+      // A setup that writes both rings writes a ring kept with the base and size it holds.
+      if (both_rings() && !new_dr) begin
+        new_dr   = 1'b1;
+        dr1      = m_dr_log2[0];
+        ndr_base = m_dr_base[0];
+        ndr_hi   = dr_hi;
+      end
+      if (both_rings() && !new_cr) begin
+        new_cr   = 1'b1;
+        cr1      = m_cr_log2[0];
+        ncr_base = m_cr_base[0];
+        ncr_hi   = cr_hi;
+      end
       model_setup(0, new_dr, ndr_base, dr1, ndr_hi, new_cr, ncr_base, cr1, ncr_hi);
-      qs.ring_setup(new_dr, ndr_base, dr1, new_cr, ncr_base, cr1, ok);
+      q0_ring_setup(new_dr, ndr_base, dr1, new_cr, ncr_base, cr1, ok);
       // "Registers", per-queue registers: a write of a ring's base or size sets DR_CONS to
       // DR_CONS mod 2^DR_SIZE, CR_PROD to CR_PROD mod 2^CR_SIZE; Q_JOBS does not count it.
       dr_cons1 = new_dr ? (dr_cons0 % (1 << dr1)) : dr_cons0;
@@ -634,24 +741,17 @@ class jice_test_ring_setup extends jice_test_base;
                            m_cr_idx[0]
                            ));
       end
-      if (qs.prod != m_dr_idx[0] || qs.cr_idx != m_cr_idx[0] || qs.cr_phase != m_cr_phase[0]) begin
-        jice_tb_log::error($sformatf(
-                           {
-                             "case %s: queue sequence after the ring setup at descriptor entry ",
-                             "%0d, completion entry %0d PHASE %0d; the model at %0d, %0d, %0d"
-                           },
-                           c,
-                           qs.prod,
-                           qs.cr_idx,
-                           qs.cr_phase,
-                           m_dr_idx[0],
-                           m_cr_idx[0],
-                           m_cr_phase[0]
-                           ));
-      end
+      check_sw_state(c, "after the ring setup");
       if (new_cr) check_prepared(c, ncr_base, cr1, m_cr_idx[0]);
-      repeat (200) @(posedge env.ctl.clk);
+      // DR_PROD and CR_CONS as the procedure sets them; nothing fetched or completed.
+      env.regs.rd_check(env.regs.qaddr(0, Q_DR_PROD), 32'(dr_cons1), 32'hFFFF, $sformatf(
+                        "case %s, after the ring setup: Q_DR_PROD (DR_CONS)", c));
+      env.regs.rd_check(env.regs.qaddr(0, Q_CR_CONS), 32'(cr_prod1), 32'hFFFF, $sformatf(
+                        "case %s, after the ring setup: Q_CR_CONS (CR_PROD)", c));
+      repeat (settle) @(posedge env.ctl.clk);
       check_jobs_reg(0, $sformatf("case %s, after the ring setup (no completion)", c));
+      env.regs.rd_check(env.regs.qaddr(0, Q_DR_CONS), 32'(dr_cons1), 32'hFFFF, $sformatf(
+                        "case %s, %0d cycles after the ring setup: Q_DR_CONS", c, settle));
     end
     // New rings, batch by batch.
     foreach (batches[b]) begin
@@ -666,6 +766,7 @@ class jice_test_ring_setup extends jice_test_base;
                         "case %s, at the end: Q_DR_CONS", c));
       env.regs.rd_check(env.regs.qaddr(0, Q_CR_PROD), 32'(m_cr_idx[0]), 32'hFFFF, $sformatf(
                         "case %s, at the end: Q_CR_PROD", c));
+      check_sw_state(c, "at the end");
     end
     gen_stop = 1'b1;
     while (bg_busy) @(posedge env.ctl.clk);
@@ -673,7 +774,7 @@ class jice_test_ring_setup extends jice_test_base;
     check_jobs_reg(bg_q, $sformatf("case %s, at the end", c));
     env.axi.log_on = 1'b0;
     check_bursts(c);
-    if (env.q[0].outstanding() == 0 && env.q[bg_q].outstanding() == 0 &&
+    if (q0_outstanding() == 0 && env.q[bg_q].outstanding() == 0 &&
         env.sb.n_checked - checked0 != longint'(jobs.size())) begin
       jice_tb_log::error(
           $sformatf("case %s: %0d jobs checked of %0d", c, env.sb.n_checked - checked0, jobs.size()
@@ -681,44 +782,54 @@ class jice_test_ring_setup extends jice_test_base;
     end
   endtask
 
+  // The cases this test runs without +CASES.
+  virtual function string all_cases();
+    return "ABCDEFG";
+  endfunction
+
+  // Case c, the i-th of the run.
+  virtual task run_named(string c, int unsigned i);
+    case (c)
+      // 16-entry rings, 11 jobs; the descriptor ring to 4 entries at a new base: fetching
+      // resumes at entry 3; one job, then five more around the small ring.
+      "A": run_case(c, i, 4, 4, 4, 4, 11, 0, 1'b1, 2, 1'b0, 4, 1'b0, 1, 5);
+      // 16-entry rings, 9 jobs; the completion ring to 4 entries at a new base: the next
+      // record at entry 1 with PHASE 1.
+      "B": run_case(c, i, 4, 4, 4, 4, 9, 0, 1'b0, 4, 1'b1, 2, 1'b0, 1, 5);
+      // A 2-entry completion ring wrapped once (next PHASE 0); new 16- and 4-entry rings:
+      // PHASE 1 again, then 0 after the new ring wraps.
+      "C": run_case(c, i, 2, 1, 2, 1, 2, 0, 1'b1, 4, 1'b1, 2, 1'b0, 3, 3);
+      // 4-entry rings, 6 jobs (completion ring on its second lap); both grown in place to
+      // 16 entries; 16 jobs wrap the new completion ring once.
+      "D": run_case(c, i, 2, 2, 4, 4, 6, 0, 1'b1, 4, 1'b1, 4, 1'b1, 16, 0);
+      // 16-entry descriptor and 8-entry completion rings, 13 jobs; both moved together,
+      // the descriptor ring to 4 entries, the completion ring to 32.
+      "E": run_case(c, i, 4, 3, 4, 3, 13, 0, 1'b1, 2, 1'b1, 5, 1'b0, 1, 9);
+      // 4-entry descriptor and 2-entry completion rings, 3 jobs (the completion ring on
+      // its second lap, next entry 1 with PHASE 0); both written again with the base and
+      // size they hold: entry 1 with PHASE 1, then around the ring twice more.
+      "F": run_case(c, i, 2, 1, 2, 1, 3, 0, 1'b1, 2, 1'b1, 1, 1'b1, 1, 4);
+      // 16-entry rings, 10 jobs; 3 more fetched and held (DR_CONS 13); the descriptor ring
+      // shrunk in place to 4 entries (the completion ring kept, CR_PROD 10): the held
+      // descriptors are dropped, fetching resumes at entry 1.
+      "G": run_case(c, i, 4, 4, 4, 4, 10, 3, 1'b1, 2, 1'b0, 4, 1'b1, 1, 5);
+      default: jice_tb_log::error($sformatf("+CASES: no case %s", c));
+    endcase
+  endtask
+
   virtual task body();
     string cases;
     string c;
     bit    first;
-    if (!$value$plusargs("CASES=%s", cases)) cases = "ABCDEFG";
+    if (!$value$plusargs("CASES=%s", cases)) cases = all_cases();
     bg_q  = cfg.num_queues - 1;
     first = 1'b1;
     for (int unsigned i = 0; i < cases.len(); i++) begin
       c = cases.substr(i, i);
       if (!first) env.core_reset(20);
       first = 1'b0;
-      case (c)
-        // 16-entry rings, 11 jobs; the descriptor ring to 4 entries at a new base: fetching
-        // resumes at entry 3; one job, then five more around the small ring.
-        "A": run_case(c, i, 4, 4, 4, 4, 11, 0, 1'b1, 2, 1'b0, 4, 1'b0, 1, 5);
-        // 16-entry rings, 9 jobs; the completion ring to 4 entries at a new base: the next
-        // record at entry 1 with PHASE 1.
-        "B": run_case(c, i, 4, 4, 4, 4, 9, 0, 1'b0, 4, 1'b1, 2, 1'b0, 1, 5);
-        // A 2-entry completion ring wrapped once (next PHASE 0); new 16- and 4-entry rings:
-        // PHASE 1 again, then 0 after the new ring wraps.
-        "C": run_case(c, i, 2, 1, 2, 1, 2, 0, 1'b1, 4, 1'b1, 2, 1'b0, 3, 3);
-        // 4-entry rings, 6 jobs (completion ring on its second lap); both grown in place to
-        // 16 entries; 16 jobs wrap the new completion ring once.
-        "D": run_case(c, i, 2, 2, 4, 4, 6, 0, 1'b1, 4, 1'b1, 4, 1'b1, 16, 0);
-        // 16-entry descriptor and 8-entry completion rings, 13 jobs; both moved together,
-        // the descriptor ring to 4 entries, the completion ring to 32.
-        "E": run_case(c, i, 4, 3, 4, 3, 13, 0, 1'b1, 2, 1'b1, 5, 1'b0, 1, 9);
-        // 4-entry descriptor and 2-entry completion rings, 3 jobs (the completion ring on
-        // its second lap, next entry 1 with PHASE 0); both written again with the base and
-        // size they hold: entry 1 with PHASE 1, then around the ring twice more.
-        "F": run_case(c, i, 2, 1, 2, 1, 3, 0, 1'b1, 2, 1'b1, 1, 1'b1, 1, 4);
-        // 16-entry rings, 10 jobs; 3 more fetched and held (DR_CONS 13); the descriptor ring
-        // shrunk in place to 4 entries (the completion ring kept, CR_PROD 10): the held
-        // descriptors are dropped, fetching resumes at entry 1.
-        "G": run_case(c, i, 4, 4, 4, 4, 10, 3, 1'b1, 2, 1'b0, 4, 1'b1, 1, 5);
-        default: jice_tb_log::error($sformatf("+CASES: no case %s", c));
-      endcase
-      if (env.outstanding() > 0 && i + 1 == cases.len()) begin
+      run_named(c, i);
+      if ((env.outstanding() > 0 || q0_outstanding() > 0) && i + 1 == cases.len()) begin
         // A queue hung: reset, so that the final checks see a clean engine.
         env.core_reset(20);
       end
