@@ -455,7 +455,8 @@ Units
        timer; a moved or shrunk descriptor ring drops the descriptors prefetched from the
        old one; rings moved, resized or written again with the values they hold (indices
        modulo the new sizes, PHASE 1 from CR_PROD, Q_JOBS)
-     - ``top_irq``, ``top_regs``, ``top_stale_prefetch``, ``top_ring_setup``
+     - ``top_irq``, ``top_regs``, ``top_stale_prefetch``, ``top_ring_setup``,
+       ``top_drv_ring`` (the shipped driver's ring setup)
      - none
      - tested
    * - Queue scheduler: weighted round robin between rings
@@ -542,6 +543,17 @@ Units
        cipher and the key wrap of the next release, below)
      - none
      - tested
+   * - Driver (``sw/jice_drv.c``): ring setup by the procedure of "Registers" (moves,
+       shrinks below the ring indices, a grow, rings written with the values they hold, a
+       setup with a job in flight and one after descriptors posted on a disabled queue),
+       descriptor post and completion poll with the PHASE bit, against the RTL
+     - ``top_drv_ring`` (the driver compiled into the top-level bench and run register
+       access by register access, :doc:`verification`, ``jice_drv_host``); ``make lint``
+       compiles the whole driver as C11
+     - none
+     - partly tested: the driver's other calls (interrupt acknowledge, coalescing, stop and
+       flush, PN events, the attribute window, the receive next PN raise, XTS and import
+       posts) are compiled, not run; only queue 0 is driven by the driver
 
 Next release: AES inverse cipher and key wrap
 ---------------------------------------------

@@ -84,6 +84,23 @@ Environment and sequences (``dv/env``)
   * ``jice_key_scan`` (secrets and their search, below), ``jice_probe`` (records of
     internal interfaces, below) and ``jice_rdma_obs`` (counters of the read DMA checker,
     below).
+  * ``jice_drv_host`` with the C harness ``dv/tb/jice_tb_drv.cpp`` (in the bench's file
+    list, compiled into the bench): the shipped driver ``sw/jice_drv.c`` itself as the
+    bench's host CPU, compiled by the harness as C++ with ``JICE_REG_HOOKS``. Each driver
+    call runs as a coroutine on its own stack (``ucontext``, one thread, deterministic)
+    that stops at every register access the driver makes through its hooks
+    ``jice_platform_reg_rd`` and ``jice_platform_reg_wr``; the SystemVerilog side steps it
+    through DPI, performs each access with the APB master (APB timing through the register
+    crossing; a PSLVERR is an error) and hands the read data back at the next step. The
+    memory the driver is given, its rings, is host memory of the harness: one region per
+    ring at the ring's bus address, with a shadow copy. Around every step each byte of
+    every region is compared: one the driver changed is written to the bench memory before
+    the access is made (so a descriptor is in memory before its doorbell), one the engine
+    changed is copied to the driver before it runs on, and one changed by both since the
+    last step is an error. The register base given to ``jice_init`` is an inaccessible
+    page, so an access that bypasses the hooks ends the run with a crash. The accesses of
+    each call are logged for checks of the driver's procedure. Jobs are still chosen by
+    the test and laid out by the job generator: their buffers are addresses to the driver.
 
 Bench readers of internal state (``dv/tb``)
   Two modules of ``tb_top`` read ``jice_top`` through hierarchical references, and a third
@@ -855,6 +872,47 @@ model, and every test ends with the final checks above.
   completions of each case. A core reset separates the cases; ``+CASES=<letters>`` runs
   some of them (default all seven). Passes in both configurations (``make test
   TESTS='^top_ring_setup$'``; "What was run", ring setup).
+``top_drv_ring``
+  The cases of ``top_ring_setup`` with queue 0 run by the shipped driver's own functions
+  (``jice_drv_host``): ``jice_init`` at each case start, ``jice_ring_setup`` for the first
+  rings and for every ring setup (it writes both rings, so a ring that is kept is written
+  again with the base and size it holds and its completion ring starts anew with PHASE 1),
+  ``jice_enable``, ``jice_desc_post`` for every job (the 64 bytes the driver wrote, at the
+  entry the ring model gives, must be the job generator's descriptor of the job) and
+  ``jice_cpl_poll`` for every completion (the entry and PHASE the driver polls against the
+  ring model, its parse against the record in its memory, the record against the model by
+  the scoreboard; after each batch one more ``jice_cpl_poll`` must take nothing: an entry
+  below CR_PROD prepared without PHASE 1 would be taken as a record on the ring's second
+  lap). Each ``jice_ring_setup``'s register accesses against the procedure of
+  "Registers", per-queue registers: a write of Q_CTRL with ENABLE clear and after it a read
+  of Q_STATUS with IDLE set, both before any write of a ring base or size, DR_PROD or
+  CR_CONS; the six ring registers written with the bases and sizes asked; DR_PROD and
+  CR_CONS written; the last access the write of Q_CTRL with ENABLE and the weight; at most
+  ``JICE_IDLE_POLLS`` reads of Q_STATUS, and ``JICE_EBUSY`` only after that many without
+  IDLE and with no ring register written (the test then calls again once the queue is
+  idle, as ``jice_drv.h`` says). Cases A to F as in ``top_ring_setup`` (A the descriptor
+  ring shrunk below DR_CONS, B the completion ring shrunk below CR_PROD, C new rings after
+  a 2-entry completion ring wrapped once, D both grown in place, E both moved and resized,
+  F both written with the values they hold) and two more. H: on 16-entry rings with
+  DR_CONS 5, the queue disabled, three descriptors posted with ``jice_desc_post`` (DR_PROD
+  8, DR_CONS still 5 1,000 cycles later), then both rings shrunk in place to 8 entries:
+  DR_PROD back at 5, the three never fetched (no descriptor read of their entries, no
+  access to their buffers; the next jobs' descriptors are written over theirs) and the
+  jobs posted after the setup complete around both rings. I: a ring setup while a job is
+  in flight (its first payload read held by the memory until the driver has read Q_STATUS
+  twice): the driver must have read Q_STATUS without IDLE and waited, the job's record is
+  in the old completion ring where the ring model puts it and is checked there, and new 4-
+  and 2-entry rings at new bases take the next jobs. As in ``top_ring_setup``, every
+  descriptor read on the AR channel and every completion record write (address and PHASE)
+  of every queue is compared with the ring model, and Q_DR_CONS, Q_CR_PROD and Q_JOBS are
+  checked before, just after and 1,000 cycles after each setup and at the end of each
+  case (also Q_DR_PROD and Q_CR_CONS after the setup, and the driver's own ring positions
+  against the model); the last queue runs random jobs through the queue sequence
+  throughout. Case G (prefetched descriptors held by STOP) needs a STOP, for which the
+  driver has no call: it runs in ``top_ring_setup`` only. ``+CASES=<letters>`` as there
+  (default ABCDEFHI). The driver's other calls (interrupts, coalescing, stop and flush, PN
+  events, the attribute window, XTS and import posts) are compiled into the bench but not
+  run.
 ``top_domain_reset``
   40 APB resets (``presetn_i`` pulsed for 2..6 APB periods at a random time inside an access:
   a CTX_CMD READ, an ID read, a CTX_SEL write or an unmapped read) while look-aside jobs run:
@@ -1812,6 +1870,37 @@ mismatches, 0 stray writes, every completion ``OK``, 646 s (zonal-gateway) and 1
   against 10, the new ring's records carrying their cookies); cases A to E passed in that
   copy. ``make lint CONFIG=body-controller``: passed. Not run for this section: the rest of
   the suite, ``make coverage``, ``make mutants``, ``make lint`` at zonal-gateway.
+
+``make test BUILD=<folder> JOBS=2 CONFIG=<config> TESTS='^(top_drv_ring|top_ring_setup|top_regs)$'``, the shipped driver
+  With a driver that has the register hooks (``JICE_REG_HOOKS``) and the bounded wait for
+  IDLE (``JICE_IDLE_POLLS`` 1,000) that ``dv/tb/jice_tb_drv.cpp`` needs (with a driver
+  lacking them every driver call is refused and ``top_drv_ring`` fails), both
+  configurations: 6 passed, 0 failed. ``top_drv_ring``: body-controller 132,660 core cycles
+  in 13.8 s, zonal-gateway 178,554 core cycles in 40.8 s. In both, queue 0 had, per case A,
+  B, C, D, E, F, H and I, 17, 15, 8, 22, 23, 8, 13 and 8 descriptor reads and as many
+  completion records as the ring model predicts; 113 completions were taken by
+  ``jice_cpl_poll`` (the 114th, of case I's job in flight, was checked in the old ring); in
+  case I the driver read Q_STATUS without IDLE 3 times (body-controller) and 4 times
+  (zonal-gateway) before it wrote a ring register. Driver calls and register accesses:
+  582 and 638 (body-controller), 407 and 639 (zonal-gateway); 3,867 and 3,929 bytes went
+  from the driver's memory to the bench memory, 966 and 973 back, no byte was changed by
+  both; 766 and 930 jobs checked, all ``OK``. ``top_ring_setup`` (9.6 s and 23.3 s) and
+  ``top_regs`` (6.1 s and 16.3 s) passed on the same builds, with the ring setup test's
+  hooks for queue 0's software and its added checks (Q_DR_PROD and Q_CR_CONS after each
+  setup, Q_DR_CONS after the settle time). Planted faults, each selected at run time in a
+  scratch copy of the driver (the product unchanged), body-controller, ``top_drv_ring`` on
+  its suite seed: no PHASE 1 in the entries below CR_PROD: fails (32 errors; the prepared
+  ring is wrong in cases A, B, D, E, F, H and I), and with the bench's check of the
+  prepared ring also removed in the copy it still fails (25 errors: ``jice_cpl_poll`` takes
+  the zeroed entries below CR_PROD as records on the ring's second lap, in cases A and F
+  and later, and case F then waits 20,000 cycles for a record it has passed); DR_PROD not
+  set to DR_CONS on a queue set up before: fails in case H (70 errors: the three
+  descriptors posted on the disabled queue fetched after the setup, DR_CONS 0 for 5, their
+  destinations written, Q_JOBS 16 for 13); no wait for IDLE: fails (24 errors: every
+  ring setup writes the ring registers before reading IDLE, and in case I those writes get
+  PSLVERR with the job in flight). The same copy without a fault selected passed. Not run
+  for this section: the rest of the suite, ``make coverage``, ``make mutants``, ``make
+  lint`` but for its format and Verible checks.
 
 Not run for this section: ``make lint`` in full (only its format and Verible checks, on the
 bench and test files), ``make coverage``, ``make mutants``, ``make formal`` and the unit

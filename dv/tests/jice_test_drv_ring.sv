@@ -5,7 +5,8 @@
 //           base and size it holds), jice_enable, jice_desc_post for every job (the descriptor
 //           the driver wrote must be the bench's serialization of the job) and jice_cpl_poll
 //           for every completion (the driver's entry and PHASE against the ring model, its
-//           parse against the record in its memory, which the scoreboard checks). Each ring
+//           parse against the record in its memory, which the scoreboard checks; one more
+//           poll after each batch must take nothing). Each ring
 //           setup's register accesses follow "Registers": ENABLE cleared, IDLE read, the ring
 //           registers as asked, DR_PROD and CR_CONS, ENABLE with the weight last; without IDLE
 //           in JICE_IDLE_POLLS reads, JICE_EBUSY and no ring register written. Cases A to F as
@@ -408,6 +409,9 @@ class jice_test_drv_ring extends jice_test_ring_setup;
     // The last record's B response, then CR_PROD and Q_JOBS.
     while (cpl_b_pending_q0() > 0) @(posedge env.ctl.clk);
     repeat (100) @(posedge env.ctl.clk);
+    // The entry after the last completion holds no record: jice_cpl_poll must not take it
+    // (a prepared entry below CR_PROD read on the ring's second lap, for example).
+    poll_q0(got);
   endtask
 
   // ---------------------------------------------------------------------------------------
