@@ -294,12 +294,17 @@ class jice_env;
     start_queues();
   endtask
 
-  // Starts the queue sequences (once) and enables the engine.
-  task start_queues();
+  // Starts the queue sequences (once).
+  task run_queues();
     if (!queues_running) begin
       foreach (q[k]) q[k].run();
       queues_running = 1'b1;
     end
+  endtask
+
+  // Starts the queue sequences (once) and enables the engine.
+  task start_queues();
+    run_queues();
     regs.engine_enable(1'b1);
   endtask
 
