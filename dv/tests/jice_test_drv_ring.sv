@@ -261,7 +261,7 @@ class jice_test_drv_ring extends jice_test_ring_setup;
   // ---------------------------------------------------------------------------------------
   virtual task post(int unsigned q, string label, bit fetch_only = 1'b0);
     if (q != 0) super.post(q, label, fetch_only);
-    else post_q0(env.gen.build(short_spec(0, label)), !fetch_only);
+    else post_q0(env.gen.build(env.gen.short_spec(0, 40, 200, label)), !fetch_only);
   endtask
 
   // Posts job j on queue 0 with jice_desc_post; done: it is to complete (else it is given up
@@ -461,7 +461,7 @@ class jice_test_drv_ring extends jice_test_ring_setup;
     logic            [31:0] v;
     longint unsigned        a;
     longint unsigned        t0;
-    s = short_spec(0, "in flight at the ring setup");
+    s = env.gen.short_spec(0, 40, 200, "in flight at the ring setup");
     if (s.dir == DIR_ENC) s.pld = jice_job_gen::rand_bytes(64);
     else env.gen.make_dec(s, jice_job_gen::rand_bytes(64));
     j    = env.gen.build(s);
