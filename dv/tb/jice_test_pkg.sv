@@ -21,6 +21,7 @@ package jice_test_pkg;
   `include "jice_test_errors.sv"
   `include "jice_test_malformed.sv"
   `include "jice_test_flush.sv"
+  `include "jice_test_flush_unstop.sv"
   `include "jice_test_key_base.sv"
   `include "jice_test_keys.sv"
   `include "jice_test_regs.sv"
@@ -137,6 +138,11 @@ package jice_test_pkg;
       end
       "flush": begin
         jice_test_flush t;
+        t = new(name, env);
+        return t;
+      end
+      "flush_unstop": begin
+        jice_test_flush_unstop t;
         t = new(name, env);
         return t;
       end
