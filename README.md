@@ -266,8 +266,8 @@ mutation targets", "Verification" and "Synthesis and timing" say what each run w
 ## Known issues
 
 One list: features not built, missed targets, failing tests and known weaknesses, a line and
-a reason each. `dv/tests/known_failures.txt` and `dv/tests/accept_known_failures.txt` list no
-test, and `dv/mutants/waivers.txt` waives no mutant. The other waivers, each with its
+a reason each. `dv/tests/known_failures.txt` lists one test (`top_flush_unstop`, below),
+`dv/tests/accept_known_failures.txt` none, and `dv/mutants/waivers.txt` waives no mutant. The other waivers, each with its
 reason: lint (specification, "Build, lint and test flow", "Waivers"), coverage exclusions
 (`dv/coverage/exclusions.txt`; "Coverage and mutation targets") and timing exceptions
 ("Synthesis and timing", "Constraints").
@@ -507,13 +507,26 @@ reason: lint (specification, "Build, lint and test flow", "Waivers"), coverage e
   lower value entered as a new entry; a fault that makes a snoop of the check stage miss a
   raise (planted in a copy) lowered the final next PN with no RTL assertion firing, and was
   caught only by `top_il_pn_raise_snoop`'s comparison with the model.
-- **Ring setup, gaps:** `top_ring_setup` runs the bench's copy of the driver's ring setup,
-  not `sw/jice_drv.c` (compiled by `make lint`, not run); the driver reads Q_STATUS.IDLE once
-  after clearing ENABLE and returns `JICE_EBUSY` instead of waiting for it; a descriptor ring
-  shrunk while descriptors not yet fetched are posted is not tested (case G covers fetched,
-  undispatched ones). A queue whose STOP is cleared while its flush runs may dispatch again
-  before FLUSH reads 0; jobs dispatched then are not aborted and keep the flush open until
-  they complete (the specification's "Registers" says only that the flush runs to its end).
+- **Queue flush loses a second request (data corruption, failing test `top_flush_unstop`,
+  in `dv/tests/known_failures.txt`):** the register file drops a FLUSH written while an
+  earlier flush still reads 1 (`jice_reg_queue.sv`: a request needs no flush pending, and
+  nothing reports the refusal), and a queue whose STOP is cleared while its flush runs
+  dispatches again (`jice_sched_sel.sv`). With STOP cleared and set again during a flush, a
+  job in flight at the second FLUSH completes OK instead of ABORTED, and a descriptor
+  fetched after the first flush is run once STOP is cleared; jobs dispatched during a flush
+  keep it open until they end, so under steady posting FLUSH may never read 0 (and ring
+  writes get PSLVERR meanwhile). The mend (every FLUSH while stopped takes effect, no
+  dispatch while flushing) is not in this tree. Also found by that review: a ring size of
+  0 is accepted and hangs its queue silently (the registers page gives 1..15); the
+  scheduler page still lists "the ring base and size as last seen" among its flops; "DR_CONS
+  is set to DR_PROD" is DR_PROD modulo the ring size; the new completion-advance pulse and
+  the ring-move lock have no assertion of their own.
+- **Ring setup, gaps:** `top_drv_ring` runs the shipped driver (`sw/jice_drv.c`, through its
+  register hooks) against `jice_top` for queue 0 only; the driver's other calls
+  (interrupts, coalescing, stop and flush, PN events, attribute window, XTS and import
+  posts) are compiled but not run, and the driver has no call for STOP. A driver loop that
+  makes no register access cannot be stopped by the bench's cycle watchdog, only by the
+  runner's wall-clock limit.
 - **Coverage exclusion at body-controller is line-wide:** the exclusion of the H-power unit's
   `HS_DONE` arm of `HS_HWAIT` (`rtl/ctx/jice_ctx_hpow.sv` line 135, `config=body-controller`
   in `dv/coverage/exclusions.txt`) removes every branch point of that line there, also the
