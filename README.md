@@ -267,10 +267,10 @@ mutation targets", "Verification" and "Synthesis and timing" say what each run w
 
 One list: features not built, missed targets, failing tests and known weaknesses, a line and
 a reason each. `dv/tests/known_failures.txt` lists one test (`top_flush_unstop`, below),
-`dv/tests/accept_known_failures.txt` none, and `dv/mutants/waivers.txt` waives no mutant. The other waivers, each with its
-reason: lint (specification, "Build, lint and test flow", "Waivers"), coverage exclusions
-(`dv/coverage/exclusions.txt`; "Coverage and mutation targets") and timing exceptions
-("Synthesis and timing", "Constraints").
+`dv/tests/accept_known_failures.txt` none, and `dv/mutants/waivers.txt` waives no mutant.
+The other waivers, each with its reason: lint (specification, "Build, lint and test
+flow", "Waivers"), coverage exclusions (`dv/coverage/exclusions.txt`; "Coverage and mutation
+targets") and timing exceptions ("Synthesis and timing", "Constraints").
 
 - **AES-XTS, built at zonal-gateway (`XTS_EN` = 1), limits and gaps:** body-controller does not
   build it (`XTS_EN` = 0: an XTS descriptor ends DESC_MALFORMED, an XTS install BAD_USAGE;
