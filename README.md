@@ -330,9 +330,11 @@ targets") and timing exceptions ("Synthesis and timing", "Constraints").
   detailed routing (best figures, the flow's estimate after global routing: setup +7.7 ps
   slow corner, hold +20.0 ps fast corner, removal +37.7 ps), which took 23.6 GB at its peak,
   left 27,114 violations after its first iteration (51 minutes) and was stopped in the
-  second, so it has no routed result; the nine others did not start. The ten units have no
-  layout under these constraints: the
-  layouts of `jice_aes`, `jice_tag`, `jice_outseq` and `jice_wdma` on earlier commits were
+  second, so it has no routed result; the nine others did not start, and their best
+  figures are those of their unit synthesis with these constraints (setup met in every one;
+  specification, "Synthesis and timing", "Measured results"). At that rate the ten units
+  need more machine time than a working session gives. The ten units have no layout under
+  these constraints: the layouts of `jice_aes`, `jice_tag`, `jice_outseq` and `jice_wdma` on earlier commits were
   made with the maximum port delay as the minimum (no real hold check at the ports) and
   `rst_ni` false-pathed, and `jice_sched`, `jice_rdma`, `jice_fmt`, `jice_ctx`, `jice_ghash`
   and `jice_stream` have never been laid out to the end (runs killed out of memory or
