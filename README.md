@@ -330,9 +330,10 @@ targets") and timing exceptions ("Synthesis and timing", "Constraints").
   detailed routing (best figures, the flow's estimate after global routing: setup +7.7 ps
   slow corner, hold +20.0 ps fast corner, removal +37.7 ps), which took 23.6 GB at its peak,
   left 27,114 violations after its first iteration (51 minutes) and was stopped in the
-  second, so it has no routed result; the nine others did not start, and their best
-  figures are those of their unit synthesis with these constraints (setup met in every one;
-  specification, "Synthesis and timing", "Measured results"). At that rate the ten units
+  second, so it has no routed result; the nine others did not start. Their best figures
+  are synthesis figures (specification, "Synthesis and timing", "Measured results"):
+  `jice_sched`, `jice_rdma` and `jice_fmt` synthesized alone with these constraints meet
+  setup; the others only within `make synth` of `jice_top` or alone before them. At that rate the ten units
   need more machine time than a working session gives. The ten units have no layout under
   these constraints: the layouts of `jice_aes`, `jice_tag`, `jice_outseq` and `jice_wdma` on earlier commits were
   made with the maximum port delay as the minimum (no real hold check at the ports) and
