@@ -252,6 +252,15 @@ counters, would double the test time and check nothing more.
 Run times
   The requirement's aim for CI with all six targets is half an hour.
 
+  * ``.ci/run`` (``make ci``, ``JOBS`` = 8) on a clean clone of commit ``86b0ccc`` with an
+    empty ``HOME``, alone on the machine after a layout run was stopped: lint 1 min 50 s,
+    elab 1 min 03 s, formal 1 min 01 s (39 passed), test and coverage 15 min 41 s (215
+    tests passed, 0 failed, the known failure ``top_flush_unstop`` in both configurations;
+    coverage 364 passed, 0 failed: 95.2% lines, 99.2% branches after the exclusions, every
+    cover point of the plan), mutants 16 min 36 s (30 passed: 27 killed, three proved
+    equivalent); 34 min 09 s in all, closing with ``656 passed, 0 failed``. Per unit the
+    AES unit has the lowest line figure (65.5%, 116 of 177), under the plan's 90% for the
+    design as a whole.
   * ``.ci/run`` (``make ci`` with ``JOBS`` = 6) on a clean clone of the release commit
     ``fcb057d`` with an empty ``HOME``, with ``make accept``, ``make synth`` and ``make gls``
     running on the same machine: lint 1 min 08 s, elab 34 s, formal 22 s, test and coverage
