@@ -259,8 +259,10 @@ Run times
     coverage 364 passed, 0 failed: 95.2% lines, 99.2% branches after the exclusions, every
     cover point of the plan), mutants 16 min 36 s (30 passed: 27 killed, three proved
     equivalent); 34 min 09 s in all, closing with ``656 passed, 0 failed``. Per unit the
-    AES unit has the lowest line figure (65.5%, 116 of 177), under the plan's 90% for the
-    design as a whole.
+    AES unit has the lowest line figure (65.5%, 116 of 177): five rows of
+    ``dv/coverage/exclusions.txt`` (its lines 49, 51, 58, 72 and 75) excluded no point in
+    that run, their line numbers no longer those of the code they name, so the arms of the
+    key expansion's constant functions count as not hit (README, known issues).
   * ``.ci/run`` (``make ci`` with ``JOBS`` = 6) on a clean clone of the release commit
     ``fcb057d`` with an empty ``HOME``, with ``make accept``, ``make synth`` and ``make gls``
     running on the same machine: lint 1 min 08 s, elab 34 s, formal 22 s, test and coverage

@@ -453,6 +453,13 @@ targets") and timing exceptions ("Synthesis and timing", "Constraints").
 - **Bench force on an array element:** `dv/tb/jice_tb_deposit.sv` forces single elements of
   the register file's unpacked counter array, which IEEE Std 1800 does not allow (slang
   rejects it; Verilator, which runs the bench, accepts it).
+- **Stale coverage exclusions:** in the CI run of 86b0ccc five rows of
+  `dv/coverage/exclusions.txt` (its lines 49, 51, 58, 72 and 75) excluded no point (the
+  coverage step warns, it does not fail): their line numbers no longer name the code their
+  reasons give, so the arms of the AES key expansion's constant functions count as not hit
+  (AES unit 65.5% of lines; the design 95.2% of lines and 99.2% of branches). The rows'
+  line numbers need to follow the code, and a row that excludes nothing should fail the
+  check.
 - **CI time:** `.ci/run` on a clean clone of commit 86b0ccc passed in 34 min 09 s (8 jobs)
   against the requirement's aim of half an hour.
 - **Safety mechanisms not built (next release), except the code cells:** specified in full
