@@ -314,36 +314,34 @@ targets") and timing exceptions ("Synthesis and timing", "Constraints").
   reached by no test at body-controller and is not in the coverage plan; every other CMAC cover
   point is required. `top_cmac_rekey` cannot see dispatch, so a job queued before an install and
   read after its acceptance may use either key in that test.
-- **Layout not complete:** with the current constraints (a minimum delay at every port,
-  relative to the clock pin of one of the unit's flops; `rst_ni` timed, with recovery and
-  removal checked; every unit built with the parameters `jice_top` gives it: specification,
-  "Synthesis and timing"), `make pnr CONFIG=body-controller UNIT="jice_regs jice_route"` on
-  a copy of commit 33cbd8f passed for both units (slow / fast corner, no DRC violation,
-  every net routed): `jice_regs` 11,856 cells, setup +585.6 / +968.1 ps, hold +21.2 / +16.6
-  ps, recovery +903.1 / +1,141.9 ps, removal +46.5 / +37.7 ps; `jice_route` 4,572 cells,
-  setup +633.2 / +1,042.9 ps, hold +31.9 / +16.7 ps, recovery +1,359.1 / +1,383.5 ps, removal
-  +31.9 / +30.5 ps. Their RTL on that commit is the landing commit's apart from one comment
-  in `jice_reg_queue.sv`. Second attempt at the ten others, `make pnr CONFIG=body-controller
-  UNIT="jice_ctx jice_fmt jice_rdma jice_ghash jice_sched jice_stream jice_wdma jice_tag
-  jice_aes jice_outseq:u_outseq_la"` on a copy of 8ef77df, largest first: `jice_ctx` reached
-  detailed routing (best figures, the flow's estimate after global routing: setup +7.7 ps
-  slow corner, hold +20.0 ps fast corner, removal +37.7 ps), which took 23.6 GB at its peak,
-  left 27,114 violations after its first iteration (51 minutes) and was stopped in the
-  second, so it has no routed result; the nine others did not start. Their best figures
-  are synthesis figures (specification, "Synthesis and timing", "Measured results"):
-  `jice_sched`, `jice_rdma` and `jice_fmt` synthesized alone with these constraints meet
-  setup; the others only within `make synth` of `jice_top` or alone before them. At that rate the ten units
-  need more machine time than a working session gives. The ten units have no layout under
-  these constraints: the layouts of `jice_aes`, `jice_tag`, `jice_outseq` and `jice_wdma` on earlier commits were
-  made with the maximum port delay as the minimum (no real hold check at the ports) and
-  `rst_ni` false-pathed, and `jice_sched`, `jice_rdma`, `jice_fmt`, `jice_ctx`, `jice_ghash`
-  and `jice_stream` have never been laid out to the end (runs killed out of memory or
-  stopped; specification, "Synthesis and timing", "Layout"). At body-controller the
-  scheduler (51,940 cells after synthesis), the formatter (71,757), the read DMA (69,559)
-  and the context store (94,362) are past 50,000 cells. Hold at the units' ports rests on
-  the minimum port delays: the clock skew between two units is not modelled, and the core
-  reset's net from `u_rst_sync` to the units is neither built nor timed, since `jice_top`
-  is never laid out whole ("Synthesis and timing", "Known weaknesses of these figures").
+- **Layout not complete:** with the current constraints (a minimum delay at every port, relative to
+  the clock pin of one of the unit's flops; `rst_ni` timed, with recovery and removal checked; every
+  unit built with the parameters `jice_top` gives it: specification, "Synthesis and timing"), `make
+  pnr CONFIG=body-controller UNIT="jice_regs jice_route"` on a copy of commit 33cbd8f passed for
+  both units (slow / fast corner, no DRC violation, every net routed): `jice_regs` 11,856 cells,
+  setup +585.6 / +968.1 ps, hold +21.2 / +16.6 ps, recovery +903.1 / +1,141.9 ps, removal +46.5 /
+  +37.7 ps; `jice_route` 4,572 cells, setup +633.2 / +1,042.9 ps, hold +31.9 / +16.7 ps, recovery
+  +1,359.1 / +1,383.5 ps, removal +31.9 / +30.5 ps. Their RTL on that commit is the landing commit's
+  apart from one comment in `jice_reg_queue.sv`. Second attempt at the ten others, `make pnr
+  CONFIG=body-controller UNIT="jice_ctx jice_fmt jice_rdma jice_ghash jice_sched jice_stream
+  jice_wdma jice_tag jice_aes jice_outseq:u_outseq_la"` on a copy of 8ef77df, largest first:
+  `jice_ctx` reached detailed routing (best figures, the flow's estimate after global routing: setup
+  +7.7 ps slow corner, hold +20.0 ps fast corner, removal +37.7 ps), which took 23.6 GB at its peak,
+  left 27,114 violations after its first iteration (51 minutes) and was stopped in the second, so it
+  has no routed result; the nine others did not start. Their best figures are synthesis figures
+  (specification, "Synthesis and timing", "Measured results"): `jice_sched`, `jice_rdma` and
+  `jice_fmt` synthesized alone with these constraints meet setup; the others only within `make
+  synth` of `jice_top` or alone before them. At that rate the ten units need more machine time than
+  a working session gives. The ten units have no layout under these constraints: the layouts of
+  `jice_aes`, `jice_tag`, `jice_outseq` and `jice_wdma` on earlier commits were made with the
+  maximum port delay as the minimum (no real hold check at the ports) and `rst_ni` false-pathed, and
+  `jice_sched`, `jice_rdma`, `jice_fmt`, `jice_ctx`, `jice_ghash` and `jice_stream` have never been
+  laid out to the end (runs killed out of memory or stopped; specification, "Synthesis and timing",
+  "Layout"). At body-controller the scheduler (51,940 cells after synthesis), the formatter
+  (71,757), the read DMA (69,559) and the context store (94,362) are past 50,000 cells. Hold at the
+  units' ports rests on the minimum port delays: the clock skew between two units is not modelled,
+  and the core reset's net from `u_rst_sync` to the units is neither built nor timed, since
+  `jice_top` is never laid out whole ("Synthesis and timing", "Known weaknesses of these figures").
   The release check of the requirement is therefore not met.
 - **AES inverse cipher, users and layout:** the key import's unwrap steps and XTS decryption are
   the inverse tokens (CMAC runs the forward cipher); the top-level import tests (`top_import`,
