@@ -47,7 +47,8 @@ layout() {
     JICE_DESIGN_ONLY=1 syn/synth.sh "$cfg" "$top" "$out" || fail "cannot write design.mk" ||
       return 1
     # Each run starts from nothing, so no result of an earlier run can stand in for this one.
-    rm -rf "$out/logs" "$out/objects" "$out/reports" "$out/results" "$out/signoff"
+    # (signoff/ is cleared by the sign-off step below, which both paths run.)
+    rm -rf "$out/logs" "$out/objects" "$out/reports" "$out/results"
     echo "$tag: ORFS layout in $out (log: $out/flow.log)"
     (cd "$out" && TMPDIR=/tmp flow finish) > "$out/flow.log" 2>&1 || status=$?
     if [[ $status -ne 0 ]]; then
